@@ -1,0 +1,580 @@
+Interface specification
+=======================
+
+halite-mimo detects up to four spatial streams per OFDM tone from up to four
+receive chains. Channel estimates arrive on ``s_csi``, one column of the
+channel matrix per beat, and are turned into one channel record per tone in a
+channel bank. Received vectors arrive on ``s_rx``, one tone per beat, are
+detected against the record of their tone, and leave as 48 signed 8-bit LLRs
+per beat on ``m_llr``. Registers sit on an APB4 slave.
+
+This document is the reference for the reference model. Everything that can
+be seen at the ports and registers is defined here to the bit. Where it and
+the RTL disagree, this document decides which one is fixed.
+
+Clock, reset and parameters
+---------------------------
+
+The block has one clock ``clk`` and one synchronous, active-low reset
+``rst_n``. Every port is sampled at the rising edge of ``clk``.
+
+============== ======= ============================================================
+parameter      default meaning
+============== ======= ============================================================
+``K_MAX``      16      largest K-best list (tree search, not built yet)
+``MAX_STREAMS`` 4      streams supported (the layouts below always have four)
+``MAX_RX``     4       receive chains supported
+``BANK_TONES`` 2048    tones per channel bank (2048 or 256)
+============== ======= ============================================================
+
+Ports
+-----
+
+================== ===== ===== =====================================================
+port               dir   width content
+================== ===== ===== =====================================================
+``clk``            in    1     clock
+``rst_n``          in    1     synchronous reset, active low
+``s_csi_tvalid``   in    1
+``s_csi_tready``   out   1
+``s_csi_tdata``    in    128   one channel column, see below
+``s_csi_tuser``    in    36    tone, noise variance, geometry, set id, discard
+``s_csi_tlast``    in    1     last beat of a channel set
+``s_rx_tvalid``    in    1
+``s_rx_tready``    out   1     the admission decision
+``s_rx_tdata``     in    128   one received vector
+``s_rx_tuser``     in    17    tone, ``sop``, ``swap``, set id
+``s_rx_tlast``     in    1     last beat of an OFDM symbol
+``m_llr_tvalid``   out   1
+``m_llr_tready``   in    1
+``m_llr_tdata``    out   384   48 LLRs
+``m_llr_tuser``    out   13    tone, ``sop``, ``err``
+``m_llr_tlast``    out   1     copy of ``s_rx_tlast`` of the vector
+``s_apb_psel``     in    1     APB4
+``s_apb_penable``  in    1
+``s_apb_pwrite``   in    1
+``s_apb_paddr``    in    12
+``s_apb_pwdata``   in    32
+``s_apb_pstrb``    in    4
+``s_apb_pprot``    in    3     ignored
+``s_apb_prdata``   out   32
+``s_apb_pready``   out   1
+``s_apb_pslverr``  out   1
+``irq``            out   1     level, OR of enabled status bits
+================== ===== ===== =====================================================
+
+Both AXI4-Stream slaves follow the usual rules. A transfer happens in a cycle
+in which ``tvalid`` and ``tready`` are both high. ``tready`` of ``s_rx`` may
+depend on ``tvalid``, ``tuser`` and ``tlast`` of the beat that is presented.
+``m_llr`` keeps ``tvalid`` and its payload stable until the transfer.
+
+Beat formats
+------------
+
+Samples are 16-bit two's complement with 15 fractional bits. Both input
+streams use the same packing. Lane ``r`` (receive chain ``r``) occupies bits
+``32r+31:32r``, with I in the low half and Q in the high half.
+
+================== ============ ===================================================
+field              bits         meaning
+================== ============ ===================================================
+``s_csi_tdata``    ``32r+15:32r`` Re h(r, c) for the column c of this beat
+                   ``32r+31:32r+16`` Im h(r, c)
+``s_csi_tuser``    10:0         tone index
+                   26:11        noise variance, float (see below)
+                   28:27        ``nss`` minus 1 (streams, columns per tone)
+                   30:29        ``nrx`` minus 1 (receive chains used)
+                   34:31        set id
+                   35           ``discard``
+``s_rx_tdata``     ``32r+15:32r`` Re y(r)
+                   ``32r+31:32r+16`` Im y(r)
+``s_rx_tuser``     10:0         tone index
+                   11           ``sop``, first beat of a packet
+                   12           ``swap``, first beat of a symbol that needs its set
+                   16:13        set id
+``m_llr_tdata``    ``8l+7:8l``  LLR lane ``l``, l = 0 to 47
+``m_llr_tuser``    10:0         tone index
+                   11           ``sop`` of the vector
+                   12           ``err``, the vector was not detected and every LLR is 0
+================== ============ ===================================================
+
+The noise variance is E|n|^2 per receive chain in units of full-scale power.
+Its 16 bits hold a mantissa M in bits 11:0 and an exponent E in bits 15:12.
+The value is M * 2^-12 * 2^-E. M = 0 is zero and M = 4095, E = 0 is full
+scale. Every code is legal.
+
+Notation
+--------
+
+Every quantity below is an integer code. A format Qa.b has a integer bits
+including the sign and b fractional bits, so the value is the code times
+2^-b. The following operators are used.
+
+* ``x >> s`` is an arithmetic shift right, which rounds toward minus infinity.
+* ``rnd(x, s) = (x + 2^(s-1)) >> s`` rounds half up.
+* ``sat(x, W)`` clamps x to [-(2^(W-1) - 1), 2^(W-1) - 1]. The most negative
+  code is never produced.
+* ``usat(x, W)`` clamps x to [0, 2^W - 1].
+* ``rcp(P, x, W)`` is floor(2^P / x) clamped to 2^W - 1, and 2^W - 1 for x = 0.
+* ``isqrt(N)`` is the largest integer whose square is at most N.
+
+Complex products are (a + jb)(c + jd) = (ac - bd) + j(ad + bc), computed
+exactly before any rounding. Sums are exact. Rounding and saturation act on
+real and imaginary parts separately.
+
+Channel sets
+------------
+
+A channel set is a run of ``s_csi`` beats that ends with ``tlast``. The first
+beat after reset and the first beat after a ``tlast`` beat start a set. The
+set takes ``nss``, ``nrx``, the set id and ``discard`` from its first beat.
+A tone is ``nss`` consecutive beats with one tone index, and beat c of the
+tone carries column c of H. Receive lanes at or above ``nrx`` and columns at
+or above ``nss`` are taken as zero. The noise variance of a tone is the one
+on its first beat.
+
+``s_csi`` accepts at most one beat per cycle, and the first beat of a tone no
+earlier than four cycles after the first beat of the previous tone.
+
+The first beat of a set claims a free bank, bank 0 before bank 1. While no
+bank is free, ``s_csi_tready`` is low for that beat. The claim clears the
+bank's written map and records ``nss``, ``nrx`` and the set id with the bank.
+When the last record of the set has been written the bank becomes ready.
+A set whose tones were all dropped still becomes ready.
+
+While the first beat of a set is presented with ``discard`` set, every ready
+bank is freed and the set-discard status bit is set. This happens whether or
+not a bank is free and before the claim, which sees bank states as they were
+at the start of the cycle. A bank that ``s_rx`` takes by a swap in the same
+cycle is not freed.
+
+Framing errors are handled as follows.
+
+========================================== ==========================================
+condition                                  action
+========================================== ==========================================
+tone index at or above ``BANK_TONES``      beat dropped, its ``tlast`` still closes the
+                                           set, status bit ``CSI_RANGE``
+tone index changes before ``nss`` beats    unfinished tone dropped, this beat starts a
+                                           tone, status bit ``CSI_TONE``
+``tlast`` on a beat that is not the last   set ends, unfinished tone dropped, status
+column of its tone                         bit ``CSI_FRAME``
+``nss``, ``nrx`` or set id changes inside  beat taken as if it had the set's values,
+a set                                      status bit ``CSI_FRAME``
+``nrx`` smaller than ``nss``               set processed, status bit ``CSI_NRX``
+========================================== ==========================================
+
+Normalization
+-------------
+
+Every entry of a tone is first clamped from -32768 to -32767. Let m be the
+largest magnitude of the I and Q parts over the used entries (columns below
+``nss``, lanes below ``nrx``). The tone exponent e is 15 when m is 0, and
+otherwise the number of left shifts that bring m into [2^14, 2^15), which is
+0 to 14. Every entry is shifted left by e, which cannot overflow.
+
+The noise is scaled to the normalized channel and its square root is taken.
+With N = M << (20 + 2e - E), where M and E are the noise-variance mantissa
+and exponent, sigma is ``isqrt(N)`` in Q1.16 (17 bits, unsigned). When N is
+2^34 or more, sigma is clamped to 2^17 - 1, the tone's clamp flag is set, the
+``CSI_CLAMP`` counter counts the tone and status bit ``SIGMA_CLAMP`` is set.
+
+QR decomposition
+----------------
+
+Each tone is decomposed as a sorted QR of the extended matrix [H; sigma I]
+by CORDIC Givens rotations, together with an augmented block B that starts as
+[I4; 0] and ends as Q^H. The arithmetic below is exact. An implementation may
+schedule the operations freely, and may skip an operation whose inputs are
+both zero, because such an operation gives zero.
+
+Working values are 26-bit codes with 22 fractional bits. The extended matrix A
+has eight complex rows and four columns. Rows 0 to 3 are H rows, with
+``A[r][c] = h(r, c) << 7``. Row ``4+c`` is the sigma row of column c and holds
+``sigma << 6`` in column c and zero elsewhere. B has the same eight rows and
+four columns, with ``B[r][r] = 1 << 22`` for r below 4 and zero elsewhere.
+
+**CORDIC.** A CORDIC operation runs 18 iterations, i = 0 to 17. In
+vectoring mode it starts from (x, y). If x is negative, it first replaces
+(x, y) by (-x, -y) and records a flip. In iteration i it records
+d_i = 1 when y is negative and 0 otherwise, then updates
+
+* d_i = 0: x' = x + (y >> i), y' = y - (x >> i)
+* d_i = 1: x' = x - (y >> i), y' = y + (x >> i)
+
+A rotation applies a recorded flip and direction list to another pair (u, v)
+with the same formulas, u in place of x and v in place of y. After the last
+iteration every output is compensated for the CORDIC gain,
+``out = rnd(v * 10188014, 24)``, where 10188014 is round(2^24 / K) and K is
+the gain of 18 iterations. The vectoring output is the compensated x. Its y
+is discarded and the entry it came from becomes exactly zero.
+
+A phase step on a complex entry b of row i is a vectoring on (Re b, Im b),
+whose compensated x replaces b, and a rotation of (Re w, Im w) for every
+other entry w of row i that the step touches. A Givens step of row k against
+row i, with real entries a in row k and b in row i of the pivot column, is a
+vectoring on (a, b), whose compensated x replaces a and after which b is
+zero, and a rotation of (Re A[k][c], Re A[i][c]) and of
+(Im A[k][c], Im A[i][c]) for every other column c that the step touches.
+Row k takes the rotated first element and row i the second.
+
+**Norms.** With sq(v) = (v * v) >> 16, the norm of column c starts as the sum
+of sq of the real and imaginary parts of A[0..3][c] plus sq(sigma << 6).
+Norms are signed 36-bit codes with 28 fractional bits.
+
+**Steps.** The decomposition runs four steps, k = 0 to 3. Columns below
+``nss`` are present. At step k the pivot p_k is the remaining present column
+with the smallest norm, the lowest index on a tie. Once every present column
+has been taken, the remaining columns are taken in index order. Step k then
+does the following.
+
+1. Phase steps on the entry in column p_k of row k and of every row zeroed
+   below, except the sigma row of p_k, each using the values at the start of
+   the step. These phase steps touch the remaining columns other than p_k and
+   all four columns of B.
+2. Givens steps of row k against, in this order, rows k+1 to 3 and then the
+   sigma rows of p_0, p_1, ..., p_k. Each touches the remaining columns other
+   than p_k and all four columns of B. The sigma row of p_k enters with its
+   real value sigma << 6.
+3. For every remaining column c other than p_k, the norm drops by
+   sq(Re A[k][c]) + sq(Im A[k][c]).
+
+Columns taken at earlier steps are zero in every row from k down and are not
+touched.
+
+**Outputs.** Sorted stream i is column p_i, and ``perm[i] = p_i``. In the
+working format, R[i][j] = A[i][p_j] for j at or above i, and the diagonal is
+real and not negative. Row i of Q^H is row i of B, so
+``qh[i][r] = B[i][r]``.
+
+Channel record
+--------------
+
+The back end turns the working values into the record of the tone. Indices
+i and j run over sorted streams.
+
+=============== ========= ===========================================================
+field           format    value
+=============== ========= ===========================================================
+``qh[i][r]``    Q2.16     ``sat(rnd(B[i][r], 6), 18)``, complex
+``rdiag[i]``    Q4.16     ``usat(rnd(R[i][i], 6), 19)``, unsigned in 20 bits
+``rinv[i]``     Q8.16     ``rcp(32, rdiag[i], 24)``
+``rank[i]``     flag      ``rdiag[i] <= 256``
+``rtil[i][j]``  Q4.16     ``sat(rnd(sat(rnd(R[i][j], 6), 20) * rinv[i], 16), 20)``, j > i, complex
+``isig2``       Q16.8     ``rcp(40, sigma * sigma, 24)``
+``sigma``       Q1.16     sigma of the tone
+``perm[i]``     2 bits    column of sorted stream i
+``exp``         4 bits    tone exponent e
+``clamp``       flag      sigma was clamped
+=============== ========= ===========================================================
+
+The linear detectors need, per stream, a post-detection SINR and an unbias
+factor, one pair for MMSE and one for MMSE-SIC. Both come from a value w in
+Q1.24. The back end forms S = sigma R^-1 by
+
+* ``S[i][i] = sat(rnd(sigma * rinv[i], 16), 20)``, real,
+* ``S[i][j] = sat(-rnd(sum over k = i+1 to j of rtil[i][k] * S[k][j], 16), 20)``
+  for j > i, complex, computed from the last row up,
+
+and with ``|z|^2 = (Re z)^2 + (Im z)^2``
+
+* ``wm[i] = min(2^24, (sum over j = i to nss-1 of |S[i][j]|^2) >> 8)``,
+* ``ws[i] = min(2^24, (S[i][i]^2) >> 8)``.
+
+For each w the SINR is ``sinr = min(2^24 - 1, rcp(34, w, 32) - 1024)`` in
+Q14.10 (2^24 - 1 when w is zero) and the unbias factor is
+``unb = rcp(40, 2^24 - w, 24)`` in Q8.16. The MMSE pair ``sinr_m``,
+``unb_m`` comes from wm and the MMSE-SIC pair ``sinr_s``, ``unb_s`` from ws.
+Streams at or above ``nss`` have their values computed by the same formulas,
+with the sums of wm running up to ``nss - 1``, and are never used.
+
+A record has two groups, stored in the bank as words of the Q group and the
+R group. Bit positions are given in the shared include file. Complex fields
+hold the real part in the low bits.
+
+================ ======= =======================================================
+group field      lsb     layout
+================ ======= =======================================================
+Q ``qh``         0       16 entries of 36 bits, entry (i, r) at (4i + r) * 36
+Q ``exp``        576     4 bits
+R ``rdiag``      0       4 x 20
+R ``rtil``       80      6 x 40, pairs (0,1) (0,2) (0,3) (1,2) (1,3) (2,3)
+R ``rinv``       320     4 x 24
+R ``sinr_m``     416     4 x 24
+R ``unb_m``      512     4 x 24
+R ``sinr_s``     608     4 x 24
+R ``unb_s``      704     4 x 24
+R ``isig2``      800     24
+R ``sigma``      824     17
+R ``perm``       841     4 x 2
+R ``rank``       849     4 x 1
+R ``clamp``      853     1
+================ ======= =======================================================
+
+The record is not visible at the ports. It is given because every LLR
+depends on it bit for bit. The ``RANK`` counter counts tones with any rank
+flag among their present streams and sets status bit ``RANK``.
+
+Received vectors
+----------------
+
+A vector is admitted at its ``s_rx`` handshake and is detected against the
+record of its tone in the bank chosen by the bank rules. It carries the
+active mode fields, which are sampled when its packet's ``sop`` beat is
+admitted, and ``nss`` and ``nrx`` of its bank.
+
+**Input.** Each sample is clamped from -32768 to -32767. The vector counts
+once in ``SAT_IN`` if any I or Q sample of a lane below ``nrx`` has magnitude
+32767. Lanes at or above ``nrx`` are taken as zero.
+
+**Normalization and rotation.** ``yn[r] = sat(y[r] << (exp + 1), 20)`` in
+Q4.16, and ``yr[i] = sat(rnd(sum over r of qh[i][r] * yn[r], 16), 20)``.
+Then ``yt[i] = sat(rnd(yr[i] * rinv[i], 16), 20)``, complex times real. The
+vector counts once in ``SAT_ROT`` if any saturation of yn, yr or yt changed a
+value.
+
+**Per-stream constants.** Sorted stream i has the modulation of original
+stream ``perm[i]``. The tables hold, per modulation, a = 1 / sqrt(n) for the
+constellation normalization n and the PAM size per axis.
+
+========== === ===== ========== ======== =========
+modulation n   PAM   A (Q1.16)  IA (Q7.10) A2 (Q1.24)
+========== === ===== ========== ======== =========
+BPSK       1   2     65536      1024     16777216
+QPSK       2   2     46341      1448     8388608
+16-QAM     10  4     20724      3238     1677722
+64-QAM     42  8     10112      6636     399458
+256-QAM    170 16    5026       13351    98690
+1024-QAM   682 32    2510       26742    24600
+4096-QAM   2730 64   1254       53503    6146
+========== === ===== ========== ======== =========
+
+With the unbias factor and SINR of the detector (``unb_m``, ``sinr_m`` for
+MMSE, ``unb_s``, ``sinr_s`` for MMSE-SIC):
+
+* ``gu[i] = usat(rnd(unb[i] * IA, 10), 26)`` in Q10.16,
+* ``gl[i] = usat(rnd(sinr[i] * A2 * scale, 22), 24)`` in Q8.16, where scale is
+  the ``SCALE`` field of the vector's LLR register.
+
+**MMSE.** For i from ``nss - 1`` down to 0,
+``x[i] = sat(yt[i] - rnd(sum over j = i+1 to nss-1 of rtil[i][j] * x[j], 16), 20)``.
+
+**MMSE-SIC.** With ``P[i][j] = sat(rnd(rtil[i][j] * A_j, 16), 20)`` and A_j
+the constant of stream j, for i from ``nss - 1`` down to 0,
+``x[i] = sat(yt[i] - sum over j = i+1 to nss-1 of P[i][j] * s[j], 20)``, where
+s[j] is the decision of stream j below.
+
+**Lattice estimate and decisions.** ``u[i] = sat(rnd(x[i] * gu[i], 22), 18)``
+in Q8.10, per part. The estimate is now on the lattice of odd integers. The
+decision per axis is ``s = min(P - 1, max(-(P - 1), 2 * (u >> 11) + 1))``
+with P the PAM size. For BPSK the Q part of u and of s is not used and s has
+a zero Q part.
+
+LLRs
+----
+
+Each axis of a stream carries log2(P) bits. Level index m = 0 to P - 1 has
+level L_m = 2m - P + 1 and label g(m) = m XOR (m >> 1), most significant bit
+first. For bit b of an axis with value u (Q8.10), let L0 be a level nearest
+to u / 1024 among the levels whose label has bit b at 0, and L1 the same for
+bit 1. Then
+
+* ``D = (L0 - L1) * (2u - (L0 + L1) * 1024)``, the max-log distance
+  difference in Q.10, which does not depend on which nearest level is chosen,
+* ``v = rnd(D * gl[i], 26)``,
+* ``llr = min(C, max(-C, v))`` with C the ``CLIP`` field.
+
+A positive LLR favours a 0 bit. The vector counts once in ``SAT_LLR`` if any
+of its LLRs had |v| > C. Status bit ``SAT`` is set by any count in
+``SAT_IN``, ``SAT_ROT`` or ``SAT_LLR``.
+
+**Packing.** Streams are packed in original order, stream 0 first, for
+streams 0 to ``nss - 1``. A stream gives its I bits and then its Q bits, each
+axis most significant bit first. BPSK gives one I bit. Lane 0 holds the first
+bit. Lanes after the last bit are zero. An error vector has every lane zero.
+
+Flow control and latency
+------------------------
+
+The receive path has a constant latency per detector class. If a vector's
+``s_rx`` handshake is in cycle t, its ``m_llr`` beat is presented in cycle
+t + L, and the handshake is in that cycle when ``m_llr_tready`` is high and
+every earlier vector has left.
+
+======= ========================= =======
+class   detectors                 L
+======= ========================= =======
+linear  MMSE, MMSE-SIC            44
+tree    K-best                    124
+======= ========================= =======
+
+``s_rx_tready`` is high in a cycle exactly when all of these hold:
+
+* ``rst_n`` was high in this and the previous cycle;
+* no beat was accepted in the previous cycle;
+* the outstanding count (vectors accepted and not yet sent on ``m_llr``) is
+  below 32 for a linear beat and below 64 for a tree beat, which also keeps
+  it within the 64 credits;
+* for a linear beat, at least 82 cycles (L_tree - L_lin + 2) have passed
+  since the last tree beat was accepted, that is, the tree beat was accepted
+  in cycle t0 and this cycle is t0 + 82 or later;
+* the bank rules do not hold the beat.
+
+The class of a beat is the class of the mode it will carry. For a ``sop``
+beat that is the armed pending mode if one is armed, otherwise the active
+mode. The outstanding count and bank states are taken at the start of the
+cycle. A vector sent on ``m_llr`` in cycle t frees its credit from cycle
+t + 1.
+
+``m_llr`` beats leave in admission order, and none is lost or duplicated.
+The output buffer holds 64 vectors, so ``s_rx`` stops while the decoder
+stalls and no admitted vector is dropped.
+
+Bank rules
+----------
+
+Each bank is free, writing, ready, reading or draining (codes 0 to 4) and
+holds the set id, ``nss`` and ``nrx`` of its set. At most one bank is
+reading. Every ``s_rx`` beat names a set id X. A beat is first of its symbol
+when it is the first beat after reset, follows a ``tlast`` beat, or has
+``sop`` set. ``sop`` on a beat that does not follow a ``tlast`` beat (or
+reset) sets status bit ``RX_FLAG`` and is still applied. ``swap`` on a beat
+that is not first of its symbol is ignored and sets ``RX_FLAG``.
+
+The rules are applied in this order, on the state at the start of the cycle.
+
+1. X is the set of the reading bank. The beat is admitted against that bank.
+2. The beat is first of its symbol and a ready bank holds X. That bank becomes
+   reading, the previous reading bank becomes draining, and the beat is
+   admitted against the new reading bank.
+3. The beat is first of its symbol, has ``swap`` set, and no bank holds X as
+   ready or reading. The beat waits. While it waits, a ready bank whose set
+   id Y is older than X, meaning (X - Y) mod 16 is 1 to 8, is freed and sets
+   ``SET_DISCARD``. The wait ends with the beat admitted as an error vector
+   and status bit ``SWAP_GIVEUP`` set when a ready bank holds a newer set
+   ((Y - X) mod 16 is 1 to 7), or when ``SWAP_WAIT`` is not zero and the beat
+   has been presented for ``SWAP_WAIT`` cycles. The waiting cycles count
+   from the first cycle the beat is presented while the wait applies.
+4. Otherwise the beat is admitted as an error vector.
+
+A beat admitted under rule 1 or 2 is also an error vector when its tone is
+at or above ``BANK_TONES`` or was not written by the set of its bank. An
+error vector keeps its place in order, leaves with ``err`` set and every LLR
+zero, counts in ``ERR_VEC`` and sets status bit ``RX_ERR_VEC``.
+
+A draining bank becomes free once every vector admitted against it has left
+on ``m_llr``. A set never starts on a bank that a vector can still read, and
+no vector reads a bank that is being written.
+
+Registers
+---------
+
+Registers are 32 bits wide at word addresses. ``PREADY`` is high in every
+access phase, except while ``rst_n`` is low and in the first cycle after it
+rises, where the access waits. Unmapped addresses, writes to read-only
+registers and illegal field values complete with ``PSLVERR`` and change
+nothing. Byte strobes apply to writable registers. Reserved bits read 0.
+
+============= ======= ======== ============================================================
+address       name    access   fields
+============= ======= ======== ============================================================
+0x000         ID      RO       0x484C4D01
+0x004         CONFIG  RO       [2:0] MAX_STREAMS, [5:3] MAX_RX, [10:6] K_MAX, [15:11] log2 BANK_TONES
+0x010         CTRL    RW       [0] COMMIT: write 1 arms the pending set, reads 1 while armed.
+                               [1] CANCEL: write 1 disarms, reads 0.
+0x014         MODE    RW       [1:0] DET: 0 MMSE, 1 MMSE-SIC, 2 K-best. [3:2] KSEL, K = 4(KSEL+1).
+                               [4] PRESEL
+0x018         MODULATION RW    [3s+2:3s] modulation of stream s, codes 0 to 6 as in the table above
+0x01C         LLR     RW       [7:0] SCALE in Q4.4. [14:8] CLIP, 1 to 127
+0x020         ACT_MODE RO      active MODE
+0x024         ACT_MODULATION RO active MODULATION
+0x028         ACT_LLR RO       active LLR
+0x030         STATUS  RW1C     sticky bits, see below
+0x034         IRQ_ENABLE RW    one enable per status bit
+0x038         BANK    RO       [2:0] bank 0 state, [7:4] bank 0 set id, [10:8] bank 1 state,
+                               [15:12] bank 1 set id
+0x03C         SWAP_WAIT RW     [15:0] cycles a rule-3 beat may wait, 0 waits without limit
+0x040         SAT_IN  RO/WC    vectors with a saturated input sample
+0x044         SAT_ROT RO/WC    vectors with a saturation in normalization or rotation
+0x048         SAT_LLR RO/WC    vectors with a clipped LLR
+0x04C         CSI_CLAMP RO/WC  tones whose sigma was clamped
+0x050         RANK    RO/WC    tones with a pivot below the rank threshold
+0x054         ERR_VEC RO/WC    error vectors
+============= ======= ======== ============================================================
+
+Reset values are MODE 0, MODULATION 0x249 (QPSK on every stream), LLR
+0x7F10 (SCALE 1.0, CLIP 127), IRQ_ENABLE 0, SWAP_WAIT 0, and zero for status
+and counters. The active set resets to the pending reset values.
+
+Counters are 32 bits and stop at 2^32 - 1. A write of any value with any
+strobe to a counter clears it. A count in the same cycle as the clearing
+write is lost.
+
+**Mode sets.** MODE, MODULATION and LLR form the pending set. Writing 1 to
+COMMIT arms it. When a ``sop`` beat is admitted while the set is armed, the
+whole pending set becomes active for that vector and every later one, and the
+set disarms. A write to MODE, MODULATION or LLR while armed completes with
+``PSLVERR`` and changes nothing. DET = 3, any modulation code 7 and CLIP = 0
+are illegal. DET = 2 is refused with ``PSLVERR`` in this build, because the
+tree search is not built. A modulation field of a stream at or above the
+vector's ``nss`` is not used.
+
+**Status bits.** Writing 1 clears a bit. An event in the same cycle as the
+clearing write leaves the bit set. ``irq`` is high while any bit is set
+together with its enable, and follows the register with one cycle of delay.
+
+=== ================ ==================================================
+bit name             set by
+=== ================ ==================================================
+0   CSI_RANGE        ``s_csi`` tone index out of range
+1   CSI_TONE         tone index changed inside a tone
+2   CSI_FRAME        ``tlast`` inside a tone, or geometry or set id changed inside a set
+3   CSI_NRX          ``nrx`` smaller than ``nss``
+4   RX_ERR_VEC       an error vector was admitted
+5   SET_DISCARD      a ready set was discarded
+6   RX_FLAG          ``sop`` or ``swap`` not on the first beat of a symbol
+7   SAT              a count in SAT_IN, SAT_ROT or SAT_LLR
+8   SIGMA_CLAMP      a sigma was clamped
+9   RANK             a pivot below the rank threshold
+10  SWAP_GIVEUP      a rule-3 wait ended with an error vector
+=== ================ ==================================================
+
+Requests that meet
+------------------
+
+===================================================== =====================================================
+meeting                                               outcome
+===================================================== =====================================================
+COMMIT write and an admitted ``sop`` in one cycle      the ``sop`` applies the set as it was armed at the
+                                                      start of the cycle, the write arms for the next ``sop``
+write to MODE, MODULATION or LLR while armed          ``PSLVERR``, no change
+STATUS write of 1 and a new event on that bit         bit stays set
+counter clear and a count in one cycle                counter reads 0 afterwards
+credit return and admission in one cycle              admission sees the count at the start of the cycle
+set completion and a swap naming that set             the swap sees the bank as writing and the beat waits
+                                                      under rule 3 or is an error vector under rule 4
+``discard`` and a swap in one cycle                   the swap takes its bank, the other ready bank is freed
+rule-3 discard and a claim in one cycle               the claim sees the bank state at the start of the cycle
+                                                      and can take the freed bank from the next cycle
+drain completion and a claim in one cycle             as above, from the next cycle
+two beats in adjacent cycles                          never, ``s_rx_tready`` is low after a transfer
+===================================================== =====================================================
+
+Reset
+-----
+
+``rst_n`` low for one or more cycles clears every control register, counter,
+status bit, bank state, written map and mode register, and drops every vector
+in flight and every unfinished channel set. Credits return to 64 and no set
+is reading. While ``rst_n`` is low and in the first cycle after it rises,
+``s_csi_tready``, ``s_rx_tready``, ``m_llr_tvalid`` and ``s_apb_pready`` are
+low. The next cycle is the first that can accept a transfer. Memories are
+not reset, and no output depends on them until they are written. There is
+one reset domain.
+
+Tree search lanes
+-----------------
+
+The K-best detector is not built in this release. When it is, it uses the
+same ``m_llr`` packing and the record fields above, including ``isig2``, and
+its latency constant is the tree value in the table above.
