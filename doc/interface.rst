@@ -133,17 +133,22 @@ tone carries column c of H. Receive lanes at or above ``nrx`` and columns at
 or above ``nss`` are taken as zero. The noise variance of a tone is the one
 on its first beat.
 
-``s_csi`` accepts at most one beat per cycle, and the first beat of a tone no
-earlier than four cycles after the first beat of the previous tone.
+``s_csi`` accepts at most one beat per cycle. The first beat of a tone is
+accepted no earlier than four cycles after the first beat of the previous
+tone, and a beat that completes a tone or carries ``tlast`` no earlier than
+four cycles after the previous such beat. ``s_csi_tready`` may depend on
+``tuser`` and ``tlast`` of the presented beat.
 
 The first beat of a set claims a free bank, bank 0 before bank 1. While no
 bank is free, ``s_csi_tready`` is low for that beat. The claim clears the
 bank's written map and records ``nss``, ``nrx`` and the set id with the bank.
 When the last record of the set has been written the bank becomes ready.
-A set whose tones were all dropped still becomes ready.
+A set whose tones were all dropped still becomes ready. A tone index that
+repeats within a set overwrites the earlier record.
 
 While the first beat of a set is presented with ``discard`` set, every ready
-bank is freed and the set-discard status bit is set. This happens whether or
+bank is freed and, if one was, status bit ``SET_DISCARD`` is set.
+``discard`` on any other beat is ignored. This happens whether or
 not a bank is free and before the claim, which sees bank states as they were
 at the start of the cycle. A bank that ``s_rx`` takes by a swap in the same
 cycle is not freed.
@@ -153,7 +158,8 @@ Framing errors are handled as follows.
 ========================================== ==========================================
 condition                                  action
 ========================================== ==========================================
-tone index at or above ``BANK_TONES``      beat dropped, its ``tlast`` still closes the
+tone index at or above ``BANK_TONES``      beat framed as usual but its tone is not
+                                           written, its ``tlast`` still closes the
                                            set, status bit ``CSI_RANGE``
 tone index changes before ``nss`` beats    unfinished tone dropped, this beat starts a
                                            tone, status bit ``CSI_TONE``
@@ -176,8 +182,9 @@ otherwise the number of left shifts that bring m into [2^14, 2^15), which is
 The noise is scaled to the normalized channel and its square root is taken.
 With N = M << (20 + 2e - E), where M and E are the noise-variance mantissa
 and exponent, sigma is ``isqrt(N)`` in Q1.16 (17 bits, unsigned). When N is
-2^34 or more, sigma is clamped to 2^17 - 1, the tone's clamp flag is set, the
-``CSI_CLAMP`` counter counts the tone and status bit ``SIGMA_CLAMP`` is set.
+2^34 or more, sigma is clamped to 2^17 - 1 and the tone's clamp flag is set.
+A written tone with the flag counts in ``CSI_CLAMP`` and sets status bit
+``SIGMA_CLAMP``.
 
 QR decomposition
 ----------------
@@ -312,8 +319,8 @@ R ``clamp``      853     1
 ================ ======= =======================================================
 
 The record is not visible at the ports. It is given because every LLR
-depends on it bit for bit. The ``RANK`` counter counts tones with any rank
-flag among their present streams and sets status bit ``RANK``.
+depends on it bit for bit. The ``RANK`` counter counts written tones with any
+rank flag among their present streams, which also set status bit ``RANK``.
 
 Received vectors
 ----------------
@@ -330,8 +337,8 @@ once in ``SAT_IN`` if any I or Q sample of a lane below ``nrx`` has magnitude
 **Normalization and rotation.** ``yn[r] = sat(y[r] << (exp + 1), 20)`` in
 Q4.16, and ``yr[i] = sat(rnd(sum over r of qh[i][r] * yn[r], 16), 20)``.
 Then ``yt[i] = sat(rnd(yr[i] * rinv[i], 16), 20)``, complex times real. The
-vector counts once in ``SAT_ROT`` if any saturation of yn, yr or yt changed a
-value.
+vector counts once in ``SAT_ROT`` if a saturation changed a value of yn on a
+lane below ``nrx``, or of yr or yt on a sorted stream below ``nss``.
 
 **Per-stream constants.** Sorted stream i has the modulation of original
 stream ``perm[i]``. The tables hold, per modulation, a = 1 / sqrt(n) for the
@@ -385,7 +392,8 @@ bit 1. Then
 * ``llr = min(C, max(-C, v))`` with C the ``CLIP`` field.
 
 A positive LLR favours a 0 bit. The vector counts once in ``SAT_LLR`` if any
-of its LLRs had |v| > C. Status bit ``SAT`` is set by any count in
+of its LLRs had |v| > C. Error vectors count in none of ``SAT_IN``,
+``SAT_ROT`` and ``SAT_LLR``. Status bit ``SAT`` is set by any count in
 ``SAT_IN``, ``SAT_ROT`` or ``SAT_LLR``.
 
 **Packing.** Streams are packed in original order, stream 0 first, for
@@ -438,7 +446,9 @@ holds the set id, ``nss`` and ``nrx`` of its set. At most one bank is
 reading. Every ``s_rx`` beat names a set id X. A beat is first of its symbol
 when it is the first beat after reset, follows a ``tlast`` beat, or has
 ``sop`` set. ``sop`` on a beat that does not follow a ``tlast`` beat (or
-reset) sets status bit ``RX_FLAG`` and is still applied. ``swap`` on a beat
+reset) sets status bit ``RX_FLAG`` and is still applied. An admitted ``sop``
+beat applies the armed set also when it becomes an error vector, and the
+``m_llr`` beat of every vector carries its ``s_rx`` ``sop`` bit. ``swap`` on a beat
 that is not first of its symbol is ignored and sets ``RX_FLAG``.
 
 The rules are applied in this order, on the state at the start of the cycle.
@@ -446,15 +456,19 @@ The rules are applied in this order, on the state at the start of the cycle.
 1. X is the set of the reading bank. The beat is admitted against that bank.
 2. The beat is first of its symbol and a ready bank holds X. That bank becomes
    reading, the previous reading bank becomes draining, and the beat is
-   admitted against the new reading bank.
+   admitted against the new reading bank. When both banks are ready with X,
+   bank 0 is taken.
 3. The beat is first of its symbol, has ``swap`` set, and no bank holds X as
    ready or reading. The beat waits. While it waits, a ready bank whose set
    id Y is older than X, meaning (X - Y) mod 16 is 1 to 8, is freed and sets
    ``SET_DISCARD``. The wait ends with the beat admitted as an error vector
    and status bit ``SWAP_GIVEUP`` set when a ready bank holds a newer set
    ((Y - X) mod 16 is 1 to 7), or when ``SWAP_WAIT`` is not zero and the beat
-   has been presented for ``SWAP_WAIT`` cycles. The waiting cycles count
-   from the first cycle the beat is presented while the wait applies.
+   has waited ``SWAP_WAIT`` cycles. A beat first presented under the wait in
+   cycle t0 can give up from cycle t0 + ``SWAP_WAIT`` on. The count runs in
+   every cycle the beat is presented under rule 3, also when another
+   condition holds ``s_rx_tready`` low, and restarts when ``tvalid`` drops
+   or rule 3 stops applying. Discards also happen in those cycles.
 4. Otherwise the beat is admitted as an error vector.
 
 A beat admitted under rule 1 or 2 is also an error vector when its tone is
@@ -471,9 +485,10 @@ Registers
 
 Registers are 32 bits wide at word addresses. ``PREADY`` is high in every
 access phase, except while ``rst_n`` is low and in the first cycle after it
-rises, where the access waits. Unmapped addresses, writes to read-only
-registers and illegal field values complete with ``PSLVERR`` and change
-nothing. Byte strobes apply to writable registers. Reserved bits read 0.
+rises, where the access waits. Unmapped or unaligned addresses, writes to
+read-only registers and illegal field values complete with ``PSLVERR`` and
+change nothing, and such reads return 0. Byte strobes apply to writable
+registers, and legality is checked on the merged value. Reserved bits read 0.
 
 ============= ======= ======== ============================================================
 address       name    access   fields
@@ -492,7 +507,8 @@ address       name    access   fields
 0x030         STATUS  RW1C     sticky bits, see below
 0x034         IRQ_ENABLE RW    one enable per status bit
 0x038         BANK    RO       [2:0] bank 0 state, [7:4] bank 0 set id, [10:8] bank 1 state,
-                               [15:12] bank 1 set id
+                               [15:12] bank 1 set id. A free bank keeps the id of its last
+                               set, 0 after reset.
 0x03C         SWAP_WAIT RW     [15:0] cycles a rule-3 beat may wait, 0 waits without limit
 0x040         SAT_IN  RO/WC    vectors with a saturated input sample
 0x044         SAT_ROT RO/WC    vectors with a saturation in normalization or rotation
@@ -507,14 +523,15 @@ Reset values are MODE 0, MODULATION 0x249 (QPSK on every stream), LLR
 and counters. The active set resets to the pending reset values.
 
 Counters are 32 bits and stop at 2^32 - 1. A write of any value with any
-strobe to a counter clears it. A count in the same cycle as the clearing
+strobe, also none, to a counter clears it. A count in the same cycle as the clearing
 write is lost.
 
 **Mode sets.** MODE, MODULATION and LLR form the pending set. Writing 1 to
 COMMIT arms it. When a ``sop`` beat is admitted while the set is armed, the
 whole pending set becomes active for that vector and every later one, and the
 set disarms. A write to MODE, MODULATION or LLR while armed completes with
-``PSLVERR`` and changes nothing. DET = 3, any modulation code 7 and CLIP = 0
+``PSLVERR`` and changes nothing, whatever its strobes. COMMIT and CANCEL
+written together leave the set disarmed. DET = 3, any modulation code 7 and CLIP = 0
 are illegal. DET = 2 is refused with ``PSLVERR`` in this build, because the
 tree search is not built. A modulation field of a stream at or above the
 vector's ``nss`` is not used.

@@ -1,0 +1,34 @@
+RTL_F      := rtl/hl_mimo.f
+SIM_F      := rtl/hl_mimo_sim.f
+BUILD      := build
+JOBS       ?= $(shell nproc)
+ONLY       ?=
+export TMPDIR ?= /tmp
+
+.PHONY: all lint test elab check clean
+
+all: lint test elab
+
+check: lint test elab
+
+# LINT
+# Both shipped builds are linted: full size and the 256-tone layout build.
+lint:
+	verilator --lint-only -Wall -Irtl/include -f $(SIM_F) syn/lint_waivers.vlt --top-module hl_mimo
+	verilator --lint-only -Wall -Irtl/include -f $(SIM_F) syn/lint_waivers.vlt --top-module hl_mimo -GBANK_TONES=256
+	slang --quiet -Irtl/include -f $(SIM_F) --top hl_mimo
+	slang --quiet -Irtl/include -f $(SIM_F) --top hl_mimo -G BANK_TONES=256
+	@echo "lint: clean"
+
+# TESTS
+test:
+	python3 scripts/run_tests.py --jobs $(JOBS) $(if $(ONLY),--only '$(ONLY)')
+
+# ELABORATION
+elab:
+	@mkdir -p $(BUILD)/elab
+	yosys -q -l $(BUILD)/elab/elab.log -c syn/elab.tcl
+	@echo "elab: clean"
+
+clean:
+	rm -rf $(BUILD)

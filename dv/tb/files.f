@@ -1,0 +1,18 @@
++incdir+rtl/include
++incdir+dv/model
+-y rtl
+-y rtl/mem
+-y rtl/sim
++libext+.v
+dv/tb/hl_check_pkg.sv
+dv/tb/hl_tb_if.sv
+dv/model/hl_model_pkg.sv
+dv/tb/hl_tb_pkg.sv
+dv/tb/hl_tests.sv
+dv/checkers/hl_axis_checker.sv
+dv/checkers/hl_mimo_checker.sv
+dv/checkers/hl_out_checker.sv
+dv/checkers/hl_apb_checker.sv
+dv/checkers/hl_tbuf_checker.sv
+dv/checkers/hl_bind.sv
+dv/tb/tb_hl_mimo.sv

@@ -1,0 +1,4 @@
++incdir+rtl/include
+rtl/hl_ctl.v
+dv/checkers/hl_apb_checker.sv
+dv/unit/ctl/tb_ctl.sv

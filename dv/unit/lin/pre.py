@@ -1,0 +1,271 @@
+import os
+import random
+import sys
+
+SEED = 7121
+COUNT = 12000
+
+# CONTEXT AND RECORD LAYOUT
+CTX_W = 61
+CTX_ERR = 13
+CTX_MW = 16
+CTX_NSS = 48
+CTX_SATR = 60
+MW_MOD = 5
+MW_SCALE = 17
+MW_CLIP = 25
+RGRP_W = 854
+RDIAG = 0
+RTIL = 80
+RINV = 320
+SINR_M = 416
+UNB_M = 512
+SINR_S = 608
+UNB_S = 704
+ISIG2 = 800
+SIGMA = 824
+PERM = 841
+RANK = 849
+CLAMP = 853
+PAIRS = [(0, 1), (0, 2), (0, 3), (1, 2), (1, 3), (2, 3)]
+
+# modulation: A (Q1.16), IA (Q7.10), A2 (Q1.24), PAM size
+TABLE = [
+    (65536, 1024, 16777216, 2),
+    (46341, 1448, 8388608, 2),
+    (20724, 3238, 1677722, 4),
+    (10112, 6636, 399458, 8),
+    (5026, 13351, 98690, 16),
+    (2510, 26742, 24600, 32),
+    (1254, 53503, 6146, 64),
+]
+
+
+def rnd(x, s):
+    return (x + (1 << (s - 1))) >> s
+
+
+def sat(x, w):
+    m = (1 << (w - 1)) - 1
+    return max(-m, min(m, x))
+
+
+def usat(x, w):
+    return max(0, min((1 << w) - 1, x))
+
+
+def to_bits(x, w):
+    return x & ((1 << w) - 1)
+
+
+def cmul(a, b):
+    return (a[0] * b[0] - a[1] * b[1], a[0] * b[1] + a[1] * b[0])
+
+
+# REFERENCE MODEL
+def detect(vec):
+    nss = vec["nss"]
+    perm = vec["perm"]
+    sic = vec["det"] == 1
+    mods = [vec["mods"][perm[i]] for i in range(4)]
+    yt = []
+    yt_sat = False
+    for i in range(4):
+        parts = []
+        for part in vec["yr"][i]:
+            full = rnd(part * vec["rinv"][i], 16)
+            value = sat(full, 20)
+            if value != full and i < nss:
+                yt_sat = True
+            parts.append(value)
+        yt.append(tuple(parts))
+    unb = vec["unb_s"] if sic else vec["unb_m"]
+    sinr = vec["sinr_s"] if sic else vec["sinr_m"]
+    gu = [usat(rnd(unb[i] * TABLE[mods[i]][1], 10), 26) for i in range(4)]
+    gl = [usat(rnd(sinr[i] * TABLE[mods[i]][2] * vec["scale"], 22), 24) for i in range(4)]
+    x = [None] * 4
+    s = [None] * 4
+    u = [(0, 0)] * 4
+    for i in range(nss - 1, -1, -1):
+        if sic:
+            acc = [0, 0]
+            for j in range(i + 1, nss):
+                r = vec["rtil"][(i, j)]
+                a = TABLE[mods[j]][0]
+                p = (sat(rnd(r[0] * a, 16), 20), sat(rnd(r[1] * a, 16), 20))
+                term = cmul(p, s[j])
+                acc[0] += term[0]
+                acc[1] += term[1]
+            x[i] = (sat(yt[i][0] - acc[0], 20), sat(yt[i][1] - acc[1], 20))
+        else:
+            acc = [0, 0]
+            for j in range(i + 1, nss):
+                term = cmul(vec["rtil"][(i, j)], x[j])
+                acc[0] += term[0]
+                acc[1] += term[1]
+            x[i] = (sat(yt[i][0] - rnd(acc[0], 16), 20), sat(yt[i][1] - rnd(acc[1], 16), 20))
+        u[i] = tuple(sat(rnd(part * gu[i], 22), 18) for part in x[i])
+        pam = TABLE[mods[i]][3]
+        dec = [min(pam - 1, max(-(pam - 1), 2 * (part >> 11) + 1)) for part in u[i]]
+        if mods[i] == 0:
+            dec[1] = 0
+        s[i] = tuple(dec)
+    flag = (vec["satr"] or yt_sat) and not vec["err"]
+    return u, gl, flag
+
+
+# STIMULUS
+def spread(rng, width, signed):
+    bits = rng.randint(0, width - 1 if signed else width)
+    mag = rng.getrandbits(bits) if bits else 0
+    if signed and rng.random() < 0.5:
+        mag = -mag
+    return mag
+
+
+def random_vector(rng, index):
+    vec = {}
+    vec["nss"] = rng.randint(1, 4)
+    vec["det"] = rng.randint(0, 1)
+    style = rng.random()
+    if style < 0.3:
+        mod = rng.randint(0, 6)
+        vec["mods"] = [mod] * 4
+    else:
+        vec["mods"] = [rng.randint(0, 6) for _ in range(4)]
+    vec["scale"] = rng.choice([0, 1, 16, 255, rng.randint(0, 255), rng.randint(0, 255)])
+    vec["clip"] = rng.choice([1, 127, rng.randint(1, 127)])
+    vec["err"] = rng.random() < 0.08
+    vec["satr"] = rng.random() < 0.1
+    perm = list(range(4))
+    rng.shuffle(perm)
+    vec["perm"] = perm
+    edge = rng.random() < 0.1
+    full = 1 << 19
+    if edge:
+        pick = lambda: rng.choice([full - 1, -(full - 1), -full, 0, 1, -1])
+        vec["yr"] = [(pick(), pick()) for _ in range(4)]
+        vec["rtil"] = {pair: (pick(), pick()) for pair in PAIRS}
+        vec["rinv"] = [rng.choice([0, 1, (1 << 24) - 1, 1 << 16]) for _ in range(4)]
+        vec["unb_m"] = [rng.choice([0, (1 << 24) - 1, 1 << 16]) for _ in range(4)]
+        vec["unb_s"] = [rng.choice([0, (1 << 24) - 1, 1 << 16]) for _ in range(4)]
+        vec["sinr_m"] = [rng.choice([0, (1 << 24) - 1, 1024]) for _ in range(4)]
+        vec["sinr_s"] = [rng.choice([0, (1 << 24) - 1, 1024]) for _ in range(4)]
+    elif rng.random() < 0.5:
+        lattice_values(rng, vec)
+    else:
+        vec["yr"] = [(spread(rng, 20, True), spread(rng, 20, True)) for _ in range(4)]
+        vec["rtil"] = {pair: (spread(rng, 20, True), spread(rng, 20, True)) for pair in PAIRS}
+        vec["rinv"] = [spread(rng, 24, False) for _ in range(4)]
+        vec["unb_m"] = [spread(rng, 24, False) for _ in range(4)]
+        vec["unb_s"] = [spread(rng, 24, False) for _ in range(4)]
+        vec["sinr_m"] = [spread(rng, 24, False) for _ in range(4)]
+        vec["sinr_s"] = [spread(rng, 24, False) for _ in range(4)]
+    vec["other"] = rng.getrandbits(CTX_W)
+    vec["rdiag"] = [rng.getrandbits(20) for _ in range(4)]
+    vec["tail"] = rng.getrandbits(24 + 17 + 5)
+    return vec
+
+
+def lattice_values(rng, vec):
+    # Received values near a transmitted lattice point, so that decisions and
+    # LLRs fall inside the constellation.
+    mods = [vec["mods"][vec["perm"][i]] for i in range(4)]
+    sym = []
+    for i in range(4):
+        pam = TABLE[mods[i]][3]
+        sym.append([TABLE[mods[i]][0] * (2 * rng.randrange(pam) - pam + 1) for _ in range(2)])
+    vec["rtil"] = {pair: (rng.randint(-1 << 17, 1 << 17), rng.randint(-1 << 17, 1 << 17))
+                   for pair in PAIRS}
+    noise = rng.choice([0, 1 << 10, 1 << 13, 1 << 15])
+    vec["yr"] = []
+    for i in range(4):
+        part = [sym[i][0], sym[i][1]]
+        for j in range(i + 1, 4):
+            term = cmul(vec["rtil"][(i, j)], sym[j])
+            part[0] += term[0] >> 16
+            part[1] += term[1] >> 16
+        vec["yr"].append(tuple(sat(p + rng.randint(-noise, noise), 20) for p in part))
+    vec["rinv"] = [rng.randint(1 << 15, 1 << 17) if rng.random() < 0.2 else 1 << 16
+                   for _ in range(4)]
+    for key in ("unb_m", "unb_s"):
+        vec[key] = [(1 << 16) + rng.randint(0, 1 << 15) for _ in range(4)]
+    for key in ("sinr_m", "sinr_s"):
+        vec[key] = [rng.randint(1 << 10, 1 << 20) for _ in range(4)]
+
+
+def pack_ctx(vec):
+    ctx = vec["other"]
+    ctx &= ~(1 << CTX_ERR) & ~(1 << CTX_SATR)
+    ctx &= ~(((1 << 32) - 1) << CTX_MW) & ~(3 << CTX_NSS)
+    mw = vec["det"]
+    for s, mod in enumerate(vec["mods"]):
+        mw |= mod << (MW_MOD + 3 * s)
+    mw |= vec["scale"] << MW_SCALE
+    mw |= vec["clip"] << MW_CLIP
+    mw |= ((vec["other"] >> 2) & 7) << 2
+    ctx |= mw << CTX_MW
+    ctx |= (vec["nss"] - 1) << CTX_NSS
+    ctx |= int(vec["err"]) << CTX_ERR
+    ctx |= int(vec["satr"]) << CTX_SATR
+    return ctx
+
+
+def pack_rgrp(vec):
+    word = 0
+    for i in range(4):
+        word |= vec["rdiag"][i] << (RDIAG + 20 * i)
+        word |= vec["rinv"][i] << (RINV + 24 * i)
+        word |= vec["sinr_m"][i] << (SINR_M + 24 * i)
+        word |= vec["unb_m"][i] << (UNB_M + 24 * i)
+        word |= vec["sinr_s"][i] << (SINR_S + 24 * i)
+        word |= vec["unb_s"][i] << (UNB_S + 24 * i)
+        word |= vec["perm"][i] << (PERM + 2 * i)
+    for n, pair in enumerate(PAIRS):
+        r = vec["rtil"][pair]
+        word |= (to_bits(r[0], 20) | to_bits(r[1], 20) << 20) << (RTIL + 40 * n)
+    tail = vec["tail"]
+    word |= (tail & ((1 << 24) - 1)) << ISIG2
+    word |= ((tail >> 24) & ((1 << 17) - 1)) << SIGMA
+    word |= ((tail >> 41) & 15) << RANK
+    word |= ((tail >> 45) & 1) << CLAMP
+    return word
+
+
+def pack_yr(vec):
+    word = 0
+    for i in range(4):
+        word |= (to_bits(vec["yr"][i][0], 20) | to_bits(vec["yr"][i][1], 20) << 20) << (40 * i)
+    return word
+
+
+def main():
+    out = sys.argv[1]
+    os.makedirs(out, exist_ok=True)
+    rng = random.Random(SEED)
+    stim = []
+    expect = []
+    for index in range(COUNT):
+        vec = random_vector(rng, index)
+        u, gl, flag = detect(vec)
+        word = pack_ctx(vec) | pack_yr(vec) << CTX_W | pack_rgrp(vec) << (CTX_W + 160)
+        stim.append("%0269x" % word)
+        uword = 0
+        glword = 0
+        for i in range(4):
+            uword |= (to_bits(u[i][0], 18) | to_bits(u[i][1], 18) << 18) << (36 * i)
+            glword |= gl[i] << (24 * i)
+        permword = sum(p << (2 * i) for i, p in enumerate(vec["perm"]))
+        mask = (1 << vec["nss"]) - 1
+        exp = uword | glword << 144 | permword << 240 | mask << 248 | int(flag) << 252
+        expect.append("%064x" % exp)
+    with open(os.path.join(out, "lin_stim.hex"), "w") as handle:
+        handle.write("\n".join(stim) + "\n")
+    with open(os.path.join(out, "lin_expect.hex"), "w") as handle:
+        handle.write("\n".join(expect) + "\n")
+    with open(os.path.join(out, "lin_count.txt"), "w") as handle:
+        handle.write("%d\n" % COUNT)
+
+
+if __name__ == "__main__":
+    main()

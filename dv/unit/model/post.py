@@ -1,0 +1,325 @@
+import math
+import os
+import sys
+
+GAIN = 10188014
+PAM = [2, 2, 4, 8, 16, 32, 64]
+CONST_A = [65536, 46341, 20724, 10112, 5026, 2510, 1254]
+CONST_IA = [1024, 1448, 3238, 6636, 13351, 26742, 53503]
+CONST_A2 = [16777216, 8388608, 1677722, 399458, 98690, 24600, 6146]
+
+
+# NOTATION
+def rnd(x, s):
+    return (x + (1 << (s - 1))) >> s
+
+
+def sat(x, w):
+    lim = (1 << (w - 1)) - 1
+    return max(-lim, min(lim, x))
+
+
+def usat(x, w):
+    return max(0, min((1 << w) - 1, x))
+
+
+def rcp(p, x, w):
+    top = (1 << w) - 1
+    return top if x == 0 else min(top, (1 << p) // x)
+
+
+def field(value, lsb, width, signed=False):
+    v = (value >> lsb) & ((1 << width) - 1)
+    if signed and v >> (width - 1):
+        v -= 1 << width
+    return v
+
+
+def sample(value, index):
+    v = field(value, 16 * index, 16, True)
+    return -32767 if v == -32768 else v
+
+
+# NORMALIZATION
+def normalize(h_raw, nvar, nss, nrx):
+    v = [0] * 32
+    for c in range(4):
+        for r in range(4):
+            for part in range(2):
+                k = (4 * c + r) * 2 + part
+                v[k] = sample(h_raw, k) if c < nss and r < nrx else 0
+    largest = max(abs(x) for x in v)
+    if largest == 0:
+        e = 15
+    else:
+        e = 0
+        while largest << e < 1 << 14:
+            e += 1
+    h_norm = 0
+    for k in range(32):
+        h_norm |= ((v[k] << e) & 0xFFFF) << (16 * k)
+    n = (nvar & 0xFFF) << (20 + 2 * e - (nvar >> 12))
+    if n >= 1 << 34:
+        return h_norm, e, (1 << 17) - 1, 1
+    return h_norm, e, math.isqrt(n), 0
+
+
+# CORDIC
+def comp(v):
+    return rnd(v * GAIN, 24)
+
+
+def vectoring(x, y):
+    flip = x < 0
+    if flip:
+        x, y = -x, -y
+    dirs = []
+    for i in range(18):
+        d = y < 0
+        dirs.append(d)
+        if d:
+            x, y = x - (y >> i), y + (x >> i)
+        else:
+            x, y = x + (y >> i), y - (x >> i)
+    return comp(x), (flip, dirs)
+
+
+def rotation(u, v, op):
+    flip, dirs = op
+    if flip:
+        u, v = -u, -v
+    for i, d in enumerate(dirs):
+        if d:
+            u, v = u - (v >> i), v + (u >> i)
+        else:
+            u, v = u + (v >> i), v - (u >> i)
+    return comp(u), comp(v)
+
+
+# SORTED QR
+def sorted_qr(h_norm, sigma, nss):
+    a = [[[0, 0] for _ in range(4)] for _ in range(8)]
+    b = [[[0, 0] for _ in range(4)] for _ in range(8)]
+    for r in range(4):
+        for c in range(4):
+            a[r][c] = [field(h_norm, (4 * c + r) * 32, 16, True) << 7,
+                       field(h_norm, (4 * c + r) * 32 + 16, 16, True) << 7]
+        b[r][r] = [1 << 22, 0]
+    for c in range(4):
+        a[4 + c][c] = [sigma << 6, 0]
+
+    def sq(v):
+        return (v * v) >> 16
+
+    norm = [sq(sigma << 6) + sum(sq(a[r][c][0]) + sq(a[r][c][1]) for r in range(4)) for c in range(4)]
+    left = [0, 1, 2, 3]
+    perm = []
+    for k in range(4):
+        present = [c for c in left if c < nss]
+        if present:
+            p = min(present, key=lambda c: (norm[c], c))
+        else:
+            p = min(left)
+        perm.append(p)
+        others = [c for c in left if c != p]
+
+        rows = list(range(k, 4)) + [4 + perm[j] for j in range(k)]
+        for row in rows:
+            x, op = vectoring(a[row][p][0], a[row][p][1])
+            a[row][p] = [x, 0]
+            for c in others:
+                a[row][c] = list(rotation(a[row][c][0], a[row][c][1], op))
+            for c in range(4):
+                b[row][c] = list(rotation(b[row][c][0], b[row][c][1], op))
+
+        for row in list(range(k + 1, 4)) + [4 + perm[j] for j in range(k + 1)]:
+            x, op = vectoring(a[k][p][0], a[row][p][0])
+            a[k][p] = [x, 0]
+            a[row][p] = [0, 0]
+            for mat, cols in ((a, others), (b, range(4))):
+                for c in cols:
+                    for part in range(2):
+                        mat[k][c][part], mat[row][c][part] = rotation(mat[k][c][part], mat[row][c][part], op)
+
+        left = others
+        for c in left:
+            norm[c] -= sq(a[k][c][0]) + sq(a[k][c][1])
+    return a, b, perm
+
+
+# CHANNEL RECORD
+def record(h_norm, sigma, e, nss, clamp):
+    a, b, perm = sorted_qr(h_norm, sigma, nss)
+    q = 0
+    for i in range(4):
+        for r in range(4):
+            q |= (sat(rnd(b[i][r][0], 6), 18) & 0x3FFFF) << ((4 * i + r) * 36)
+            q |= (sat(rnd(b[i][r][1], 6), 18) & 0x3FFFF) << ((4 * i + r) * 36 + 18)
+    q |= e << 576
+
+    rdiag = [usat(rnd(a[i][perm[i]][0], 6), 19) for i in range(4)]
+    rinv = [rcp(32, x, 24) for x in rdiag]
+    rtil = {}
+    for i in range(4):
+        for j in range(i + 1, 4):
+            rtil[i, j] = [sat(rnd(sat(rnd(a[i][perm[j]][part], 6), 20) * rinv[i], 16), 20) for part in range(2)]
+    s = {}
+    for i in range(4):
+        s[i, i] = [sat(rnd(sigma * rinv[i], 16), 20), 0]
+    for j in range(4):
+        for i in range(j - 1, -1, -1):
+            re = sum(rtil[i, k][0] * s[k, j][0] - rtil[i, k][1] * s[k, j][1] for k in range(i + 1, j + 1))
+            im = sum(rtil[i, k][0] * s[k, j][1] + rtil[i, k][1] * s[k, j][0] for k in range(i + 1, j + 1))
+            s[i, j] = [sat(-rnd(re, 16), 20), sat(-rnd(im, 16), 20)]
+
+    def sinr(w):
+        return min((1 << 24) - 1, rcp(34, w, 32) - 1024)
+
+    def unb(w):
+        return rcp(40, (1 << 24) - w, 24)
+
+    g = 0
+    pair = 0
+    for i in range(4):
+        wm = min(1 << 24, sum(s[i, j][0] ** 2 + s[i, j][1] ** 2 for j in range(i, nss)) >> 8)
+        ws = min(1 << 24, (s[i, i][0] ** 2) >> 8)
+        g |= rdiag[i] << (20 * i)
+        g |= rinv[i] << (320 + 24 * i)
+        g |= sinr(wm) << (416 + 24 * i)
+        g |= unb(wm) << (512 + 24 * i)
+        g |= sinr(ws) << (608 + 24 * i)
+        g |= unb(ws) << (704 + 24 * i)
+        g |= perm[i] << (841 + 2 * i)
+        g |= int(rdiag[i] <= 256) << (849 + i)
+        for j in range(i + 1, 4):
+            g |= (rtil[i, j][0] & 0xFFFFF) << (80 + 40 * pair)
+            g |= (rtil[i, j][1] & 0xFFFFF) << (80 + 40 * pair + 20)
+            pair += 1
+    g |= rcp(40, sigma * sigma, 24) << 800
+    g |= sigma << 824
+    g |= clamp << 853
+    return q, g
+
+
+# DETECTION
+def llr(u, pam, b, gl, clip):
+    levels = [(2 * m - pam + 1, (m ^ (m >> 1)) >> b & 1) for m in range(pam)]
+    l0 = min((l for l, bit in levels if bit == 0), key=lambda l: abs(u - l * 1024))
+    l1 = min((l for l, bit in levels if bit == 1), key=lambda l: abs(u - l * 1024))
+    v = rnd((l0 - l1) * (2 * u - (l0 + l1) * 1024) * gl, 26)
+    return max(-clip, min(clip, v)), abs(v) > clip
+
+
+def detect(nss, nrx, det, modulation, scale, clip, q, g, y):
+    flags = [0, 0, 0]
+
+    def satr(x, w):
+        if sat(x, w) != x:
+            flags[1] = 1
+        return sat(x, w)
+
+    e = field(q, 576, 4)
+    yn = []
+    for r in range(4):
+        yr, yi = (sample(y, 2 * r), sample(y, 2 * r + 1)) if r < nrx else (0, 0)
+        if r < nrx and 32767 in (abs(yr), abs(yi)):
+            flags[0] = 1
+        yn.append((satr(yr << (e + 1), 20), satr(yi << (e + 1), 20)))
+    qh = [[(field(q, (4 * i + r) * 36, 18, True), field(q, (4 * i + r) * 36 + 18, 18, True)) for r in range(4)]
+          for i in range(4)]
+    rinv = [field(g, 320 + 24 * i, 24) for i in range(4)]
+    perm = [field(g, 841 + 2 * i, 2) for i in range(4)]
+    rtil = {}
+    pair = 0
+    for i in range(4):
+        for j in range(i + 1, 4):
+            rtil[i, j] = (field(g, 80 + 40 * pair, 20, True), field(g, 80 + 40 * pair + 20, 20, True))
+            pair += 1
+    base_sinr, base_unb = (608, 704) if det == 1 else (416, 512)
+
+    yt, code, gu, gl = [], [], [], []
+    for i in range(nss):
+        re = sum(qh[i][r][0] * yn[r][0] - qh[i][r][1] * yn[r][1] for r in range(4))
+        im = sum(qh[i][r][0] * yn[r][1] + qh[i][r][1] * yn[r][0] for r in range(4))
+        yr = (satr(rnd(re, 16), 20), satr(rnd(im, 16), 20))
+        yt.append((satr(rnd(yr[0] * rinv[i], 16), 20), satr(rnd(yr[1] * rinv[i], 16), 20)))
+        code.append((modulation >> (3 * perm[i])) & 7)
+        gu.append(usat(rnd(field(g, base_unb + 24 * i, 24) * CONST_IA[code[i]], 10), 26))
+        gl.append(usat(rnd(field(g, base_sinr + 24 * i, 24) * CONST_A2[code[i]] * scale, 22), 24))
+
+    x, u, s = {}, {}, {}
+    for i in range(nss - 1, -1, -1):
+        if det == 1:
+            re = im = 0
+            for j in range(i + 1, nss):
+                p = [sat(rnd(rtil[i, j][part] * CONST_A[code[j]], 16), 20) for part in range(2)]
+                re += p[0] * s[j][0] - p[1] * s[j][1]
+                im += p[0] * s[j][1] + p[1] * s[j][0]
+            x[i] = (sat(yt[i][0] - re, 20), sat(yt[i][1] - im, 20))
+        else:
+            re = sum(rtil[i, j][0] * x[j][0] - rtil[i, j][1] * x[j][1] for j in range(i + 1, nss))
+            im = sum(rtil[i, j][0] * x[j][1] + rtil[i, j][1] * x[j][0] for j in range(i + 1, nss))
+            x[i] = (sat(yt[i][0] - rnd(re, 16), 20), sat(yt[i][1] - rnd(im, 16), 20))
+        u[i] = [sat(rnd(x[i][part] * gu[i], 22), 18) for part in range(2)]
+        pam = PAM[code[i]]
+        decision = [min(pam - 1, max(-(pam - 1), 2 * (u[i][part] >> 11) + 1)) for part in range(2)]
+        s[i] = (decision[0], 0 if code[i] == 0 else decision[1])
+
+    lanes = []
+    for stream in range(nss):
+        i = perm.index(stream)
+        pam = PAM[code[i]]
+        for part in range(1 if code[i] == 0 else 2):
+            for b in range(int(math.log2(pam)) - 1, -1, -1):
+                value, clipped = llr(u[i][part], pam, b, gl[i], clip)
+                flags[2] |= clipped
+                lanes.append(value & 0xFF)
+    word = 0
+    for n, value in enumerate(lanes):
+        word |= value << (8 * n)
+    return word, flags
+
+
+def main():
+    path = os.path.join(sys.argv[1], "model_vectors.txt")
+    if not os.path.exists(path):
+        print("post.py: %s missing" % path)
+        return 1
+    counts = {"N": 0, "Q": 0, "D": 0}
+    mismatches = 0
+    for line in open(path):
+        f = line.split()
+        if not f:
+            continue
+        kind = f[0]
+        counts[kind] += 1
+        if kind == "N":
+            nss, nrx, nvar, h_raw = int(f[1]), int(f[2]), int(f[3], 16), int(f[4], 16)
+            want = normalize(h_raw, nvar, nss, nrx)
+            got = (int(f[5], 16), int(f[6]), int(f[7]), int(f[8]))
+        elif kind == "Q":
+            nss, sigma, e, clamp, h_norm = int(f[1]), int(f[2]), int(f[3]), int(f[4]), int(f[5], 16)
+            want = record(h_norm, sigma, e, nss, clamp)
+            got = (int(f[6], 16), int(f[7], 16))
+        else:
+            nss, nrx, det = int(f[1]), int(f[2]), int(f[3])
+            modulation, scale, clip = int(f[4], 16), int(f[5], 16), int(f[6], 16)
+            q, g, y = int(f[7], 16), int(f[8], 16), int(f[9], 16)
+            word, flags = detect(nss, nrx, det, modulation, scale, clip, q, g, y)
+            want = (word, flags[0], flags[1], int(flags[2]))
+            got = (int(f[10], 16), int(f[11]), int(f[12]), int(f[13]))
+        if want != got:
+            mismatches += 1
+            if mismatches <= 10:
+                print("MISMATCH %s line %d" % (kind, sum(counts.values())))
+                print("  model  %s" % (tuple(hex(v) if v > 9 else v for v in got),))
+                print("  python %s" % (tuple(hex(v) if v > 9 else v for v in want),))
+    print("post.py: %d normalizations, %d records, %d vectors, %d mismatches"
+          % (counts["N"], counts["Q"], counts["D"], mismatches))
+    if counts["N"] == 0 or counts["Q"] == 0 or counts["D"] == 0:
+        return 1
+    return 1 if mismatches else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

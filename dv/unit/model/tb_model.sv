@@ -1,0 +1,761 @@
+`include "hl_defs.vh"
+
+module tb_model;
+  import hl_model_pkg::*;
+
+  int failures = 0;
+  int checks = 0;
+
+  function automatic void check(bit ok, string what);
+    checks++;
+    if (!ok) begin
+      failures++;
+      if (failures <= 40) $display("ERROR %s", what);
+    end
+  endfunction
+
+  function automatic void check_eq(longint got, longint want, string what);
+    check(got == want, $sformatf("%s: got %0d, expected %0d", what, got, want));
+  endfunction
+
+  function automatic void check_near(longint got, longint want, longint tol, string what);
+    longint diff = got - want;
+    if (diff < 0) diff = -diff;
+    check(diff <= tol, $sformatf("%s: got %0d, expected %0d +- %0d", what, got, want, tol));
+  endfunction
+
+  // BEAT BUILDERS
+  function automatic bit [127:0] lanes4(int re[4], int im[4]);
+    bit [127:0] d;
+    for (int r = 0; r < 4; r++) begin
+      d[32*r +: 16] = 16'(re[r]);
+      d[32*r + 16 +: 16] = 16'(im[r]);
+    end
+    return d;
+  endfunction
+
+  function automatic bit [35:0] csi_user(int tone, bit [15:0] nvar, int nss, int nrx, int id, bit discard);
+    bit [35:0] u = '0;
+    u[`HL_CSI_TONE_LSB +: 11] = 11'(tone);
+    u[`HL_CSI_NVAR_LSB +: 16] = nvar;
+    u[`HL_CSI_NSS_LSB +: 2] = 2'(nss - 1);
+    u[`HL_CSI_NRX_LSB +: 2] = 2'(nrx - 1);
+    u[`HL_CSI_SET_LSB +: 4] = 4'(id);
+    u[`HL_CSI_DISCARD_BIT] = discard;
+    return u;
+  endfunction
+
+  function automatic bit [16:0] rx_user(int tone, bit sop, bit swap, int id);
+    bit [16:0] u = '0;
+    u[`HL_RX_TONE_LSB +: 11] = 11'(tone);
+    u[`HL_RX_SOP_BIT] = sop;
+    u[`HL_RX_SWAP_BIT] = swap;
+    u[`HL_RX_SET_LSB +: 4] = 4'(id);
+    return u;
+  endfunction
+
+  function automatic bit [15:0] bank_reg(int st0, int id0, int st1, int id1);
+    return {4'(id1), 1'b0, 3'(st1), 4'(id0), 1'b0, 3'(st0)};
+  endfunction
+
+  function automatic longint sext(bit [63:0] v, int w);
+    longint x = longint'(v & ((64'd1 << w) - 1));
+    if (v[w-1]) x -= longint'(1) <<< w;
+    return x;
+  endfunction
+
+  function automatic bit [31:0] rd(hl_model m, bit [11:0] addr);
+    bit [31:0] d;
+    bit err;
+    m.apb_read(addr, d, err);
+    return d;
+  endfunction
+
+  function automatic bit wr(hl_model m, bit [11:0] addr, bit [31:0] d, bit [3:0] strb = 4'hF);
+    bit err;
+    m.apb_write(addr, d, strb, err);
+    return err;
+  endfunction
+
+  function automatic int llr_lane(bit [383:0] d, int l);
+    return int'($signed(d[8*l +: 8]));
+  endfunction
+
+  // NOTATION OPERATORS
+  task automatic test_operators();
+    check_eq(rnd(5, 1), 3, "rnd(5,1)");
+    check_eq(rnd(-5, 1), -2, "rnd(-5,1)");
+    check_eq(rnd(-6, 2), -1, "rnd(-6,2)");
+    check_eq(sat(200, 8), 127, "sat high");
+    check_eq(sat(-200, 8), -127, "sat low");
+    check_eq(sat(-128, 8), -127, "sat most negative");
+    check_eq(usat(-3, 4), 0, "usat low");
+    check_eq(usat(20, 4), 15, "usat high");
+    check_eq(rcp(32, 65536, 24), 65536, "rcp one");
+    check_eq(rcp(32, 0, 24), 16777215, "rcp zero");
+    check_eq(rcp(32, 100, 24), 16777215, "rcp clamp");
+    check_eq(rcp(32, 3, 24), 16777215, "rcp small");
+    check_eq(rcp(32, 300, 24), 14316557, "rcp 300");
+    check_eq(isqrt(99), 9, "isqrt 99");
+    check_eq(isqrt(100), 10, "isqrt 100");
+    check_eq(isqrt((longint'(1) << 34) - 1), 131071, "isqrt top");
+    check_eq(decide(512, 4), 1, "decide 0.5");
+    check_eq(decide(-1, 4), -1, "decide just below 0");
+    check_eq(decide(9000, 4), 3, "decide clamp");
+    check_eq(decide(-2560, 16), -3, "decide -2.5");
+  endtask
+
+  // CORDIC
+  task automatic test_cordic();
+    longint x = 3 <<< 20, y = 4 <<< 20, u = 1 <<< 22, v = 0;
+    bit flip;
+    bit [17:0] dirs;
+    cordic_vector(x, y, flip, dirs);
+    check_near(x, 5 <<< 20, 4, "vectoring magnitude");
+    check_eq(flip, 0, "vectoring flip");
+    cordic_rotate(u, v, flip, dirs);
+    check_near(u, 2516582, 32, "rotation cosine");
+    check_near(v, -3355443, 32, "rotation sine");
+    x = -(3 <<< 20);
+    y = 4 <<< 20;
+    cordic_vector(x, y, flip, dirs);
+    check_eq(flip, 1, "vectoring pre-flip");
+    check_near(x, 5 <<< 20, 4, "flipped magnitude");
+  endtask
+
+  // NORMALIZATION
+  task automatic test_normalize(hl_model m);
+    bit [511:0] h = '0, hn;
+    bit [3:0]   e;
+    bit [16:0]  sigma;
+    bit         clamp;
+
+    h[0 +: 16] = 16'h1000;
+    h[16 +: 16] = 16'hF800;
+    h[(4*1 + 0)*32 +: 16] = 16'h7FFF;
+    h[(4*0 + 1)*32 +: 16] = 16'h7FFF;
+    m.tone_normalize(h, {4'd0, 12'd2}, 1, 1, hn, e, sigma, clamp);
+    check_eq(e, 2, "exponent of 0x1000");
+    check_eq(sext(hn[0 +: 16], 16), 16384, "normalized entry");
+    check_eq(sext(hn[16 +: 16], 16), -8192, "normalized imaginary");
+    check_eq(hn[(4*1 + 0)*32 +: 32], 0, "unused column zero");
+    check_eq(hn[(4*0 + 1)*32 +: 32], 0, "unused lane zero");
+    check_eq(sigma, 5792, "sigma of M=2 e=2");
+    check_eq(clamp, 0, "no clamp");
+
+    m.tone_normalize(h, {4'd0, 12'd4095}, 1, 1, hn, e, sigma, clamp);
+    check_eq(sigma, 131071, "clamped sigma");
+    check_eq(clamp, 1, "clamp flag");
+
+    h = '0;
+    h[(4*1 + 1)*32 + 16 +: 16] = 16'h8000;
+    m.tone_normalize(h, {4'd12, 12'd1}, 2, 2, hn, e, sigma, clamp);
+    check_eq(e, 0, "exponent of full scale");
+    check_eq(sext(hn[(4*1 + 1)*32 + 16 +: 16], 16), -32767, "most negative clamped");
+    check_eq(sigma, 16, "sigma of M=1 E=12");
+
+    h = '0;
+    m.tone_normalize(h, {4'd15, 12'd0}, 4, 4, hn, e, sigma, clamp);
+    check_eq(e, 15, "exponent of zero tone");
+    check_eq(sigma, 0, "zero noise");
+    m.tone_normalize(h, {4'd15, 12'd1}, 4, 4, hn, e, sigma, clamp);
+    check_eq(clamp, 1, "zero tone clamps any noise");
+  endtask
+
+  // DIAGONAL CHANNEL WITH SIGMA 0
+  task automatic test_diagonal(hl_model m);
+    int diag[4] = '{16'h4000, 16'h6000, 16'h5000, 16'h7000};
+    int perm_want[4] = '{0, 2, 1, 3};
+    bit [511:0] h = '0;
+    bit [579:0] q;
+    bit [853:0] g;
+    int n = 0;
+
+    for (int c = 0; c < 4; c++) h[(4*c + c)*32 +: 16] = 16'(diag[c]);
+    m.qr_record(h, 17'd0, 4'd5, 4, 1'b0, q, g);
+
+    for (int i = 0; i < 4; i++) begin
+      longint rd_value = longint'(g[`HL_RGRP_RDIAG_LSB + 20*i +: 20]);
+      check_eq(g[`HL_RGRP_PERM_LSB + 2*i +: 2], perm_want[i], $sformatf("diag perm[%0d]", i));
+      check_near(rd_value, 2 * diag[perm_want[i]], 1, $sformatf("diag rdiag[%0d]", i));
+      check_eq(g[`HL_RGRP_RINV_LSB + 24*i +: 24], rcp(32, rd_value, 24), $sformatf("diag rinv[%0d]", i));
+      check_eq(g[`HL_RGRP_RANK_LSB + i], 0, $sformatf("diag rank[%0d]", i));
+      check_eq(g[`HL_RGRP_SINRM_LSB + 24*i +: 24], 24'hFFFFFF, $sformatf("diag sinr_m[%0d]", i));
+      check_eq(g[`HL_RGRP_SINRS_LSB + 24*i +: 24], 24'hFFFFFF, $sformatf("diag sinr_s[%0d]", i));
+      check_eq(g[`HL_RGRP_UNBM_LSB + 24*i +: 24], 65536, $sformatf("diag unb_m[%0d]", i));
+      check_eq(g[`HL_RGRP_UNBS_LSB + 24*i +: 24], 65536, $sformatf("diag unb_s[%0d]", i));
+      for (int r = 0; r < 4; r++) begin
+        longint qre = sext(q[(4*i + r)*36 +: 18], 18);
+        longint qim = sext(q[(4*i + r)*36 + 18 +: 18], 18);
+        check_near(qre, (r == perm_want[i]) ? 65536 : 0, 2, $sformatf("diag qh[%0d][%0d] re", i, r));
+        check_near(qim, 0, 2, $sformatf("diag qh[%0d][%0d] im", i, r));
+      end
+    end
+    for (int k = 0; k < 6; k++) begin
+      check_near(sext(g[`HL_RGRP_RTIL_LSB + 40*k +: 20], 20), 0, 4, $sformatf("diag rtil %0d re", k));
+      check_near(sext(g[`HL_RGRP_RTIL_LSB + 40*k + 20 +: 20], 20), 0, 4, $sformatf("diag rtil %0d im", k));
+    end
+    check_eq(g[`HL_RGRP_ISIG2_LSB +: 24], 24'hFFFFFF, "diag isig2");
+    check_eq(g[`HL_RGRP_SIGMA_LSB +: 17], 0, "diag sigma");
+    check_eq(g[`HL_RGRP_CLAMP_BIT], 0, "diag clamp");
+    check_eq(q[`HL_QGRP_EXP_LSB +: 4], 5, "diag exponent");
+  endtask
+
+  // CRAFTED RECORD FOR LLR CASES
+  function automatic hl_record unit_record(longint sinr);
+    hl_record rec = new();
+    for (int i = 0; i < 4; i++) begin
+      for (int r = 0; r < 4; r++) begin
+        rec.qh_re[i][r] = (i == r) ? 65536 : 0;
+        rec.qh_im[i][r] = 0;
+        rec.rtil_re[i][r] = 0;
+        rec.rtil_im[i][r] = 0;
+      end
+      rec.rdiag[i] = 65536;
+      rec.rinv[i] = 65536;
+      rec.rank[i] = 0;
+      rec.sinr_m[i] = sinr;
+      rec.sinr_s[i] = sinr;
+      rec.unb_m[i] = 65536;
+      rec.unb_s[i] = 65536;
+      rec.perm[i] = i;
+    end
+    rec.exp_value = 0;
+    rec.isig2 = 0;
+    rec.sigma = 0;
+    rec.clamp = 0;
+    return rec;
+  endfunction
+
+  task automatic test_llrs();
+    hl_record rec = unit_record(10240);
+    int re[4] = '{16384, 5182, 0, 0};
+    int im[4] = '{0, -25906, 0, 0};
+    bit [383:0] lanes;
+    bit sat_in, sat_rot, sat_llr;
+
+    // BPSK at 0.5 with SINR 10
+    detect_vector(rec, lanes4(re, im), 1, 1, 2'd0, 12'o0000, 8'h10, 7'd127, lanes, sat_in, sat_rot, sat_llr);
+    check_eq(llr_lane(lanes, 0), -20, "BPSK llr at +0.5");
+    check_eq(lanes[383:8], 0, "BPSK unused lanes");
+    check_eq(sat_llr, 0, "BPSK no clip");
+
+    // BPSK clipped
+    detect_vector(rec, lanes4(re, im), 1, 1, 2'd0, 12'o0000, 8'h10, 7'd15, lanes, sat_in, sat_rot, sat_llr);
+    check_eq(llr_lane(lanes, 0), -15, "BPSK clipped llr");
+    check_eq(sat_llr, 1, "BPSK clip counted");
+
+    // 16-QAM on stream 1 at (0.5, -2.5) in lattice units
+    rec.perm[0] = 1;
+    rec.perm[1] = 0;
+    re[0] = 0;
+    re[1] = 16384;
+    im[1] = 0;
+    re[0] = 5182;
+    im[0] = -25906;
+    detect_vector(rec, lanes4(re, im), 2, 2, 2'd0, 12'o0020, 8'h10, 7'd127, lanes, sat_in, sat_rot, sat_llr);
+    check_eq(llr_lane(lanes, 0), -20, "stream 0 BPSK first");
+    check_eq(llr_lane(lanes, 1), -2, "16-QAM I msb");
+    check_eq(llr_lane(lanes, 2), -6, "16-QAM I lsb");
+    check_eq(llr_lane(lanes, 3), 12, "16-QAM Q msb");
+    check_eq(llr_lane(lanes, 4), 2, "16-QAM Q lsb");
+    check_eq(lanes[383:40], 0, "16-QAM unused lanes");
+    check_eq(sat_in, 0, "no input saturation");
+
+    // saturated input sample
+    re[0] = -32768;
+    detect_vector(rec, lanes4(re, im), 2, 2, 2'd0, 12'o0020, 8'h10, 7'd127, lanes, sat_in, sat_rot, sat_llr);
+    check_eq(sat_in, 1, "input saturation");
+    re[0] = 5182;
+    re[2] = 32767;
+    detect_vector(rec, lanes4(re, im), 2, 2, 2'd0, 12'o0020, 8'h10, 7'd127, lanes, sat_in, sat_rot, sat_llr);
+    check_eq(sat_in, 0, "lane above nrx ignored");
+  endtask
+
+  // REGISTERS
+  task automatic test_registers();
+    hl_model m = new(256);
+    bit err;
+    bit [31:0] d;
+
+    check_eq(rd(m, `HL_REG_ID), 32'h484C4D01, "ID");
+    check_eq(rd(m, `HL_REG_CONFIG), (8 << 11) | (16 << 6) | (4 << 3) | 4, "CONFIG 256 tones");
+    check_eq(rd(m, `HL_REG_MODE), 0, "MODE reset");
+    check_eq(rd(m, `HL_REG_MODULATION), 12'h249, "MODULATION reset");
+    check_eq(rd(m, `HL_REG_LLR), 16'h7F10, "LLR reset");
+    check_eq(rd(m, `HL_REG_ACT_LLR), 16'h7F10, "ACT_LLR reset");
+    check_eq(rd(m, `HL_REG_ACT_MODUL), 12'h249, "ACT_MODULATION reset");
+    check_eq(rd(m, `HL_REG_BANK), 0, "BANK reset");
+
+    check_eq(wr(m, `HL_REG_ID, 0), 1, "ID write refused");
+    check_eq(wr(m, `HL_REG_BANK, 0), 1, "BANK write refused");
+    check_eq(wr(m, `HL_REG_ACT_MODE, 1), 1, "ACT_MODE write refused");
+    check_eq(wr(m, 12'h008, 0), 1, "unmapped write");
+    m.apb_read(12'h058, d, err);
+    check(err && d == 0, "unmapped read");
+    m.apb_read(12'h015, d, err);
+    check_eq(err, 1, "unaligned read");
+
+    check_eq(wr(m, `HL_REG_MODE, 3), 1, "DET 3 illegal");
+    check_eq(wr(m, `HL_REG_MODE, 2), 1, "DET 2 refused");
+    check_eq(rd(m, `HL_REG_MODE), 0, "MODE unchanged");
+    check_eq(wr(m, `HL_REG_MODE, 32'hFFFF_FF1D), 0, "MODE write");
+    check_eq(rd(m, `HL_REG_MODE), 5'h1D, "MODE reserved bits");
+    check_eq(wr(m, `HL_REG_MODE, 32'h0000_0002, 4'b0000), 0, "MODE write without strobes");
+    check_eq(rd(m, `HL_REG_MODE), 5'h1D, "MODE kept without strobes");
+    check_eq(wr(m, `HL_REG_MODULATION, 12'o7000), 1, "modulation 7 illegal");
+    check_eq(wr(m, `HL_REG_MODULATION, 32'h0000_0E00, 4'b0010), 1, "modulation 7 through strobe");
+    check_eq(wr(m, `HL_REG_MODULATION, 12'o6543), 0, "modulation write");
+    check_eq(rd(m, `HL_REG_MODULATION), 12'o6543, "modulation read");
+    check_eq(wr(m, `HL_REG_LLR, 32'h0000_0020), 1, "CLIP 0 illegal");
+    check_eq(wr(m, `HL_REG_LLR, 32'h0000_0020, 4'b0001), 0, "SCALE byte write");
+    check_eq(rd(m, `HL_REG_LLR), 16'h7F20, "SCALE byte read");
+
+    check_eq(wr(m, `HL_REG_CTRL, 1), 0, "COMMIT");
+    check_eq(rd(m, `HL_REG_CTRL), 1, "armed reads 1");
+    check_eq(wr(m, `HL_REG_MODE, 0), 1, "MODE refused while armed");
+    check_eq(wr(m, `HL_REG_LLR, 16'h7F10), 1, "LLR refused while armed");
+    check_eq(wr(m, `HL_REG_MODULATION, 0, 4'b0000), 1, "MODULATION refused while armed");
+    check_eq(m.rx_is_tree(rx_user(0, 1, 0, 0)), 0, "linear class");
+    check_eq(wr(m, `HL_REG_CTRL, 2), 0, "CANCEL");
+    check_eq(rd(m, `HL_REG_CTRL), 0, "disarmed");
+    check_eq(wr(m, `HL_REG_CTRL, 3), 0, "COMMIT with CANCEL");
+    check_eq(rd(m, `HL_REG_CTRL), 0, "CANCEL wins");
+    check_eq(rd(m, `HL_REG_ACT_MODE), 0, "active mode untouched");
+
+    check_eq(wr(m, `HL_REG_IRQ_ENABLE, 32'hFFFF_FFFF), 0, "IRQ_ENABLE write");
+    check_eq(rd(m, `HL_REG_IRQ_ENABLE), 32'h7FF, "IRQ_ENABLE width");
+    check_eq(wr(m, `HL_REG_SWAP_WAIT, 32'h1234_5678, 4'b0010), 0, "SWAP_WAIT byte write");
+    check_eq(rd(m, `HL_REG_SWAP_WAIT), 32'h5600, "SWAP_WAIT byte read");
+
+    // STATUS AND COUNTERS THROUGH ERROR VECTORS
+    m.rx_beat('0, rx_user(3, 1, 0, 2), 1'b1, bank_reg(0, 0, 0, 0));
+    m.rx_beat('0, rx_user(300, 0, 0, 2), 1'b0, bank_reg(0, 0, 0, 0));
+    check_eq(rd(m, `HL_REG_CNT_ERR_VEC), 2, "ERR_VEC count");
+    check_eq(rd(m, `HL_REG_STATUS), 32'h10, "RX_ERR_VEC status");
+    check_eq(wr(m, `HL_REG_STATUS, 32'h10, 4'b0010), 0, "STATUS write wrong byte");
+    check_eq(rd(m, `HL_REG_STATUS), 32'h10, "STATUS kept");
+    check_eq(wr(m, `HL_REG_STATUS, 32'h10), 0, "STATUS clear");
+    check_eq(rd(m, `HL_REG_STATUS), 0, "STATUS cleared");
+    check_eq(wr(m, `HL_REG_CNT_ERR_VEC, 32'h0, 4'b0000), 0, "counter clear");
+    check_eq(rd(m, `HL_REG_CNT_ERR_VEC), 0, "counter cleared");
+    check_eq(m.expected_count(), 2, "two error vectors expected");
+
+    // ARMED SET TAKEN AT SOP
+    void'(wr(m, `HL_REG_MODE, 1));
+    void'(wr(m, `HL_REG_MODULATION, 12'o0022));
+    void'(wr(m, `HL_REG_CTRL, 1));
+    m.rx_beat('0, rx_user(1, 0, 0, 2), 1'b1, bank_reg(0, 0, 0, 0));
+    check_eq(rd(m, `HL_REG_ACT_MODE), 0, "no sop, active kept");
+    m.rx_beat('0, rx_user(1, 1, 0, 2), 1'b0, bank_reg(0, 0, 0, 0));
+    check_eq(rd(m, `HL_REG_ACT_MODE), 1, "sop applies armed MODE");
+    check_eq(rd(m, `HL_REG_ACT_MODUL), 12'o0022, "sop applies armed MODULATION");
+    check_eq(rd(m, `HL_REG_ACT_LLR), 16'h7F20, "sop applies armed LLR");
+    check_eq(rd(m, `HL_REG_CTRL), 0, "sop disarms");
+    check_eq(rd(m, `HL_REG_STATUS), 32'h10, "sop after tlast raises no flag");
+    m.rx_beat('0, rx_user(2, 1, 0, 2), 1'b0, bank_reg(0, 0, 0, 0));
+    check_eq(rd(m, `HL_REG_STATUS), 32'h50, "sop inside a symbol raises RX_FLAG");
+
+    m.reset();
+    check_eq(rd(m, `HL_REG_ACT_MODE), 0, "reset active mode");
+    check_eq(rd(m, `HL_REG_SWAP_WAIT), 0, "reset SWAP_WAIT");
+    check_eq(m.expected_count(), 0, "reset drops vectors");
+  endtask
+
+  // CHANNEL SET WITH ONE STREAM
+  task automatic send_siso(hl_model m, int id, int tones[$], bit discard, bit [15:0] breg);
+    int re[4] = '{16384, 0, 0, 0};
+    int im[4] = '{0, 0, 0, 0};
+    int b = (breg[2:0] == 0) ? 0 : 1;
+    foreach (tones[t]) begin
+      m.csi_beat(lanes4(re, im), csi_user(tones[t], 16'h4FFF, 1, 1, id, discard && t == 0),
+                 t == tones.size() - 1, breg);
+      breg[8*b +: 8] = {4'(id), 4'd1};
+    end
+  endtask
+
+  task automatic expect_beat(hl_model m, bit err, bit sop, int tone, bit last, string what);
+    bit [383:0] d;
+    bit [12:0]  u;
+    bit         l;
+    check(m.pop_expected(d, u, l), {what, ": beat present"});
+    check_eq(u[12], err, {what, ": err"});
+    check_eq(u[11], sop, {what, ": sop"});
+    check_eq(u[10:0], tone, {what, ": tone"});
+    check_eq(l, last, {what, ": last"});
+    if (err) check_eq(d == 0, 1, {what, ": error lanes zero"});
+    else check(d != 0, {what, ": lanes carry LLRs"});
+  endtask
+
+  // BANK RULES
+  task automatic test_banks();
+    hl_model m = new();
+    int y[4] = '{8000, 0, 0, 0};
+    int z[4] = '{0, 0, 0, 0};
+    bit [127:0] data = lanes4(y, z);
+
+    send_siso(m, 3, '{0, 1}, 0, bank_reg(0, 0, 0, 0));
+    check_eq(rd(m, `HL_REG_BANK), bank_reg(2, 3, 0, 0), "set 3 ready in bank 0");
+
+    // rule 2, rule 1, unwritten tone, rule 4
+    m.rx_beat(data, rx_user(0, 1, 1, 3), 1'b0, bank_reg(2, 3, 0, 0));
+    m.rx_beat(data, rx_user(2, 0, 0, 3), 1'b0, bank_reg(3, 3, 0, 0));
+    m.rx_beat(data, rx_user(1, 0, 1, 3), 1'b1, bank_reg(3, 3, 0, 0));
+    m.rx_beat(data, rx_user(0, 0, 0, 5), 1'b1, bank_reg(3, 3, 0, 0));
+    expect_beat(m, 0, 1, 0, 0, "rule 2");
+    expect_beat(m, 1, 0, 2, 0, "unwritten tone");
+    expect_beat(m, 0, 0, 1, 1, "rule 1");
+    expect_beat(m, 1, 0, 0, 1, "rule 4");
+    check_eq(rd(m, `HL_REG_STATUS), (1 << `HL_ST_RX_ERR_VEC) | (1 << `HL_ST_RX_FLAG), "swap inside symbol");
+    check_eq(rd(m, `HL_REG_CNT_ERR_VEC), 2, "two error vectors");
+    check_eq(rd(m, `HL_REG_BANK), bank_reg(3, 3, 0, 0), "bank 0 reading");
+    void'(wr(m, `HL_REG_STATUS, 32'h7FF));
+
+    // second set into bank 1, swap drains bank 0
+    send_siso(m, 4, '{0}, 0, bank_reg(3, 3, 0, 0));
+    m.rx_beat(data, rx_user(0, 0, 0, 4), 1'b1, bank_reg(3, 3, 2, 4));
+    check_eq(rd(m, `HL_REG_BANK), bank_reg(0, 3, 3, 4), "bank 1 reading, bank 0 drained");
+    expect_beat(m, 0, 0, 0, 1, "rule 2 without swap flag");
+
+    // older ready set freed during a rule-3 wait that gives up on time
+    void'(wr(m, `HL_REG_SWAP_WAIT, 5));
+    send_siso(m, 6, '{0}, 0, bank_reg(0, 3, 3, 4));
+    m.rx_beat(data, rx_user(0, 1, 1, 7), 1'b1, bank_reg(2, 6, 3, 4));
+    expect_beat(m, 1, 1, 0, 1, "rule 3 gives up");
+    check_eq(rd(m, `HL_REG_STATUS),
+             (1 << `HL_ST_RX_ERR_VEC) | (1 << `HL_ST_SET_DISCARD) | (1 << `HL_ST_SWAP_GIVEUP), "rule 3 status");
+    check_eq(rd(m, `HL_REG_BANK), bank_reg(0, 6, 3, 4), "older set freed");
+    check_eq(m.inconsistencies, 0, "bank story consistent");
+    void'(wr(m, `HL_REG_STATUS, 32'h7FF));
+
+    // discard frees the ready set, not the one swapped in this cycle
+    send_siso(m, 8, '{0}, 0, bank_reg(0, 6, 3, 4));
+    m.rx_beat(data, rx_user(0, 1, 0, 8), 1'b1, bank_reg(2, 8, 3, 4));
+    m.quiet = 1;
+    send_siso(m, 9, '{0}, 1, bank_reg(2, 8, 3, 4));
+    check_eq(m.inconsistencies, 1, "claim without a free bank noticed");
+    m.inconsistencies = 0;
+    check_eq(rd(m, `HL_REG_STATUS), 0, "swap in the discard cycle keeps its bank");
+    m.reset();
+
+    send_siso(m, 1, '{0}, 0, bank_reg(0, 0, 0, 0));
+    m.rx_beat(data, rx_user(0, 1, 0, 1), 1'b1, bank_reg(2, 1, 0, 0));
+    send_siso(m, 2, '{0}, 0, bank_reg(3, 1, 0, 0));
+    send_siso(m, 3, '{5}, 1, bank_reg(3, 1, 2, 2));
+    check_eq(m.inconsistencies, 1, "no free bank for set 3");
+    m.inconsistencies = 0;
+    m.quiet = 0;
+    m.reset();
+
+    send_siso(m, 1, '{0}, 0, bank_reg(0, 0, 0, 0));
+    send_siso(m, 2, '{0}, 0, bank_reg(2, 1, 0, 0));
+    m.rx_beat(data, rx_user(0, 1, 1, 1), 1'b1, bank_reg(2, 1, 2, 2));
+    send_siso(m, 5, '{0}, 1, bank_reg(3, 1, 0, 2));
+    check_eq(rd(m, `HL_REG_STATUS), 1 << `HL_ST_SET_DISCARD, "ready set freed while discard waited");
+    check_eq(rd(m, `HL_REG_BANK), bank_reg(3, 1, 2, 5), "set 5 in bank 1");
+    check_eq(m.inconsistencies, 0, "discard story consistent");
+    m.reset();
+
+    // discard in the cycle of a swap
+    send_siso(m, 1, '{0}, 0, bank_reg(0, 0, 0, 0));
+    m.rx_beat(data, rx_user(0, 1, 1, 1), 1'b1, bank_reg(2, 1, 0, 0));
+    send_siso(m, 2, '{0}, 1, bank_reg(2, 1, 0, 0));
+    check_eq(rd(m, `HL_REG_STATUS), 0, "no ready set left to discard");
+    check_eq(rd(m, `HL_REG_BANK), bank_reg(3, 1, 2, 2), "swap kept bank 0");
+    check_eq(m.inconsistencies, 0, "same-cycle story consistent");
+  endtask
+
+  // CHANNEL FRAMING
+  task automatic test_framing();
+    hl_model m = new(256);
+    int re[4] = '{12000, 0, 0, 0};
+    int im[4] = '{0, 0, 0, 0};
+    bit [127:0] d = lanes4(re, im);
+    bit [15:0] breg = bank_reg(0, 0, 0, 0);
+    int written[$];
+
+    // nss 2, nrx 1: CSI_NRX on the set
+    m.csi_beat(d, csi_user(0, 16'h1, 2, 1, 7, 0), 0, breg);
+    breg = bank_reg(1, 7, 0, 0);
+    m.csi_beat(d, csi_user(0, 16'h1, 2, 1, 7, 0), 0, breg);
+    check_eq(rd(m, `HL_REG_STATUS), 1 << `HL_ST_CSI_NRX, "nrx below nss");
+    void'(wr(m, `HL_REG_STATUS, 32'h7FF));
+
+    // tone index changes before the tone is complete
+    m.csi_beat(d, csi_user(1, 16'h1, 2, 1, 7, 0), 0, breg);
+    m.csi_beat(d, csi_user(2, 16'h1, 2, 1, 7, 0), 0, breg);
+    m.csi_beat(d, csi_user(2, 16'h1, 2, 1, 7, 0), 0, breg);
+    check_eq(rd(m, `HL_REG_STATUS), 1 << `HL_ST_CSI_TONE, "tone change");
+    void'(wr(m, `HL_REG_STATUS, 32'h7FF));
+
+    // geometry change inside the set, taken with the set's values
+    m.csi_beat(d, csi_user(3, 16'h1, 1, 4, 7, 0), 0, breg);
+    m.csi_beat(d, csi_user(3, 16'h1, 3, 2, 9, 0), 0, breg);
+    check_eq(rd(m, `HL_REG_STATUS), 1 << `HL_ST_CSI_FRAME, "geometry change");
+    void'(wr(m, `HL_REG_STATUS, 32'h7FF));
+
+    // out-of-range tone, then tlast inside a tone
+    m.csi_beat(d, csi_user(300, 16'h1, 2, 1, 7, 0), 0, breg);
+    m.csi_beat(d, csi_user(300, 16'h1, 2, 1, 7, 0), 0, breg);
+    m.csi_beat(d, csi_user(4, 16'h1, 2, 1, 7, 0), 1, breg);
+    check_eq(rd(m, `HL_REG_STATUS), (1 << `HL_ST_CSI_RANGE) | (1 << `HL_ST_CSI_FRAME), "range and tlast");
+    check_eq(rd(m, `HL_REG_BANK), bank_reg(2, 7, 0, 0), "set closed");
+
+    // tones 0, 2 and 3 written; 1, 4 and 300 not
+    for (int t = 0; t < 6; t++)
+      m.rx_beat(d, rx_user((t == 5) ? 300 : t, t == 0, 0, 7), 1'b0, bank_reg((t == 0) ? 2 : 3, 7, 0, 0));
+    expect_beat(m, 0, 1, 0, 0, "tone 0 written");
+    expect_beat(m, 1, 0, 1, 0, "tone 1 dropped");
+    expect_beat(m, 0, 0, 2, 0, "tone 2 written");
+    expect_beat(m, 0, 0, 3, 0, "tone 3 written");
+    expect_beat(m, 1, 0, 4, 0, "tone 4 dropped");
+    expect_beat(m, 1, 0, 300, 0, "tone 300 out of range");
+    check_eq(m.inconsistencies, 0, "framing bank story");
+  endtask
+
+  // QR RECONSTRUCTION
+  task automatic test_reconstruction(int trials);
+    hl_model m = new();
+    int worst = 0;
+    real worst_err = 0.0, worst_q = 0.0;
+    for (int t = 0; t < trials; t++) begin
+      bit [511:0] h_raw, h_norm;
+      bit [3:0]   e;
+      bit [16:0]  sigma;
+      bit         clamp;
+      bit [579:0] q;
+      bit [853:0] g;
+      int         nss = 1 + $urandom_range(0, 3);
+      int         nrx = 1 + $urandom_range(0, 3);
+      int         amp = (t % 7 == 0) ? 400 : 32767;
+      hl_qr_work  qr = new();
+
+      for (int k = 0; k < 32; k++) h_raw[16*k +: 16] = 16'($signed($urandom_range(0, 2 * amp)) - amp);
+      m.tone_normalize(h_raw, {4'($urandom_range(0, 15)), 12'($urandom_range(0, 4095))}, nss, nrx,
+                       h_norm, e, sigma, clamp);
+      if (t % 3 == 0) sigma = 0;
+      if (t % 5 == 0) begin
+        nss = 4;
+        for (int k = 0; k < 32; k++) h_norm[16*k +: 16] = $urandom_range(0, 1) ? 16'sd32767 : -16'sd32767;
+        sigma = 17'h1FFFF;
+      end
+      qr.run(h_norm, longint'(sigma), nss);
+      m.qr_record(h_norm, sigma, e, nss, clamp, q, g);
+
+      for (int i = 0; i < 4; i++) begin
+        check_eq(g[`HL_RGRP_PERM_LSB + 2*i +: 2], qr.perm[i], "record perm");
+        check(qr.ar[i][qr.perm[i]] >= 0 && qr.ai[i][qr.perm[i]] == 0, "real non-negative diagonal");
+        for (int j = 0; j < i; j++)
+          check(qr.ar[i][qr.perm[j]] == 0 && qr.ai[i][qr.perm[j]] == 0, "zero below diagonal");
+        if (i < nss) check(qr.perm[i] < nss, "present columns first");
+      end
+
+      for (int r = 0; r < 4; r++)
+        for (int j = 0; j < 4; j++) begin
+          real want_re = $itor(sext(h_norm[(4*qr.perm[j] + r)*32 +: 16], 16)) / 32768.0;
+          real want_im = $itor(sext(h_norm[(4*qr.perm[j] + r)*32 + 16 +: 16], 16)) / 32768.0;
+          real got_re = 0.0, got_im = 0.0, rec_re = 0.0, rec_im = 0.0, err;
+          for (int i = 0; i <= j; i++) begin
+            real qre = $itor(qr.br[i][r]) / 4194304.0, qim = $itor(qr.bi[i][r]) / 4194304.0;
+            real rre = $itor(qr.ar[i][qr.perm[j]]) / 4194304.0, rim = $itor(qr.ai[i][qr.perm[j]]) / 4194304.0;
+            real sre = $itor(sext(q[(4*i + r)*36 +: 18], 18)) / 65536.0;
+            real sim = $itor(sext(q[(4*i + r)*36 + 18 +: 18], 18)) / 65536.0;
+            got_re += qre * rre + qim * rim;
+            got_im += qre * rim - qim * rre;
+            rec_re += sre * rre + sim * rim;
+            rec_im += sre * rim - sim * rre;
+          end
+          err = (got_re - want_re) * (got_re - want_re) + (got_im - want_im) * (got_im - want_im);
+          if (err > worst_err) worst_err = err;
+          err = (rec_re - want_re) * (rec_re - want_re) + (rec_im - want_im) * (rec_im - want_im);
+          if (err > worst_q) worst_q = err;
+        end
+    end
+    $display("reconstruction: worst |H P - Q^H R| %e (working), %e (record qh)", $sqrt(worst_err), $sqrt(worst_q));
+    check($sqrt(worst_err) < 1.0 / 4096.0, "reconstruction within 2^-12 with working values");
+    check($sqrt(worst_q) < 1.0 / 4096.0, "reconstruction within 2^-12 with record qh");
+  endtask
+
+  // END TO END HARD DECISIONS
+  task automatic test_end_to_end(int trials);
+    hl_model m = new();
+    int pam_of[7] = '{2, 2, 4, 8, 16, 32, 64};
+    real a_of[7] = '{1.0, 0.7071068, 0.3162278, 0.1543033, 0.0766965, 0.0382920, 0.0191390};
+    int bit_errors = 0, zero_llrs = 0, total = 0;
+
+    for (int t = 0; t < trials; t++) begin
+      int nss = 1 + (t % 4);
+      int nrx = nss + $urandom_range(0, 4 - nss);
+      int det = (t / 4) % 2;
+      int code[4];
+      bit [11:0] modulation = 0;
+      real hr[4][4], hi[4][4];
+      int  sym_re[4], sym_im[4];
+      int  re[4], im[4];
+      bit [383:0] d;
+      bit [12:0] u;
+      bit last;
+      int lane = 0;
+
+      m.reset();
+      for (int s = 0; s < 4; s++) begin
+        code[s] = $urandom_range(0, 6);
+        modulation[3*s +: 3] = 3'(code[s]);
+      end
+      void'(wr(m, `HL_REG_MODE, det));
+      void'(wr(m, `HL_REG_MODULATION, modulation));
+      void'(wr(m, `HL_REG_CTRL, 1));
+
+      // channel
+      for (int r = 0; r < 4; r++)
+        for (int c = 0; c < 4; c++) begin
+          hr[r][c] = (r == c) ? 0.4 : ($itor($urandom_range(0, 2000)) / 1000.0 - 1.0) * 0.06;
+          hi[r][c] = ($itor($urandom_range(0, 2000)) / 1000.0 - 1.0) * 0.06;
+        end
+      for (int c = 0; c < nss; c++) begin
+        for (int r = 0; r < 4; r++) begin
+          re[r] = $rtoi(hr[r][c] * 32768.0);
+          im[r] = $rtoi(hi[r][c] * 32768.0);
+        end
+        m.csi_beat(lanes4(re, im), csi_user(7, {4'd15, 12'd64}, nss, nrx, 2, 0), c == nss - 1,
+                   (c == 0) ? bank_reg(0, 0, 0, 0) : bank_reg(1, 2, 0, 0));
+      end
+
+      // symbols
+      for (int s = 0; s < nss; s++) begin
+        int p = pam_of[code[s]];
+        sym_re[s] = 2 * $urandom_range(0, p - 1) - p + 1;
+        sym_im[s] = (code[s] == 0) ? 0 : 2 * $urandom_range(0, p - 1) - p + 1;
+      end
+      for (int r = 0; r < 4; r++) begin
+        real yr = 0.0, yi = 0.0;
+        for (int s = 0; s < nss; s++) begin
+          real xr = a_of[code[s]] * sym_re[s], xi = a_of[code[s]] * sym_im[s];
+          yr += hr[r][s] * xr - hi[r][s] * xi;
+          yi += hr[r][s] * xi + hi[r][s] * xr;
+        end
+        re[r] = $rtoi(yr * 32768.0);
+        im[r] = $rtoi(yi * 32768.0);
+        check(re[r] > -32767 && re[r] < 32767 && im[r] > -32767 && im[r] < 32767, "end-to-end input in range");
+      end
+      m.rx_beat(lanes4(re, im), rx_user(7, 1, 1, 2), 1'b1, bank_reg(2, 2, 0, 0));
+      check(m.pop_expected(d, u, last), "end-to-end beat");
+      check_eq(u[12], 0, "end-to-end detected");
+      check_eq(rd(m, `HL_REG_ACT_MODE), det, "end-to-end detector active");
+
+      // compare LLR signs with the labels of the symbols sent
+      for (int s = 0; s < nss; s++) begin
+        int p = pam_of[code[s]];
+        int nb = log2_int(p);
+        for (int axis = 0; axis < ((code[s] == 0) ? 1 : 2); axis++) begin
+          int level = (axis == 0) ? sym_re[s] : sym_im[s];
+          int mi = (level + p - 1) / 2;
+          int label = mi ^ (mi >> 1);
+          for (int b = nb - 1; b >= 0; b--) begin
+            int llr = llr_lane(d, lane);
+            bit sent = (label >> b) & 1;
+            total++;
+            if (llr == 0) zero_llrs++;
+            else if ((llr < 0) != sent) bit_errors++;
+            lane++;
+          end
+        end
+      end
+      check_eq(d >> (8 * lane), 0, "end-to-end unused lanes");
+    end
+    $display("end to end: %0d bits, %0d wrong, %0d zero", total, bit_errors, zero_llrs);
+    check_eq(bit_errors, 0, "end-to-end bit errors");
+    check_eq(zero_llrs, 0, "end-to-end zero LLRs");
+    check_eq(m.inconsistencies, 0, "end-to-end bank story");
+  endtask
+
+  // VECTORS FOR THE INDEPENDENT CHECK IN POST.PY
+  task automatic dump_vectors(string path, int tones, int vectors);
+    hl_model m = new();
+    int fd = $fopen(path, "w");
+    bit [579:0] q_list[$];
+    bit [853:0] r_list[$];
+    int nss_list[$], nrx_list[$];
+
+    check(fd != 0, {"cannot open ", path});
+    if (fd == 0) return;
+
+    for (int t = 0; t < tones; t++) begin
+      bit [511:0] h_raw, h_norm;
+      bit [15:0]  nvar = 16'($urandom);
+      bit [3:0]   e;
+      bit [16:0]  sigma;
+      bit         clamp;
+      bit [579:0] q;
+      bit [853:0] g;
+      int         nss = 1 + $urandom_range(0, 3);
+      int         nrx = 1 + $urandom_range(0, 3);
+      int         amp = (t % 4 == 0) ? 32768 : (1 << $urandom_range(4, 15));
+
+      for (int k = 0; k < 32; k++)
+        h_raw[16*k +: 16] = (amp == 32768) ? 16'($urandom) : 16'($urandom_range(0, 2 * amp) - amp);
+      if (t % 9 == 0) h_raw = '0;
+      if (t % 7 == 0) nvar[15:12] = 4'd15;
+      m.tone_normalize(h_raw, nvar, nss, nrx, h_norm, e, sigma, clamp);
+      $fdisplay(fd, "N %0d %0d %h %h %h %0d %0d %0d", nss, nrx, nvar, h_raw, h_norm, e, sigma, clamp);
+      if (t % 5 == 1) sigma = 17'($urandom_range(0, 300));
+      m.qr_record(h_norm, sigma, e, nss, clamp, q, g);
+      $fdisplay(fd, "Q %0d %0d %0d %0d %h %h %h", nss, sigma, e, clamp, h_norm, q, g);
+      q_list.push_back(q);
+      r_list.push_back(g);
+      nss_list.push_back(nss);
+      nrx_list.push_back(nrx);
+    end
+
+    for (int v = 0; v < vectors; v++) begin
+      int k = $urandom_range(0, tones - 1);
+      hl_record rec = new();
+      bit [127:0] y;
+      bit [1:0] det = 2'($urandom_range(0, 1));
+      bit [11:0] modulation;
+      bit [7:0] scale = (v % 3 == 0) ? 8'h10 : 8'($urandom);
+      bit [6:0] clip = 7'($urandom_range(1, 127));
+      bit [383:0] lanes;
+      bit sat_in, sat_rot, sat_llr;
+      int shift = $urandom_range(0, 15);
+
+      for (int s = 0; s < 4; s++) modulation[3*s +: 3] = 3'($urandom_range(0, 6));
+      for (int w = 0; w < 8; w++) y[16*w +: 16] = 16'($signed(16'($urandom)) >>> shift);
+      if (v % 20 == 0) y[16*$urandom_range(0, 7) +: 16] = 16'h8000;
+      rec.unpack(q_list[k], r_list[k]);
+      detect_vector(rec, y, nss_list[k], nrx_list[k], det, modulation, scale, clip, lanes, sat_in, sat_rot,
+                    sat_llr);
+      $fdisplay(fd, "D %0d %0d %0d %h %h %h %h %h %h %h %0d %0d %0d", nss_list[k], nrx_list[k], det,
+                modulation, scale, clip, q_list[k], r_list[k], y, lanes, sat_in, sat_rot, sat_llr);
+    end
+    $fclose(fd);
+  endtask
+
+  initial begin
+    string build;
+    hl_model m;
+    void'($urandom(20240601));
+    m = new();
+
+    test_operators();
+    test_cordic();
+    test_normalize(m);
+    test_diagonal(m);
+    test_llrs();
+    test_registers();
+    test_banks();
+    test_framing();
+    test_reconstruction(1000);
+    test_end_to_end(200);
+    if ($value$plusargs("BUILD=%s", build)) dump_vectors({build, "/model_vectors.txt"}, 400, 3000);
+    else check(0, "no +BUILD directory for the vector dump");
+    check_eq(range_errors, 0, "model range guard");
+    check_eq(m.inconsistencies, 0, "model bank story");
+
+    $display("checks: %0d, failures: %0d", checks, failures);
+    if (failures == 0) $display("RESULT: PASS");
+    else $display("RESULT: FAIL %0d of %0d checks", failures, checks);
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,360 @@
+`include "hl_defs.vh"
+
+module tb_out;
+
+  localparam int Seed = 20531;
+  localparam longint Watchdog = 100000;
+  localparam int LimitLin = `HL_LIMIT_LIN;
+  localparam int LimitTree = `HL_LIMIT_TREE;
+
+  typedef struct {
+    longint                    due;
+    logic [`HL_CTX_W-1:0]      ctx;
+    logic [`HL_LLR_DATA_W-1:0] data;
+  } vector_t;
+
+  typedef struct {
+    longint when;
+    int     index;
+  } write_t;
+
+  // CLOCK AND DUT
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  logic rst_req = 1'b0;  // applied with the other inputs of the next cycle
+
+  always #5 clk = ~clk;
+
+  logic                       adm;
+  logic                       adm_tree;
+  logic                       llr_valid;
+  logic [      `HL_CTX_W-1:0] llr_ctx;
+  logic [ `HL_LLR_DATA_W-1:0] llr_data;
+  logic                       tready;
+  wire                        tvalid;
+  wire  [ `HL_LLR_DATA_W-1:0] tdata;
+  wire  [`HL_LLR_TUSER_W-1:0] tuser;
+  wire                        tlast;
+  wire                        sent;
+  wire                        sent_bank;
+  wire                        sent_tagged;
+
+  hl_out u_dut (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .adm_i        (adm),
+      .adm_tree_i   (adm_tree),
+      .llr_valid_i  (llr_valid),
+      .llr_ctx_i    (llr_ctx),
+      .llr_data_i   (llr_data),
+      .m_llr_tvalid (tvalid),
+      .m_llr_tready (tready),
+      .m_llr_tdata  (tdata),
+      .m_llr_tuser  (tuser),
+      .m_llr_tlast  (tlast),
+      .sent_o       (sent),
+      .sent_bank_o  (sent_bank),
+      .sent_tagged_o(sent_tagged)
+  );
+
+  // CHECKER UNDER A COLLISION
+  logic                      probe_rst_n = 1'b0;
+  logic                      probe_adm = 1'b0;
+  logic                      probe_tree = 1'b0;
+  logic                      probe_valid = 1'b0;
+  logic [     `HL_CTX_W-1:0] probe_ctx = '0;
+
+  hl_out_checker #(
+      .STOP_ON_ERROR(1'b0)
+  ) u_probe (
+      .clk          (clk),
+      .rst_n        (probe_rst_n),
+      .adm_i        (probe_adm),
+      .adm_tree_i   (probe_tree),
+      .llr_valid_i  (probe_valid),
+      .llr_ctx_i    (probe_ctx),
+      .llr_data_i   ('0),
+      .m_llr_tvalid (1'b0),
+      .m_llr_tready (1'b0),
+      .m_llr_tdata  ('0),
+      .m_llr_tuser  ('0),
+      .m_llr_tlast  (1'b0),
+      .sent_o       (1'b0),
+      .sent_bank_o  (1'b0),
+      .sent_tagged_o(1'b0)
+  );
+
+  // MODEL STATE
+  vector_t vectors[$];  // every vector admitted since the last reset
+  int      head = 0;  // oldest vector not yet sent
+  write_t  writes[$];
+  longint  cycle = 0;
+  longint  last_adm = -10;
+  longint  last_tree = -1000;
+  int      seq = 0;
+  int      errors = 0;
+  int      beats = 0;
+  int      on_time = 0;
+  longint  max_wait = 0;
+  int      held_peak = 0;
+  bit      in_reset = 1'b1;
+  bit      after_reset = 1'b0;
+
+  // PHASE CONTROLS
+  int      admit_pct = 0;
+  int      tree_pct = 0;
+  int      ready_pct = 100;
+  int      delay_lin = 38;
+  int      delay_tree = 118;
+  bit      fill = 1'b0;  // admit as fast as the rules allow
+
+  function automatic bit chance(int percent);
+    return ($urandom % 100) < percent;
+  endfunction
+
+  function automatic int outstanding();
+    return vectors.size() - head;
+  endfunction
+
+  // STIMULUS
+  task automatic drive_cycle();
+    bit want_tree;
+    bit allowed;
+    adm = 1'b0;
+    adm_tree = 1'b0;
+    llr_valid = 1'b0;
+    llr_ctx = {$urandom, $urandom};
+    llr_data = '0;
+    tready = chance(ready_pct);
+
+    if (rst_n && !after_reset && last_adm != cycle - 1 && (fill || chance(admit_pct))) begin
+      want_tree = chance(tree_pct);
+      allowed = outstanding() < (want_tree ? LimitTree : LimitLin);
+      if (!want_tree && cycle < last_tree + `HL_GAP_TREE_LIN) allowed = 1'b0;
+      if (allowed) begin
+        vector_t v;
+        write_t w;
+        v.due = cycle + (want_tree ? `HL_LAT_TREE : `HL_LAT_LIN);
+        v.ctx = {$urandom, $urandom};
+        v.ctx[`HL_CTX_SEQ_LSB+:`HL_SEQ_W] = seq[`HL_SEQ_W-1:0];
+        for (int k = 0; k < `HL_LLR_DATA_W / 32; k++) v.data[32*k+:32] = $urandom;
+        vectors.push_back(v);
+        w.when = cycle + (want_tree ? delay_tree : delay_lin);
+        w.index = vectors.size() - 1;
+        writes.push_back(w);
+        seq++;
+        last_adm = cycle;
+        if (want_tree) last_tree = cycle;
+        adm = 1'b1;
+        adm_tree = want_tree;
+      end
+    end
+
+    if (writes.size() != 0 && writes[0].when == cycle) begin
+      write_t w;
+      w = writes.pop_front();
+      llr_valid = 1'b1;
+      llr_ctx = vectors[w.index].ctx;
+      llr_data = vectors[w.index].data;
+    end
+  endtask
+
+  // RESPONSE CHECK
+  task automatic check_cycle();
+    bit expect_valid;
+    vector_t v;
+    expect_valid = rst_n && !after_reset && outstanding() != 0 && cycle >= vectors[head].due;
+    if (tvalid !== expect_valid) begin
+      errors++;
+      $display("ERROR cycle %0d: tvalid %b, expected %b", cycle, tvalid, expect_valid);
+    end
+    if (tvalid === 1'b1 && expect_valid) begin
+      v = vectors[head];
+      if (tdata !== v.data ||
+          tuser[`HL_OUT_TONE_LSB+:`HL_TONE_W] !== v.ctx[`HL_CTX_TONE_LSB+:`HL_TONE_W] ||
+          tuser[`HL_OUT_SOP_BIT] !== v.ctx[`HL_CTX_SOP_BIT] ||
+          tuser[`HL_OUT_ERR_BIT] !== v.ctx[`HL_CTX_ERR_BIT] ||
+          tlast !== v.ctx[`HL_CTX_TLAST_BIT]) begin
+        errors++;
+        $display("ERROR cycle %0d: payload of vector %0d differs", cycle, head);
+      end
+      if (sent !== tready) begin
+        errors++;
+        $display("ERROR cycle %0d: sent_o %b with tready %b", cycle, sent, tready);
+      end
+      if (tready) begin
+        if (sent_bank !== v.ctx[`HL_CTX_BANK_BIT] || sent_tagged !== v.ctx[`HL_CTX_TAGGED_BIT]) begin
+          errors++;
+          $display("ERROR cycle %0d: sent bank or tag of vector %0d differs", cycle, head);
+        end
+        beats++;
+        if (cycle == v.due) on_time++;
+        if (cycle - v.due > max_wait) max_wait = cycle - v.due;
+        head++;
+      end
+    end else if (sent !== 1'b0) begin
+      errors++;
+      $display("ERROR cycle %0d: sent_o without a beat", cycle);
+    end
+    if (vectors.size() - head > held_peak) held_peak = vectors.size() - head;
+  endtask
+
+  task automatic run(longint cycles);
+    repeat (cycles) begin
+      @(posedge clk);
+      #1;
+      cycle++;
+      rst_n = rst_req;
+      after_reset = in_reset;
+      in_reset = !rst_n;
+      drive_cycle();
+      @(negedge clk);
+      check_cycle();
+    end
+  endtask
+
+  task automatic drop_all();
+    vectors.delete();
+    writes.delete();
+    head = 0;
+  endtask
+
+  // WATCHDOG
+  initial begin
+    repeat (Watchdog) @(posedge clk);
+    $display("ERROR: watchdog expired at cycle %0d", cycle);
+    $display("RESULT: FAIL watchdog");
+    $finish;
+  end
+
+  // SEQUENCE
+  initial begin
+    int stall_held;
+    process::self().srandom(Seed);
+    adm = 1'b0;
+    adm_tree = 1'b0;
+    llr_valid = 1'b0;
+    llr_ctx = '0;
+    llr_data = '0;
+    tready = 1'b0;
+
+    rst_req = 1'b0;
+    run(4);
+    rst_req = 1'b1;
+
+    // LINEAR ONLY, RANDOM READY
+    admit_pct = 60;
+    tree_pct = 0;
+    ready_pct = 80;
+    run(3000);
+
+    // MIXED CLASSES
+    tree_pct = 30;
+    ready_pct = 60;
+    run(6000);
+
+    // SHORT PIPE DELAYS
+    delay_lin = 20;
+    delay_tree = 100;
+    tree_pct = 20;
+    ready_pct = 40;
+    run(4000);
+    delay_lin = 38;
+    delay_tree = 118;
+
+    // STALL WITH 64 HELD
+    admit_pct = 0;
+    ready_pct = 100;
+    run(200);
+    ready_pct = 0;
+    tree_pct = 0;
+    fill = 1'b1;
+    run(40);
+    tree_pct = 100;
+    run(120);
+    fill = 1'b0;
+    run(200);
+    stall_held = outstanding();
+    if (stall_held != `HL_CREDITS || tvalid !== 1'b1) begin
+      errors++;
+      $display("ERROR: stall holds %0d vectors, tvalid %b", stall_held, tvalid);
+    end
+    ready_pct = 100;
+    run(`HL_CREDITS);
+    if (outstanding() != 0) begin
+      errors++;
+      $display("ERROR: %0d vectors left after the release", outstanding());
+    end
+
+    // LONG STALLS UNDER LOAD
+    admit_pct = 70;
+    tree_pct = 30;
+    for (int burst = 0; burst < 20; burst++) begin
+      ready_pct = 0;
+      run(150 + ($urandom % 100));
+      ready_pct = 70;
+      run(100 + ($urandom % 100));
+    end
+
+    // RESET WITH VECTORS IN FLIGHT
+    for (int round = 0; round < 4; round++) begin
+      ready_pct = 30;
+      run(300 + ($urandom % 200));
+      $display("reset with %0d vectors outstanding, %0d writes pending", outstanding(), writes.size());
+      rst_req = 1'b0;
+      drop_all();
+      run(1 + ($urandom % 3));
+      rst_req = 1'b1;
+      run(1);
+      ready_pct = 70;
+      run(1500);
+    end
+
+    // DRAIN
+    admit_pct = 0;
+    ready_pct = 100;
+    run(300);
+    if (outstanding() != 0) begin
+      errors++;
+      $display("ERROR: %0d vectors never left", outstanding());
+    end
+
+    // CHECKER CATCHES A TREE TO LINEAR COLLISION
+    @(negedge clk);
+    probe_rst_n = 1'b1;
+    probe_adm = 1'b1;
+    probe_tree = 1'b1;
+    @(negedge clk);
+    probe_adm = 1'b0;
+    @(negedge clk);
+    probe_adm = 1'b1;
+    probe_tree = 1'b0;
+    @(negedge clk);
+    probe_adm = 1'b0;
+    repeat (30) @(negedge clk);
+    probe_valid = 1'b1;
+    probe_ctx[`HL_CTX_SEQ_LSB+:`HL_SEQ_W] = 8'd1;
+    @(negedge clk);
+    probe_ctx[`HL_CTX_SEQ_LSB+:`HL_SEQ_W] = 8'd2;
+    @(negedge clk);
+    probe_valid = 1'b0;
+    repeat (2) @(negedge clk);
+    if (u_probe.errors == 0) begin
+      errors++;
+      $display("ERROR: checker missed adjacent LLR writes");
+    end else begin
+      $display("checker flagged the collision as expected (%0d reports)", u_probe.errors);
+    end
+    if (u_dut.u_out_checker.errors != 0) begin
+      errors++;
+      $display("ERROR: bound checker reported %0d errors", u_dut.u_out_checker.errors);
+    end
+
+    $display("FIGURE out beats %0d on_time %0d max_wait %0d held_peak %0d", beats, on_time,
+             max_wait, held_peak);
+    if (errors == 0 && beats > 1000) $display("RESULT: PASS");
+    else $display("RESULT: FAIL %0d errors, %0d beats", errors, beats);
+    $finish;
+  end
+
+endmodule

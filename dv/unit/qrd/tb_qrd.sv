@@ -1,0 +1,163 @@
+`timescale 1ns / 1ps
+`include "hl_defs.vh"
+
+module tb_qrd;
+
+  localparam MAX_TONES = 4096;
+  localparam WORD_W = 552;
+  localparam SPACING = 4;
+  localparam IDLE_LIMIT = 4000;
+  localparam DRAIN = 400;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  always #1 clk = ~clk;
+
+  logic tone_valid = 1'b0;
+  logic tone_real = 1'b0;
+  logic tone_last = 1'b0;
+  logic [`HL_TONE_W-1:0] tone_index = '0;
+  logic tone_bank = 1'b0;
+  logic [`HL_HMAT_W-1:0] tone_h = '0;
+  logic [`HL_EXP_W-1:0] tone_exp = '0;
+  logic [`HL_SIGMA_W-1:0] tone_sigma = '0;
+  logic tone_clamp = 1'b0;
+  logic [1:0] tone_nss_m1 = '0;
+  logic [1:0] tone_nrx_m1 = '0;
+
+  wire wr_en;
+  wire wr_bank;
+  wire [`HL_TONE_W-1:0] wr_tone;
+  wire [`HL_QGRP_W-1:0] wr_qgrp;
+  wire [`HL_RGRP_W-1:0] wr_rgrp;
+  wire set_done;
+  wire set_done_bank;
+  wire ev_rank;
+
+  hl_qrd dut (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .tone_valid_i   (tone_valid),
+      .tone_real_i    (tone_real),
+      .tone_last_i    (tone_last),
+      .tone_index_i   (tone_index),
+      .tone_bank_i    (tone_bank),
+      .tone_h_i       (tone_h),
+      .tone_exp_i     (tone_exp),
+      .tone_sigma_i   (tone_sigma),
+      .tone_clamp_i   (tone_clamp),
+      .tone_nss_m1_i  (tone_nss_m1),
+      .tone_nrx_m1_i  (tone_nrx_m1),
+      .wr_en_o        (wr_en),
+      .wr_bank_o      (wr_bank),
+      .wr_tone_o      (wr_tone),
+      .wr_qgrp_o      (wr_qgrp),
+      .wr_rgrp_o      (wr_rgrp),
+      .set_done_o     (set_done),
+      .set_done_bank_o(set_done_bank),
+      .ev_rank_o      (ev_rank)
+  );
+
+  logic [WORD_W-1:0] words[MAX_TONES];
+  int tones;
+  int sets;
+  int sent = 0;
+  int written = 0;
+  int done = 0;
+  int ranks = 0;
+  longint cycle = 0;
+  longint last_activity = 0;
+  string build;
+  int log_file;
+
+  always @(posedge clk) cycle <= cycle + 1;
+
+  // MONITOR
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (wr_en) begin
+        $fdisplay(log_file, "W %0d %0d %0d %h %h", cycle, wr_bank, wr_tone, wr_qgrp, wr_rgrp);
+        written++;
+        last_activity = cycle;
+      end
+      if (set_done) begin
+        $fdisplay(log_file, "D %0d %0d", cycle, set_done_bank);
+        done++;
+        last_activity = cycle;
+      end
+      if (ev_rank) begin
+        $fdisplay(log_file, "K %0d", cycle);
+        ranks++;
+      end
+    end
+  end
+
+  // WATCHDOG
+  always @(posedge clk) begin
+    if (rst_n && cycle - last_activity > IDLE_LIMIT) begin
+      $display("ERROR outputs stopped: %0d of %0d tones written, %0d of %0d sets done at cycle %0d",
+               written, tones, done, sets, cycle);
+      $fclose(log_file);
+      $display("RESULT: FAIL watchdog");
+      $finish;
+    end
+  end
+
+  // STIMULUS
+  initial begin
+    int fd;
+    if (!$value$plusargs("BUILD=%s", build)) build = ".";
+    fd = $fopen({build, "/qrd_count.txt"}, "r");
+    if (fd == 0) begin
+      $display("RESULT: FAIL no stimulus in %s", build);
+      $finish;
+    end
+    void'($fscanf(fd, "%d %d", tones, sets));
+    $fclose(fd);
+    if (tones < 1 || tones > MAX_TONES) begin
+      $display("RESULT: FAIL tone count %0d", tones);
+      $finish;
+    end
+    $readmemh({build, "/qrd_in.hex"}, words, 0, tones - 1);
+    log_file = $fopen({build, "/qrd_out.txt"}, "w");
+    void'($urandom(11));
+
+    repeat (6) @(posedge clk);
+    rst_n <= 1'b1;
+    repeat (4) @(posedge clk);
+    last_activity = cycle;
+
+    for (int n = 0; n < tones; n++) begin
+      {tone_last, tone_real, tone_bank, tone_nrx_m1, tone_nss_m1, tone_clamp, tone_exp, tone_sigma,
+       tone_index, tone_h} <= words[n];
+      tone_valid <= 1'b1;
+      $fdisplay(log_file, "I %0d %0d", cycle, n);
+      @(posedge clk);
+      tone_valid <= 1'b0;
+
+      // Idle cycles carry noise so that only the valid cycle may be sampled.
+      for (int k = 1; k < SPACING; k++) begin
+        tone_h <= {16{$urandom}};
+        tone_sigma <= 17'($urandom);
+        {tone_last, tone_real, tone_bank, tone_clamp, tone_exp, tone_nss_m1, tone_nrx_m1} <= 12'($urandom);
+        tone_index <= 11'($urandom);
+        @(posedge clk);
+      end
+      sent++;
+    end
+
+    // DRAIN
+    wait (written >= tones && done >= sets);
+    repeat (DRAIN) @(posedge clk);
+    $fclose(log_file);
+    if (written != tones || done != sets) begin
+      $display("RESULT: FAIL %0d writes for %0d tones, %0d set completions for %0d sets", written, tones,
+               done, sets);
+    end else begin
+      $display("tones %0d written %0d sets %0d rank events %0d", tones, written, sets, ranks);
+      $display("RESULT: PASS");
+    end
+    $finish;
+  end
+
+endmodule

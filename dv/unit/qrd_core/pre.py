@@ -1,0 +1,276 @@
+import os
+import random
+import sys
+
+QW = 26
+ITER = 18
+GAIN = 10188014
+GAIN_SHIFT = 24
+NORM_W = 36
+SIGMA_MAX = (1 << 17) - 1
+LIMIT = 1 << (QW - 1)
+
+peak = [0]
+
+
+def track(*values):
+    for v in values:
+        peak[0] = max(peak[0], abs(v))
+
+
+def rnd(x, s):
+    return (x + (1 << (s - 1))) >> s
+
+
+def gain(v):
+    return rnd(v * GAIN, GAIN_SHIFT)
+
+
+def vectoring(x, y):
+    flip = x < 0
+    if flip:
+        x, y = -x, -y
+    dirs = []
+    for i in range(ITER):
+        d = y < 0
+        if d:
+            x, y = x - (y >> i), y + (x >> i)
+        else:
+            x, y = x + (y >> i), y - (x >> i)
+        track(x, y)
+        dirs.append(d)
+    return gain(x), flip, dirs
+
+
+def rotation(u, v, flip, dirs):
+    if flip:
+        u, v = -u, -v
+    for i, d in enumerate(dirs):
+        if d:
+            u, v = u - (v >> i), v + (u >> i)
+        else:
+            u, v = u + (v >> i), v - (u >> i)
+        track(u, v)
+    return gain(u), gain(v)
+
+
+def sq(v):
+    return (v * v) >> 16
+
+
+def qr(h, sigma, nss):
+    # h[r][c] = (re, im) in Q1.15
+    a = [[[0, 0] for _ in range(4)] for _ in range(8)]
+    b = [[[0, 0] for _ in range(4)] for _ in range(8)]
+    for r in range(4):
+        for c in range(4):
+            a[r][c] = [h[r][c][0] << 7, h[r][c][1] << 7]
+        b[r][r] = [1 << 22, 0]
+    for c in range(4):
+        a[4 + c][c] = [sigma << 6, 0]
+    norm = []
+    for c in range(4):
+        n = sum(sq(a[r][c][0]) + sq(a[r][c][1]) for r in range(4)) + sq(sigma << 6)
+        norm.append(n)
+    remaining = [0, 1, 2, 3]
+    perm = []
+    for k in range(4):
+        present = [c for c in remaining if c < nss]
+        if present:
+            p = min(present, key=lambda c: (norm[c], c))
+        else:
+            p = remaining[0]
+        perm.append(p)
+        others = [c for c in remaining if c != p]
+
+        # phase steps
+        rows = [k] + list(range(k + 1, 4)) + [4 + perm[j] for j in range(k)]
+        for r in rows:
+            x, flip, dirs = vectoring(a[r][p][0], a[r][p][1])
+            a[r][p] = [x, 0]
+            for c in others:
+                a[r][c] = list(rotation(a[r][c][0], a[r][c][1], flip, dirs))
+            for c in range(4):
+                b[r][c] = list(rotation(b[r][c][0], b[r][c][1], flip, dirs))
+
+        # givens steps
+        partners = list(range(k + 1, 4)) + [4 + perm[j] for j in range(k + 1)]
+        for i in partners:
+            x, flip, dirs = vectoring(a[k][p][0], a[i][p][0])
+            a[k][p] = [x, 0]
+            a[i][p] = [0, 0]
+            for mat, cols in ((a, others), (b, range(4))):
+                for c in cols:
+                    for part in (0, 1):
+                        u, v = rotation(mat[k][c][part], mat[i][c][part], flip, dirs)
+                        mat[k][c][part] = u
+                        mat[i][c][part] = v
+
+        # norm update
+        for c in others:
+            norm[c] -= sq(a[k][c][0]) + sq(a[k][c][1])
+            assert -(1 << (NORM_W - 1)) <= norm[c] < (1 << (NORM_W - 1))
+        remaining.remove(p)
+
+    rmat = [[[0, 0] for _ in range(4)] for _ in range(4)]
+    for i in range(4):
+        for j in range(i, 4):
+            rmat[i][j] = list(a[i][perm[j]])
+    qh = [[list(b[i][r]) for r in range(4)] for i in range(4)]
+    return rmat, qh, perm
+
+
+def pack_entry(re, im):
+    return ((im & (LIMIT * 2 - 1)) << QW) | (re & (LIMIT * 2 - 1))
+
+
+def normalize(raw, nss, nrx):
+    h = [[[0, 0] for _ in range(4)] for _ in range(4)]
+    for r in range(nrx):
+        for c in range(nss):
+            h[r][c] = [max(-32767, min(32767, v)) for v in raw[r][c]]
+    m = max(abs(v) for r in range(4) for c in range(4) for v in h[r][c])
+    if m == 0:
+        e = 15
+    else:
+        e = 0
+        while (m << e) < (1 << 14):
+            e += 1
+    if e < 15:
+        for r in range(4):
+            for c in range(4):
+                h[r][c] = [v << e for v in h[r][c]]
+    return h, e
+
+
+def random_raw(rng, scale):
+    return [[[int(rng.gauss(0, scale)) for _ in range(2)] for _ in range(4)] for _ in range(4)]
+
+
+def make_cases(rng):
+    cases = []
+
+    def add(raw, nss, nrx, sigma, real=1, last=0, clamp=0):
+        h, e = normalize(raw, nss, nrx)
+        cases.append(dict(h=h, nss=nss, nrx=nrx, sigma=sigma, exp=e, clamp=clamp, real=real,
+                          last=last))
+
+    # random tones over every geometry
+    for n in range(600):
+        nss = rng.randint(1, 4)
+        nrx = rng.randint(1, 4)
+        if rng.random() < 0.7:
+            nrx = max(nrx, nss)
+        sigma = rng.choice([rng.randint(0, 4000), rng.randint(0, 70000), rng.randint(0, SIGMA_MAX)])
+        add(random_raw(rng, rng.choice([200, 3000, 12000])), nss, nrx, sigma)
+
+    # sigma corners
+    for sigma in (0, 1, SIGMA_MAX, SIGMA_MAX - 1):
+        for nss in range(1, 5):
+            add(random_raw(rng, 8000), nss, 4, sigma, clamp=int(sigma == SIGMA_MAX))
+
+    # full-scale entries
+    for nss in range(1, 5):
+        raw = [[[rng.choice([-32768, 32767]) for _ in range(2)] for _ in range(4)] for _ in range(4)]
+        add(raw, nss, 4, SIGMA_MAX, clamp=1)
+        add(raw, nss, 4, 0)
+
+    # rank-deficient channels
+    for n in range(40):
+        nss = rng.randint(2, 4)
+        raw = random_raw(rng, 6000)
+        src = rng.randrange(nss)
+        dst = rng.choice([c for c in range(nss) if c != src])
+        g = rng.choice([1, -1, 2])
+        for r in range(4):
+            raw[r][dst] = [g * v // 2 if g == 2 else g * v for v in raw[r][src]]
+        add(raw, nss, 4, rng.choice([0, 0, 5, 300]))
+
+    # zero columns and zero channels
+    for n in range(30):
+        nss = rng.randint(1, 4)
+        raw = random_raw(rng, 6000)
+        for c in rng.sample(range(4), rng.randint(1, 4)):
+            for r in range(4):
+                raw[r][c] = [0, 0]
+        add(raw, nss, rng.randint(1, 4), rng.choice([0, 77, 40000]))
+    for nss in range(1, 5):
+        add(random_raw(rng, 0), nss, 4, 0)
+        add(random_raw(rng, 0), nss, 4, 1000)
+
+    # equal norms for tie breaks
+    for n in range(10):
+        v = rng.randint(8000, 30000)
+        raw = [[[v if r == c else 0, 0] for c in range(4)] for r in range(4)]
+        add(raw, 4, 4, rng.randint(0, 500))
+
+    # set-closing bundles carry no data
+    for n in range(12):
+        idx = rng.randrange(len(cases))
+        cases.insert(idx, dict(h=random_raw(rng, 20000), nss=rng.randint(1, 4), nrx=rng.randint(1, 4),
+                               sigma=rng.randint(0, SIGMA_MAX), exp=rng.randint(0, 15), clamp=0,
+                               real=0, last=1))
+    return cases
+
+
+def main():
+    build = sys.argv[1]
+    os.makedirs(build, exist_ok=True)
+    rng = random.Random(20240611)
+    cases = make_cases(rng)
+    fin = open(os.path.join(build, "qrd_in.hex"), "w")
+    fexp = open(os.path.join(build, "qrd_exp.hex"), "w")
+    fh = open(os.path.join(build, "qrd_h.txt"), "w")
+    for n, case in enumerate(cases):
+        tone = rng.randrange(2048)
+        bank = rng.randrange(2)
+        last = case["last"] if not case["real"] else int(rng.random() < 0.05)
+        gap = 4 if rng.random() < 0.6 else rng.randint(4, 7)
+        h = case["h"]
+        hbits = 0
+        for r in range(4):
+            for c in range(4):
+                re, im = h[r][c]
+                v = ((im & 0xFFFF) << 16) | (re & 0xFFFF)
+                hbits |= v << ((4 * c + r) * 32)
+        word = gap
+        for value, width in ((case["nrx"] - 1, 2), (case["nss"] - 1, 2), (case["clamp"], 1),
+                             (case["exp"], 4), (case["sigma"], 17), (hbits, 512), (tone, 11),
+                             (bank, 1), (case["real"], 1), (last, 1)):
+            word = (word << width) | value
+        fin.write("%x\n" % word)
+
+        if case["real"]:
+            rmat, qh, perm = qr(h, case["sigma"], case["nss"])
+            fh.write("%d %s\n" % (case["nss"], " ".join(
+                "%d %d" % tuple(h[r][c]) for r in range(4) for c in range(4))))
+        else:
+            rmat = [[[0, 0]] * 4] * 4
+            qh = [[[0, 0]] * 4] * 4
+            perm = [0, 0, 0, 0]
+            fh.write("0\n")
+        rbits = 0
+        bbits = 0
+        pbits = 0
+        for i in range(4):
+            for j in range(4):
+                rbits |= pack_entry(*rmat[i][j]) << ((4 * i + j) * 52)
+                bbits |= pack_entry(*qh[i][j]) << ((4 * i + j) * 52)
+            pbits |= perm[i] << (2 * i)
+        word = 0
+        for value, width in ((rbits, 832), (bbits, 832), (pbits, 8), (case["sigma"], 17),
+                             (case["exp"], 4), (case["clamp"], 1), (case["nss"] - 1, 2), (tone, 11),
+                             (bank, 1), (case["real"], 1), (last, 1)):
+            word = (word << width) | value
+        fexp.write("%x\n" % word)
+    fin.close()
+    fexp.close()
+    fh.close()
+    with open(os.path.join(build, "qrd_count.txt"), "w") as f:
+        f.write("%d\n" % len(cases))
+    assert peak[0] < LIMIT, "working value exceeds 26 bits"
+    print("cases %d, largest CORDIC magnitude %.3f of the 26-bit range" % (len(cases), peak[0] / LIMIT))
+
+
+if __name__ == "__main__":
+    main()

@@ -1,0 +1,9 @@
++incdir+rtl/include
+rtl/sim/fakeram7_2048x39.v
+rtl/sim/fakeram7_256x34.v
+rtl/sim/fakeregfile_64x64.v
+rtl/mem/hl_ram_sp.v
+rtl/mem/hl_ram_1r1w.v
+dv/unit/ram/tb_ram_sp_lane.sv
+dv/unit/ram/tb_ram_1r1w_lane.sv
+dv/unit/ram/tb_ram.sv

@@ -1,0 +1,5 @@
++incdir+rtl/include
+rtl/hl_rot_cmul.v
+rtl/hl_rot_admit.v
+rtl/hl_rot.v
+dv/unit/rot/tb_rot.sv

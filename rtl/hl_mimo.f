@@ -1,0 +1,39 @@
++incdir+rtl/include
+rtl/hl_cordic_gain.v
+rtl/hl_cordic_iter.v
+rtl/hl_cordic_rot.v
+rtl/hl_cordic_vec.v
+rtl/hl_csi.v
+rtl/hl_ctl.v
+rtl/hl_isqrt.v
+rtl/hl_lin.v
+rtl/hl_lin_bsub.v
+rtl/hl_lin_cmac.v
+rtl/hl_lin_const.v
+rtl/hl_lin_delay.v
+rtl/hl_lin_est.v
+rtl/hl_lin_gain.v
+rtl/hl_lin_pmul.v
+rtl/hl_lin_smac.v
+rtl/hl_lin_yt.v
+rtl/hl_llr.v
+rtl/hl_llr_axis.v
+rtl/hl_llr_pack.v
+rtl/hl_mimo.v
+rtl/hl_out.v
+rtl/hl_qrd.v
+rtl/hl_qrd_core.v
+rtl/hl_qrd_fdelay.v
+rtl/hl_qrd_post.v
+rtl/hl_qrd_post_smat.v
+rtl/hl_qrd_post_snr.v
+rtl/hl_qrd_post_solve.v
+rtl/hl_qrd_step.v
+rtl/hl_recip.v
+rtl/hl_recip_seed.v
+rtl/hl_rot.v
+rtl/hl_rot_admit.v
+rtl/hl_rot_cmul.v
+rtl/hl_tbuf.v
+rtl/mem/hl_ram_1r1w.v
+rtl/mem/hl_ram_sp.v

@@ -1,0 +1,4 @@
+-f rtl/hl_mimo.f
+rtl/sim/fakeram7_2048x39.v
+rtl/sim/fakeram7_256x34.v
+rtl/sim/fakeregfile_64x64.v

@@ -1,0 +1,70 @@
+// Delay of whole frames: a chain of registers loaded on one strobe, or a register file for long chains.
+`include "hl_defs.vh"
+
+module hl_qrd_fdelay #(
+    parameter WIDTH  = 1,
+    parameter FRAMES = 1
+) (
+    input  wire             clk,
+    input  wire             rst_n,
+    input  wire             load_i,
+    input  wire [WIDTH-1:0] data_i,
+    output wire [WIDTH-1:0] data_o
+);
+
+  // The output holds the word taken FRAMES - 1 strobes before the last strobe.
+  localparam RAM_FRAMES = 16;  // shortest chain kept in a register file
+  localparam RAM_DEPTH = 64;
+  localparam ADDR_W = 6;
+
+  generate
+    if (FRAMES >= RAM_FRAMES) begin : g_ram
+      reg  [ADDR_W-1:0] wr_addr_reg;
+      reg  [ADDR_W-1:0] wr_addr_next;
+      wire [ADDR_W-1:0] rd_addr = wr_addr_reg - FRAMES[ADDR_W-1:0] + 1'b1;
+
+      always @(*) begin
+        wr_addr_next = wr_addr_reg;
+        if (load_i) wr_addr_next = wr_addr_reg + 1'b1;
+      end
+
+      always @(posedge clk) begin
+        if (!rst_n) wr_addr_reg <= {ADDR_W{1'b0}};
+        else wr_addr_reg <= wr_addr_next;
+      end
+
+      hl_ram_1r1w #(
+          .WIDTH(WIDTH),
+          .DEPTH(RAM_DEPTH)
+      ) u_ram (
+          .clk    (clk),
+          .we_i   (load_i),
+          .waddr_i(wr_addr_reg),
+          .wdata_i(data_i),
+          .re_i   (load_i),
+          .raddr_i(rd_addr),
+          .rdata_o(data_o)
+      );
+    end else begin : g_flops
+      reg [WIDTH-1:0] stage_reg[0:FRAMES-1];
+      reg [WIDTH-1:0] stage_next[0:FRAMES-1];
+      wire unused_rst_n = rst_n;
+
+      integer i;
+      always @(*) begin
+        for (i = 0; i < FRAMES; i = i + 1) stage_next[i] = stage_reg[i];
+        if (load_i) begin
+          stage_next[0] = data_i;
+          for (i = 1; i < FRAMES; i = i + 1) stage_next[i] = stage_reg[i-1];
+        end
+      end
+
+      always @(posedge clk) begin
+        for (i = 0; i < FRAMES; i = i + 1) stage_reg[i] <= stage_next[i];
+      end
+
+      assign data_o = stage_reg[FRAMES-1];
+    end
+  endgenerate
+
+endmodule

@@ -1,0 +1,387 @@
+// QR back end: turns the working R, Q^H and sigma of a tone into its channel record.
+`include "hl_defs.vh"
+
+module hl_qrd_post (
+    input  wire                    clk,
+    input  wire                    rst_n,
+    input  wire                    in_valid_i,
+    input  wire                    in_real_i,
+    input  wire                    in_last_i,
+    input  wire [  `HL_TONE_W-1:0] in_tone_i,
+    input  wire                    in_bank_i,
+    input  wire [`HL_QR_MAT_W-1:0] in_r_i,
+    input  wire [`HL_QR_MAT_W-1:0] in_b_i,
+    input  wire [  `HL_PERM_W-1:0] in_perm_i,
+    input  wire [ `HL_SIGMA_W-1:0] in_sigma_i,
+    input  wire [   `HL_EXP_W-1:0] in_exp_i,
+    input  wire                    in_clamp_i,
+    input  wire [             1:0] in_nss_m1_i,
+    output wire                    out_valid_o,
+    output wire                    out_real_o,
+    output wire                    out_last_o,
+    output wire [  `HL_TONE_W-1:0] out_tone_o,
+    output wire                    out_bank_o,
+    output wire [  `HL_QGRP_W-1:0] out_qgrp_o,
+    output wire [  `HL_RGRP_W-1:0] out_rgrp_o,
+    output wire                    out_rank_o    // a rank flag among the present streams
+);
+
+  localparam QRW = `HL_QR_W;
+  localparam EW = 2 * QRW;  // complex working entry
+  localparam RW = `HL_R_W;
+  localparam QHW = `HL_QH_W;
+  localparam VW = `HL_RINV_W;
+  localparam LATENCY = 37;
+  localparam INV_AT = 15;
+  localparam TIL_AT = 17;
+  localparam QH_BITS = 16 * 2 * QHW;
+  localparam INV_BITS = 4 * VW + `HL_ISIG2_W;
+
+  // SIDE WORD FIELDS
+  localparam SD_RDIAG = 0;
+  localparam SD_RANK = SD_RDIAG + 4 * RW;
+  localparam SD_SIGMA = SD_RANK + 4;
+  localparam SD_PERM = SD_SIGMA + `HL_SIGMA_W;
+  localparam SD_EXP = SD_PERM + `HL_PERM_W;
+  localparam SD_CLAMP = SD_EXP + `HL_EXP_W;
+  localparam SD_TONE = SD_CLAMP + 1;
+  localparam SD_BANK = SD_TONE + `HL_TONE_W;
+  localparam SD_LAST = SD_BANK + 1;
+  localparam SD_REAL = SD_LAST + 1;
+  localparam SD_NSS = SD_REAL + 1;
+  localparam SIDE_BITS = SD_NSS + 2;
+
+  // ROUNDING HELPERS
+  // rnd(v, 6) = (v >> 6) + v[5], taking the working value from bit 5 up
+  function [QRW-6:0] round6;
+    input [QRW-1:5] value;
+    begin
+      round6 = {value[QRW-1], value[QRW-1:6]} + {{(QRW - 6) {1'b0}}, value[5]};
+    end
+  endfunction
+
+  function [QHW-1:0] sat_qh;
+    input [QRW-6:0] value;
+    begin
+      if ($signed(value) > $signed({{(QRW - 4 - QHW) {1'b0}}, {(QHW - 1) {1'b1}}})) begin
+        sat_qh = {1'b0, {(QHW - 1) {1'b1}}};
+      end else if ($signed(value) < -$signed({{(QRW - 4 - QHW) {1'b0}}, {(QHW - 1) {1'b1}}})) begin
+        sat_qh = {1'b1, {(QHW - 2) {1'b0}}, 1'b1};
+      end else begin
+        sat_qh = value[QHW-1:0];
+      end
+    end
+  endfunction
+
+  function [RW-1:0] sat_r;
+    input [QRW-6:0] value;
+    begin
+      if ($signed(value) > $signed({{(QRW - 4 - RW) {1'b0}}, {(RW - 1) {1'b1}}})) begin
+        sat_r = {1'b0, {(RW - 1) {1'b1}}};
+      end else if ($signed(value) < -$signed({{(QRW - 4 - RW) {1'b0}}, {(RW - 1) {1'b1}}})) begin
+        sat_r = {1'b1, {(RW - 2) {1'b0}}, 1'b1};
+      end else begin
+        sat_r = value[RW-1:0];
+      end
+    end
+  endfunction
+
+  // usat(v, 19) in a 20-bit field
+  function [RW-1:0] usat_diag;
+    input [QRW-6:0] value;
+    begin
+      if (value[QRW-6]) begin
+        usat_diag = {RW{1'b0}};
+      end else if (value[QRW-7:RW-1] != {(QRW - 5 - RW) {1'b0}}) begin
+        usat_diag = {1'b0, {(RW - 1) {1'b1}}};
+      end else begin
+        usat_diag = value[RW-1:0];
+      end
+    end
+  endfunction
+
+  // TONE TIMING
+  reg [LATENCY:1] at_reg;
+  reg [LATENCY:1] at_next;
+
+  always @(*) begin
+    at_next = {at_reg[LATENCY-1:1], in_valid_i};
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      at_reg <= {LATENCY{1'b0}};
+    end else begin
+      at_reg <= at_next;
+    end
+  end
+
+  // INPUT ROUNDING
+  reg [QH_BITS-1:0] qh;
+  reg [4*RW-1:0] rdiag;
+  reg [3:0] rank;
+  reg [239:0] rr;
+  integer i;
+  integer j;
+  integer pair;
+
+  always @(*) begin
+    for (i = 0; i < 16; i = i + 1) begin
+      qh[i*2*QHW+:QHW]     = sat_qh(round6(in_b_i[i*EW+5+:QRW-5]));
+      qh[i*2*QHW+QHW+:QHW] = sat_qh(round6(in_b_i[i*EW+QRW+5+:QRW-5]));
+    end
+    for (i = 0; i < 4; i = i + 1) begin
+      rdiag[i*RW+:RW] = usat_diag(round6(in_r_i[(5*i)*EW+5+:QRW-5]));
+      rank[i]         = (rdiag[i*RW+:RW] <= `HL_RANK_THRESHOLD);
+    end
+    pair = 0;
+    for (i = 0; i < 3; i = i + 1) begin
+      for (j = i + 1; j < 4; j = j + 1) begin
+        rr[pair*2*RW+:RW]    = sat_r(round6(in_r_i[(4*i+j)*EW+5+:QRW-5]));
+        rr[pair*2*RW+RW+:RW] = sat_r(round6(in_r_i[(4*i+j)*EW+QRW+5+:QRW-5]));
+        pair                 = pair + 1;
+      end
+    end
+  end
+
+  // OPERANDS FOR CYCLES 1 TO 4
+  reg [75:0] rdiag_reg;
+  reg [75:0] rdiag_next;
+  reg [239:0] rr_reg;
+  reg [239:0] rr_next;
+  reg [`HL_SIGMA_W-1:0] sigma_reg;
+  reg [`HL_SIGMA_W-1:0] sigma_next;
+  reg [1:0] nss_reg;
+  reg [1:0] nss_next;
+
+  always @(*) begin
+    rdiag_next = rdiag_reg;
+    rr_next    = rr_reg;
+    sigma_next = sigma_reg;
+    nss_next   = nss_reg;
+    if (in_valid_i) begin
+      for (i = 0; i < 4; i = i + 1) begin
+        rdiag_next[i*19+:19] = rdiag[i*RW+:19];
+      end
+      rr_next    = rr;
+      sigma_next = in_sigma_i;
+      nss_next   = in_nss_m1_i;
+    end
+  end
+
+  always @(posedge clk) begin
+    rdiag_reg <= rdiag_next;
+    rr_reg    <= rr_next;
+    sigma_reg <= sigma_next;
+    nss_reg   <= nss_next;
+  end
+
+  // ARITHMETIC
+  wire [4*VW-1:0] rinv;
+  wire [`HL_ISIG2_W-1:0] isig2;
+  wire [239:0] rtil;
+  wire [39:0] rtil01;
+  wire [39:0] rtil02;
+  wire [39:0] rtil03;
+  wire [39:0] rtil12;
+  wire [39:0] rtil13;
+  wire [39:0] rtil23;
+  wire [RW-1:0] s00;
+  wire [RW-1:0] s11;
+  wire [RW-1:0] s22;
+  wire [RW-1:0] s33;
+  wire [4*`HL_W_W-1:0] wm;
+  wire [4*`HL_W_W-1:0] ws;
+  wire [4*`HL_SINR_W-1:0] sinr_m;
+  wire [4*`HL_UNB_W-1:0] unb_m;
+  wire [4*`HL_SINR_W-1:0] sinr_s;
+  wire [4*`HL_UNB_W-1:0] unb_s;
+
+  hl_qrd_post_solve u_solve (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .start_i (in_valid_i),
+      .rdiag_i (rdiag_reg),
+      .rr_i    (rr_reg),
+      .sigma_i (sigma_reg),
+      .rinv_o  (rinv),
+      .isig2_o (isig2),
+      .rtil_o  (rtil),
+      .rtil01_o(rtil01),
+      .rtil02_o(rtil02),
+      .rtil03_o(rtil03),
+      .rtil12_o(rtil12),
+      .rtil13_o(rtil13),
+      .rtil23_o(rtil23),
+      .s00_o   (s00),
+      .s11_o   (s11),
+      .s22_o   (s22),
+      .s33_o   (s33)
+  );
+
+  hl_qrd_post_smat u_smat (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .start_i (in_valid_i),
+      .nss_m1_i(nss_reg),
+      .rtil01_i(rtil01),
+      .rtil02_i(rtil02),
+      .rtil03_i(rtil03),
+      .rtil12_i(rtil12),
+      .rtil13_i(rtil13),
+      .rtil23_i(rtil23),
+      .s00_i   (s00),
+      .s11_i   (s11),
+      .s22_i   (s22),
+      .s33_i   (s33),
+      .wm_o    (wm),
+      .ws_o    (ws)
+  );
+
+  hl_qrd_post_snr u_snr (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .start_i (in_valid_i),
+      .wm_i    (wm),
+      .ws_i    (ws),
+      .sinr_m_o(sinr_m),
+      .unb_m_o (unb_m),
+      .sinr_s_o(sinr_s),
+      .unb_s_o (unb_s)
+  );
+
+  // TONE BUFFERS
+  // Every buffer is written and read once per tone in tone order, so each keeps its own pointers.
+  reg [3:0] side_wr_reg;
+  reg [3:0] side_wr_next;
+  reg [3:0] side_rd_reg;
+  reg [3:0] side_rd_next;
+  reg [3:0] qh_rd_reg;
+  reg [3:0] qh_rd_next;
+  reg [2:0] inv_wr_reg;
+  reg [2:0] inv_wr_next;
+  reg [2:0] til_wr_reg;
+  reg [2:0] til_wr_next;
+
+  always @(*) begin
+    side_wr_next = side_wr_reg + {3'd0, in_valid_i};
+    side_rd_next = side_rd_reg + {3'd0, at_reg[LATENCY]};
+    qh_rd_next   = qh_rd_reg + {3'd0, at_reg[LATENCY-1]};
+    inv_wr_next  = inv_wr_reg + {2'd0, at_reg[INV_AT]};
+    til_wr_next  = til_wr_reg + {2'd0, at_reg[TIL_AT]};
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      side_wr_reg <= 4'd0;
+      side_rd_reg <= 4'd0;
+      qh_rd_reg   <= 4'd0;
+      inv_wr_reg  <= 3'd0;
+      til_wr_reg  <= 3'd0;
+    end else begin
+      side_wr_reg <= side_wr_next;
+      side_rd_reg <= side_rd_next;
+      qh_rd_reg   <= qh_rd_next;
+      inv_wr_reg  <= inv_wr_next;
+      til_wr_reg  <= til_wr_next;
+    end
+  end
+
+  wire [QH_BITS-1:0] qh_read;
+
+  hl_ram_1r1w #(
+      .WIDTH(QH_BITS),
+      .DEPTH(16)
+  ) u_qh_ram (
+      .clk    (clk),
+      .we_i   (in_valid_i),
+      .waddr_i(side_wr_reg),
+      .wdata_i(qh),
+      .re_i   (at_reg[LATENCY-1]),
+      .raddr_i(qh_rd_reg),
+      .rdata_o(qh_read)
+  );
+
+  reg [SIDE_BITS-1:0] side_mem[0:15];
+  reg [SIDE_BITS-1:0] side_word;
+  reg [INV_BITS-1:0] inv_mem[0:7];
+  reg [239:0] til_mem[0:7];
+
+  always @(*) begin
+    side_word = {
+      in_nss_m1_i,
+      in_real_i,
+      in_last_i,
+      in_bank_i,
+      in_tone_i,
+      in_clamp_i,
+      in_exp_i,
+      in_perm_i,
+      in_sigma_i,
+      rank,
+      rdiag
+    };
+  end
+
+  always @(posedge clk) begin
+    if (in_valid_i) begin
+      side_mem[side_wr_reg] <= side_word;
+    end
+    if (at_reg[INV_AT]) begin
+      inv_mem[inv_wr_reg] <= {isig2, rinv};
+    end
+    if (at_reg[TIL_AT]) begin
+      til_mem[til_wr_reg] <= rtil;
+    end
+  end
+
+  // RECORD
+  wire [SIDE_BITS-1:0] side_read = side_mem[side_rd_reg];
+  wire [INV_BITS-1:0] inv_read = inv_mem[side_rd_reg[2:0]];
+  wire [239:0] til_read = til_mem[side_rd_reg[2:0]];
+  wire [1:0] nss_read = side_read[SD_NSS+:2];
+  wire [3:0] rank_read = side_read[SD_RANK+:4];
+  reg [3:0] present;
+
+  always @(*) begin
+    case (nss_read)
+      2'd0: present = 4'b0001;
+      2'd1: present = 4'b0011;
+      2'd2: present = 4'b0111;
+      default: present = 4'b1111;
+    endcase
+  end
+
+  assign out_valid_o = at_reg[LATENCY];
+  assign out_real_o  = side_read[SD_REAL];
+  assign out_last_o  = side_read[SD_LAST];
+  assign out_tone_o  = side_read[SD_TONE+:`HL_TONE_W];
+  assign out_bank_o  = side_read[SD_BANK];
+  assign out_rank_o  = |(rank_read & present);
+
+  reg [`HL_QGRP_W-1:0] qgrp;
+  reg [`HL_RGRP_W-1:0] rgrp;
+
+  always @(*) begin
+    qgrp                                   = {`HL_QGRP_W{1'b0}};
+    qgrp[`HL_QGRP_QH_LSB+:QH_BITS]         = qh_read;
+    qgrp[`HL_QGRP_EXP_LSB+:`HL_EXP_W]      = side_read[SD_EXP+:`HL_EXP_W];
+    rgrp                                   = {`HL_RGRP_W{1'b0}};
+    rgrp[`HL_RGRP_RDIAG_LSB+:4*RW]         = side_read[SD_RDIAG+:4*RW];
+    rgrp[`HL_RGRP_RTIL_LSB+:240]           = til_read;
+    rgrp[`HL_RGRP_RINV_LSB+:4*VW]          = inv_read[0+:4*VW];
+    rgrp[`HL_RGRP_SINRM_LSB+:4*`HL_SINR_W] = sinr_m;
+    rgrp[`HL_RGRP_UNBM_LSB+:4*`HL_UNB_W]   = unb_m;
+    rgrp[`HL_RGRP_SINRS_LSB+:4*`HL_SINR_W] = sinr_s;
+    rgrp[`HL_RGRP_UNBS_LSB+:4*`HL_UNB_W]   = unb_s;
+    rgrp[`HL_RGRP_ISIG2_LSB+:`HL_ISIG2_W]  = inv_read[4*VW+:`HL_ISIG2_W];
+    rgrp[`HL_RGRP_SIGMA_LSB+:`HL_SIGMA_W]  = side_read[SD_SIGMA+:`HL_SIGMA_W];
+    rgrp[`HL_RGRP_PERM_LSB+:`HL_PERM_W]    = side_read[SD_PERM+:`HL_PERM_W];
+    rgrp[`HL_RGRP_RANK_LSB+:4]             = rank_read;
+    rgrp[`HL_RGRP_CLAMP_BIT]               = side_read[SD_CLAMP];
+  end
+
+  assign out_qgrp_o = qgrp;
+  assign out_rgrp_o = rgrp;
+
+endmodule

@@ -1,0 +1,161 @@
+// Back-end SINR and unbias factors of both linear detectors from wm and ws.
+`include "hl_defs.vh"
+
+module hl_qrd_post_snr (
+    input wire clk,
+    input wire rst_n,
+    input wire start_i,  // cycle 0 of a tone
+    input wire [4*`HL_W_W-1:0] wm_i,  // stream 3 from cycle 23, 2 from 24, 1 from 25, 0 from 26
+    input wire [4*`HL_W_W-1:0] ws_i,
+    output wire [4*`HL_SINR_W-1:0] sinr_m_o,  // all four at cycle 37
+    output wire [4*`HL_UNB_W-1:0] unb_m_o,
+    output wire [4*`HL_SINR_W-1:0] sinr_s_o,
+    output wire [4*`HL_UNB_W-1:0] unb_s_o
+);
+
+  localparam WW = `HL_W_W;
+  localparam SW = `HL_SINR_W;
+  localparam UW = `HL_UNB_W;
+  localparam QW = SW + 1;  // rcp(34, w, 32) is only needed below 2^24 + 1024
+  localparam LAST = 36;
+  localparam FIRST_IN = 23;
+  localparam FIRST_OUT = 33;
+  localparam [WW-1:0] FULL = {1'b1, {(WW - 1) {1'b0}}};
+  localparam [QW-1:0] OFFSET = 1024;
+  localparam [QW-1:0] SINR_LIMIT = {1'b0, {SW{1'b1}}} + OFFSET;
+
+  // TONE TIMING
+  reg [LAST:1] at_reg;
+  reg [LAST:1] at_next;
+
+  always @(*) begin
+    at_next = {at_reg[LAST-1:1], start_i};
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      at_reg <= {LAST{1'b0}};
+    end else begin
+      at_reg <= at_next;
+    end
+  end
+
+  // STREAM SELECT, LAST STREAM FIRST
+  reg [WW-1:0] wm_pick;
+  reg [WW-1:0] ws_pick;
+
+  always @(*) begin
+    if (at_reg[FIRST_IN]) begin
+      wm_pick = wm_i[3*WW+:WW];
+      ws_pick = ws_i[3*WW+:WW];
+    end else if (at_reg[FIRST_IN+1]) begin
+      wm_pick = wm_i[2*WW+:WW];
+      ws_pick = ws_i[2*WW+:WW];
+    end else if (at_reg[FIRST_IN+2]) begin
+      wm_pick = wm_i[1*WW+:WW];
+      ws_pick = ws_i[1*WW+:WW];
+    end else begin
+      wm_pick = wm_i[0+:WW];
+      ws_pick = ws_i[0+:WW];
+    end
+  end
+
+  // RECIPROCALS
+  wire [QW-1:0] sinr_m_q;
+  wire [QW-1:0] sinr_s_q;
+  wire [UW-1:0] unb_m_q;
+  wire [UW-1:0] unb_s_q;
+
+  hl_recip #(
+      .IN_W(WW),
+      .P   (34),
+      .W   (QW)
+  ) u_sinr_m (
+      .clk(clk),
+      .x_i(wm_pick),
+      .q_o(sinr_m_q)
+  );
+
+  hl_recip #(
+      .IN_W(WW),
+      .P   (34),
+      .W   (QW)
+  ) u_sinr_s (
+      .clk(clk),
+      .x_i(ws_pick),
+      .q_o(sinr_s_q)
+  );
+
+  hl_recip #(
+      .IN_W(WW),
+      .P   (40),
+      .W   (UW)
+  ) u_unb_m (
+      .clk(clk),
+      .x_i(FULL - wm_pick),
+      .q_o(unb_m_q)
+  );
+
+  hl_recip #(
+      .IN_W(WW),
+      .P   (40),
+      .W   (UW)
+  ) u_unb_s (
+      .clk(clk),
+      .x_i(FULL - ws_pick),
+      .q_o(unb_s_q)
+  );
+
+  // SINR = min(2^24 - 1, q - 1024)
+  function [SW-1:0] sinr_of;
+    input [QW-1:0] q;
+    reg [SW-1:0] less;
+    begin
+      less = q[SW-1:0] - OFFSET[SW-1:0];
+      if (q >= SINR_LIMIT) begin
+        sinr_of = {SW{1'b1}};
+      end else begin
+        sinr_of = less[SW-1:0];
+      end
+    end
+  endfunction
+
+  // RESULTS BY STREAM
+  reg [4*SW-1:0] sinr_m_reg;
+  reg [4*SW-1:0] sinr_m_next;
+  reg [4*SW-1:0] sinr_s_reg;
+  reg [4*SW-1:0] sinr_s_next;
+  reg [4*UW-1:0] unb_m_reg;
+  reg [4*UW-1:0] unb_m_next;
+  reg [4*UW-1:0] unb_s_reg;
+  reg [4*UW-1:0] unb_s_next;
+  integer stream;
+
+  always @(*) begin
+    sinr_m_next = sinr_m_reg;
+    sinr_s_next = sinr_s_reg;
+    unb_m_next  = unb_m_reg;
+    unb_s_next  = unb_s_reg;
+    for (stream = 0; stream < 4; stream = stream + 1) begin
+      if (at_reg[FIRST_OUT+3-stream]) begin
+        sinr_m_next[stream*SW+:SW] = sinr_of(sinr_m_q);
+        sinr_s_next[stream*SW+:SW] = sinr_of(sinr_s_q);
+        unb_m_next[stream*UW+:UW]  = unb_m_q;
+        unb_s_next[stream*UW+:UW]  = unb_s_q;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    sinr_m_reg <= sinr_m_next;
+    sinr_s_reg <= sinr_s_next;
+    unb_m_reg  <= unb_m_next;
+    unb_s_reg  <= unb_s_next;
+  end
+
+  assign sinr_m_o = sinr_m_reg;
+  assign unb_m_o  = unb_m_reg;
+  assign sinr_s_o = sinr_s_reg;
+  assign unb_s_o  = unb_s_reg;
+
+endmodule

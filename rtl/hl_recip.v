@@ -1,0 +1,353 @@
+// Pipelined reciprocal rcp(P, x, W) = min(2^W - 1, floor(2^P / x)), ten cycles from x to q.
+module hl_recip #(
+    parameter IN_W = 19,
+    parameter P    = 32,
+    parameter W    = 24
+) (
+    input  wire            clk,
+    input  wire [IN_W-1:0] x_i,
+    output wire [   W-1:0] q_o
+);
+
+  // PRECISION
+  // The seed table bound holds for W up to 25: the estimate then falls short by at most three.
+  localparam K = 11;  // seed index bits
+  localparam S = 16;  // seed bits
+  localparam MW = (IN_W > K) ? IN_W : K + 1;  // mantissa bits
+  localparam EB = W + 4;  // kept bits of 2 - m y0
+  localparam ESH = MW + S - 1 - EB;
+  localparam TSH = S + EB - W;
+  localparam SMAX = IN_W + W - 1 - P;  // most leading zeros of an unclamped x
+  localparam ZW = $clog2(IN_W + 1);
+  localparam RW = MW + 3;  // remainder bits
+  localparam integer TOP_INT = IN_W - 1;
+  localparam integer ALL_INT = IN_W;
+  localparam [ZW-1:0] TOP_BIT = TOP_INT[ZW-1:0];
+  localparam [ZW-1:0] ALL_ZERO = ALL_INT[ZW-1:0];
+  localparam [IN_W-1:0] LIMIT = {{(IN_W - 1) {1'b0}}, 1'b1} << (P - W);
+
+  // STAGE 1: LEADING ZEROS AND CLAMP
+  reg     [IN_W-1:0] x1_reg;
+  reg     [IN_W-1:0] x1_next;
+  reg     [  ZW-1:0] zeros1_reg;
+  reg     [  ZW-1:0] zeros1_next;
+  reg                clamp1_reg;
+  reg                clamp1_next;
+  integer            b;
+
+  always @(*) begin
+    x1_next     = x_i;
+    zeros1_next = ALL_ZERO;
+    for (b = 0; b < IN_W; b = b + 1) begin
+      if (x_i[b]) begin
+        zeros1_next = TOP_BIT - b[ZW-1:0];
+      end
+    end
+    clamp1_next = (x_i <= LIMIT);
+  end
+
+  always @(posedge clk) begin
+    x1_reg     <= x1_next;
+    zeros1_reg <= zeros1_next;
+    clamp1_reg <= clamp1_next;
+  end
+
+  // STAGE 2: NORMALIZE
+  wire [IN_W-1:0] mant;
+  wire [  MW-1:0] mant_wide;
+  reg  [  MW-1:0] m2_reg;
+  reg  [  MW-1:0] m2_next;
+  reg  [  ZW-1:0] zeros2_reg;
+  reg  [  ZW-1:0] zeros2_next;
+  reg             clamp2_reg;
+  reg             clamp2_next;
+
+  assign mant = x1_reg << zeros1_reg;
+
+  generate
+    if (MW > IN_W) begin : g_pad
+      assign mant_wide = {mant, {(MW - IN_W) {1'b0}}};
+    end else begin : g_fit
+      assign mant_wide = mant;
+    end
+  endgenerate
+
+  always @(*) begin
+    m2_next     = mant_wide;
+    zeros2_next = zeros1_reg;
+    clamp2_next = clamp1_reg;
+  end
+
+  always @(posedge clk) begin
+    m2_reg     <= m2_next;
+    zeros2_reg <= zeros2_next;
+    clamp2_reg <= clamp2_next;
+  end
+
+  // STAGE 3: SEED
+  wire [ S-2:0] seed;
+  reg  [ S-1:0] y0_3_reg;
+  reg  [ S-1:0] y0_3_next;
+  reg  [MW-1:0] m3_reg;
+  reg  [MW-1:0] m3_next;
+  reg  [ZW-1:0] zeros3_reg;
+  reg  [ZW-1:0] zeros3_next;
+  reg           clamp3_reg;
+  reg           clamp3_next;
+
+  hl_recip_seed u_seed (
+      .index_i(m2_reg[MW-2-:K]),
+      .seed_o (seed)
+  );
+
+  always @(*) begin
+    y0_3_next   = {1'b1, seed};
+    m3_next     = m2_reg;
+    zeros3_next = zeros2_reg;
+    clamp3_next = clamp2_reg;
+  end
+
+  always @(posedge clk) begin
+    y0_3_reg   <= y0_3_next;
+    m3_reg     <= m3_next;
+    zeros3_reg <= zeros3_next;
+    clamp3_reg <= clamp3_next;
+  end
+
+  // STAGE 4: M TIMES SEED
+  reg [MW+S-1:0] p4_reg;
+  reg [MW+S-1:0] p4_next;
+  reg [   S-1:0] y0_4_reg;
+  reg [   S-1:0] y0_4_next;
+  reg [  MW-1:0] m4_reg;
+  reg [  MW-1:0] m4_next;
+  reg [  ZW-1:0] zeros4_reg;
+  reg [  ZW-1:0] zeros4_next;
+  reg            clamp4_reg;
+  reg            clamp4_next;
+
+  always @(*) begin
+    p4_next     = {{S{1'b0}}, m3_reg} * {{MW{1'b0}}, y0_3_reg};
+    y0_4_next   = y0_3_reg;
+    m4_next     = m3_reg;
+    zeros4_next = zeros3_reg;
+    clamp4_next = clamp3_reg;
+  end
+
+  always @(posedge clk) begin
+    p4_reg     <= p4_next;
+    y0_4_reg   <= y0_4_next;
+    m4_reg     <= m4_next;
+    zeros4_reg <= zeros4_next;
+    clamp4_reg <= clamp4_next;
+  end
+
+  // STAGE 5: TWO MINUS M Y0
+  wire [MW+S-1:0] e;
+  wire [    EB:0] e_top;
+  reg  [    EB:0] e5_reg;
+  reg  [    EB:0] e5_next;
+  reg  [   S-1:0] y0_5_reg;
+  reg  [   S-1:0] y0_5_next;
+  reg  [  MW-1:0] m5_reg;
+  reg  [  MW-1:0] m5_next;
+  reg  [  RW-1:0] triple5_reg;
+  reg  [  RW-1:0] triple5_next;
+  reg  [  ZW-1:0] zeros5_reg;
+  reg  [  ZW-1:0] zeros5_next;
+  reg             clamp5_reg;
+  reg             clamp5_next;
+
+  // The product m y0 lies strictly between 2^(MW+S-2) and 2^(MW+S), so the wrapped negation is 2^(MW+S) - p.
+  assign e = -p4_reg;
+
+  generate
+    if (ESH >= 0) begin : g_cut
+      wire [MW+S-1:0] e_shifted;
+      wire            unused_e_high;
+      assign e_shifted     = e >> ESH;
+      assign e_top         = e_shifted[EB:0];
+      assign unused_e_high = ^e_shifted[MW+S-1:EB];
+    end else begin : g_widen
+      assign e_top = {e, {(-ESH) {1'b0}}};
+    end
+  endgenerate
+
+  always @(*) begin
+    e5_next      = e_top;
+    y0_5_next    = y0_4_reg;
+    m5_next      = m4_reg;
+    triple5_next = {3'b000, m4_reg} + {2'b00, m4_reg, 1'b0};
+    zeros5_next  = zeros4_reg;
+    clamp5_next  = clamp4_reg;
+  end
+
+  always @(posedge clk) begin
+    e5_reg      <= e5_next;
+    y0_5_reg    <= y0_5_next;
+    m5_reg      <= m5_next;
+    triple5_reg <= triple5_next;
+    zeros5_reg  <= zeros5_next;
+    clamp5_reg  <= clamp5_next;
+  end
+
+  // STAGE 6: NEWTON STEP
+  wire [S+EB:0] y1;
+  wire          unused_y1;
+  reg  [   W:0] t0_6_reg;
+  reg  [   W:0] t0_6_next;
+  reg  [MW-1:0] m6_reg;
+  reg  [MW-1:0] m6_next;
+  reg  [RW-1:0] limit1_6_reg;
+  reg  [RW-1:0] limit1_6_next;
+  reg  [RW-1:0] limit2_6_reg;
+  reg  [RW-1:0] limit2_6_next;
+  reg  [RW-1:0] limit3_6_reg;
+  reg  [RW-1:0] limit3_6_next;
+  reg  [ZW-1:0] zeros6_reg;
+  reg  [ZW-1:0] zeros6_next;
+  reg           clamp6_reg;
+  reg           clamp6_next;
+
+  assign y1        = {{(EB + 1) {1'b0}}, y0_5_reg} * {{S{1'b0}}, e5_reg};
+  assign unused_y1 = ^y1[TSH-1:0];
+
+  // limitN = 2^RW - N m: the remainder 2^RW - t0 m reaches N m exactly when t0 m <= limitN
+  always @(*) begin
+    t0_6_next     = y1[TSH+W:TSH];
+    m6_next       = m5_reg;
+    limit1_6_next = -{3'b000, m5_reg};
+    limit2_6_next = -{2'b00, m5_reg, 1'b0};
+    limit3_6_next = -triple5_reg;
+    zeros6_next   = zeros5_reg;
+    clamp6_next   = clamp5_reg;
+  end
+
+  always @(posedge clk) begin
+    t0_6_reg     <= t0_6_next;
+    m6_reg       <= m6_next;
+    limit1_6_reg <= limit1_6_next;
+    limit2_6_reg <= limit2_6_next;
+    limit3_6_reg <= limit3_6_next;
+    zeros6_reg   <= zeros6_next;
+    clamp6_reg   <= clamp6_next;
+  end
+
+  // STAGE 7: ESTIMATE TIMES M
+  wire [W+MW:0] prod;
+  wire          unused_prod;
+  reg  [RW-1:0] prod7_reg;
+  reg  [RW-1:0] prod7_next;
+  reg  [   W:0] t0_7_reg;
+  reg  [   W:0] t0_7_next;
+  reg  [RW-1:0] limit1_7_reg;
+  reg  [RW-1:0] limit1_7_next;
+  reg  [RW-1:0] limit2_7_reg;
+  reg  [RW-1:0] limit2_7_next;
+  reg  [RW-1:0] limit3_7_reg;
+  reg  [RW-1:0] limit3_7_next;
+  reg  [ZW-1:0] zeros7_reg;
+  reg  [ZW-1:0] zeros7_next;
+  reg           clamp7_reg;
+  reg           clamp7_next;
+
+  assign prod        = {{MW{1'b0}}, t0_6_reg} * {{(W + 1) {1'b0}}, m6_reg};
+  assign unused_prod = ^prod[W+MW:RW];
+
+  always @(*) begin
+    prod7_next    = prod[RW-1:0];
+    t0_7_next     = t0_6_reg;
+    limit1_7_next = limit1_6_reg;
+    limit2_7_next = limit2_6_reg;
+    limit3_7_next = limit3_6_reg;
+    zeros7_next   = zeros6_reg;
+    clamp7_next   = clamp6_reg;
+  end
+
+  always @(posedge clk) begin
+    prod7_reg    <= prod7_next;
+    t0_7_reg     <= t0_7_next;
+    limit1_7_reg <= limit1_7_next;
+    limit2_7_reg <= limit2_7_next;
+    limit3_7_reg <= limit3_7_next;
+    zeros7_reg   <= zeros7_next;
+    clamp7_reg   <= clamp7_next;
+  end
+
+  // STAGE 8: REMAINDER CORRECTION
+  reg [   1:0] delta8_reg;
+  reg [   1:0] delta8_next;
+  reg [   W:0] t0_8_reg;
+  reg [   W:0] t0_8_next;
+  reg [ZW-1:0] zeros8_reg;
+  reg [ZW-1:0] zeros8_next;
+  reg          clamp8_reg;
+  reg          clamp8_next;
+
+  always @(*) begin
+    if (prod7_reg == {RW{1'b0}}) begin
+      delta8_next = 2'd0;
+    end else if (prod7_reg <= limit3_7_reg) begin
+      delta8_next = 2'd3;
+    end else if (prod7_reg <= limit2_7_reg) begin
+      delta8_next = 2'd2;
+    end else if (prod7_reg <= limit1_7_reg) begin
+      delta8_next = 2'd1;
+    end else begin
+      delta8_next = 2'd0;
+    end
+    t0_8_next   = t0_7_reg;
+    zeros8_next = zeros7_reg;
+    clamp8_next = clamp7_reg;
+  end
+
+  always @(posedge clk) begin
+    delta8_reg <= delta8_next;
+    t0_8_reg   <= t0_8_next;
+    zeros8_reg <= zeros8_next;
+    clamp8_reg <= clamp8_next;
+  end
+
+  // STAGE 9: EXACT MANTISSA QUOTIENT
+  reg [   W:0] t9_reg;
+  reg [   W:0] t9_next;
+  reg [ZW-1:0] zeros9_reg;
+  reg [ZW-1:0] zeros9_next;
+  reg          clamp9_reg;
+  reg          clamp9_next;
+
+  always @(*) begin
+    t9_next     = t0_8_reg + {{(W - 1) {1'b0}}, delta8_reg};
+    zeros9_next = zeros8_reg;
+    clamp9_next = clamp8_reg;
+  end
+
+  always @(posedge clk) begin
+    t9_reg     <= t9_next;
+    zeros9_reg <= zeros9_next;
+    clamp9_reg <= clamp9_next;
+  end
+
+  // STAGE 10: DENORMALIZE AND CLAMP
+  // The shift of a clamped x goes negative and its result is not used.
+  integer         shift;
+  reg     [  W:0] t_shifted;
+  reg     [W-1:0] q_reg;
+  reg     [W-1:0] q_next;
+  wire            unused_t_top;
+
+  always @(*) begin
+    shift     = SMAX - {{(32 - ZW) {1'b0}}, zeros9_reg};
+    t_shifted = t9_reg >> shift;
+    q_next    = clamp9_reg ? {W{1'b1}} : t_shifted[W-1:0];
+  end
+
+  assign unused_t_top = t_shifted[W];
+
+  always @(posedge clk) begin
+    q_reg <= q_next;
+  end
+
+  assign q_o = q_reg;
+
+endmodule

@@ -1,0 +1,66 @@
+// Register-file RAM with one read and one write port, tiled from 64x64 macros.
+module hl_ram_1r1w #(
+    parameter WIDTH = 64,
+    parameter DEPTH = 64
+) (
+    input  wire                     clk,
+    input  wire                     we_i,
+    input  wire [$clog2(DEPTH)-1:0] waddr_i,
+    input  wire [        WIDTH-1:0] wdata_i,
+    input  wire                     re_i,
+    input  wire [$clog2(DEPTH)-1:0] raddr_i,
+    output wire [        WIDTH-1:0] rdata_o
+);
+
+  // MACRO GEOMETRY
+  localparam ADDR_W = $clog2(DEPTH);
+  localparam MACRO_W = 64;
+  localparam MACRO_A = 6;
+  localparam MACROS = (WIDTH + MACRO_W - 1) / MACRO_W;
+  localparam PAD_W = MACROS * MACRO_W;
+
+  wire [  PAD_W-1:0] wdata_pad;
+  wire [  PAD_W-1:0] rdata_pad;
+  wire [MACRO_A-1:0] waddr_pad;
+  wire [MACRO_A-1:0] raddr_pad;
+
+  // PADDING
+  generate
+    if (PAD_W > WIDTH) begin : g_wpad
+      wire unused_rdata_pad;
+      assign wdata_pad = {{(PAD_W - WIDTH) {1'b0}}, wdata_i};
+      assign unused_rdata_pad = ^rdata_pad[PAD_W-1:WIDTH];
+    end else begin : g_wfit
+      assign wdata_pad = wdata_i;
+    end
+
+    if (MACRO_A > ADDR_W) begin : g_apad
+      assign waddr_pad = {{(MACRO_A - ADDR_W) {1'b0}}, waddr_i};
+      assign raddr_pad = {{(MACRO_A - ADDR_W) {1'b0}}, raddr_i};
+    end else begin : g_afit
+      assign waddr_pad = waddr_i;
+      assign raddr_pad = raddr_i;
+    end
+  endgenerate
+
+  assign rdata_o = rdata_pad[WIDTH-1:0];
+
+  // MACRO TILES
+  genvar m;
+  generate
+    for (m = 0; m < MACROS; m = m + 1) begin : g_macro
+      fakeregfile_64x64 u_rf (
+          .rclk     (clk),
+          .ren_in   (re_i),
+          .raddr_in (raddr_pad),
+          .rdata_out(rdata_pad[m*MACRO_W+:MACRO_W]),
+          .wclk     (clk),
+          .wen_in   (we_i),
+          .waddr_in (waddr_pad),
+          .wdata_in (wdata_pad[m*MACRO_W+:MACRO_W]),
+          .wmask_in ({MACRO_W{1'b1}})
+      );
+    end
+  endgenerate
+
+endmodule

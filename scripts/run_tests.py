@@ -1,0 +1,171 @@
+#!/usr/bin/env python3
+
+import argparse
+import concurrent.futures
+import os
+import re
+import subprocess
+import sys
+import time
+
+ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
+BUILD = os.path.join(ROOT, "build", "test")
+VERILATOR_FLAGS = [
+    "--binary", "--timing", "--assert", "-Wno-fatal", "-Wno-lint", "-Wno-style",
+    "--x-initial", "unique", "--x-assign", "unique", "-O2", "-CFLAGS", "-O1",
+    "-Irtl/include", "--quiet-exit",
+]
+
+
+def sh(cmd, log, timeout):
+    with open(log, "a") as out:
+        out.write("$ " + " ".join(cmd) + "\n")
+        out.flush()
+        try:
+            return subprocess.run(cmd, cwd=ROOT, stdout=out, stderr=subprocess.STDOUT,
+                                  timeout=timeout).returncode
+        except subprocess.TimeoutExpired:
+            out.write("TIMEOUT after %d s\n" % timeout)
+            return -1
+
+
+def build(name, filelist, top, jobs):
+    mdir = os.path.join(BUILD, name)
+    os.makedirs(mdir, exist_ok=True)
+    log = os.path.join(mdir, "build.log")
+    open(log, "w").close()
+    cmd = ["verilator"] + VERILATOR_FLAGS + ["-j", str(jobs), "-f", filelist,
+                                             "--top-module", top, "-Mdir", mdir, "-o", "sim"]
+    ok = sh(cmd, log, 3600) == 0 and os.path.exists(os.path.join(mdir, "sim"))
+    return ok, log
+
+
+def run_one(test):
+    name, mdir, args, unit_dir = test["name"], test["mdir"], test["args"], test.get("unit_dir")
+    rundir = os.path.join(BUILD, "run", name)
+    os.makedirs(rundir, exist_ok=True)
+    log = os.path.join(rundir, "run.log")
+    open(log, "w").close()
+    start = time.time()
+    if unit_dir and os.path.exists(os.path.join(unit_dir, "pre.py")):
+        if sh([sys.executable, os.path.join(unit_dir, "pre.py"), rundir], log, 900) != 0:
+            return name, False, "pre.py failed", [], time.time() - start
+    seed = test.get("seed", 1)
+    cmd = [os.path.join(mdir, "sim"), "+BUILD=" + rundir, "+verilator+rand+reset+2",
+           "+verilator+seed+%d" % seed] + args
+    code = sh(cmd, log, test.get("timeout", 1800))
+    text = open(log, errors="replace").read()
+    results = re.findall(r"^RESULT: (PASS|FAIL.*)$", text, re.M)
+    figures = re.findall(r"^FIGURE .*$", text, re.M)
+    if code != 0:
+        return name, False, "exit code %d" % code, figures, time.time() - start
+    if len(results) != 1 or results[0] != "PASS":
+        reason = results[0] if results else "no RESULT line"
+        return name, False, reason, figures, time.time() - start
+    if unit_dir and os.path.exists(os.path.join(unit_dir, "post.py")):
+        if sh([sys.executable, os.path.join(unit_dir, "post.py"), rundir], log, 900) != 0:
+            return name, False, "post.py failed", figures, time.time() - start
+        figures += re.findall(r"^FIGURE .*$", open(log, errors="replace").read(), re.M)
+    return name, True, "", figures, time.time() - start
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--only", default="", help="regular expression on test names")
+    parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
+    parser.add_argument("--no-top", action="store_true")
+    opts = parser.parse_args()
+    select = re.compile(opts.only) if opts.only else None
+
+    known = set()
+    known_file = os.path.join(ROOT, "dv", "known_failures.txt")
+    if os.path.exists(known_file):
+        for line in open(known_file):
+            line = line.split("#")[0].strip()
+            if line:
+                known.add(line)
+
+    # UNIT TESTS
+    builds, tests = [], []
+    unit_root = os.path.join(ROOT, "dv", "unit")
+    for unit in sorted(os.listdir(unit_root)) if os.path.isdir(unit_root) else []:
+        unit_dir = os.path.join(unit_root, unit)
+        filelist = os.path.join(unit_dir, "files.f")
+        if not os.path.exists(filelist):
+            continue
+        name = "unit_" + unit
+        if select and not select.search(name):
+            continue
+        mdir = os.path.join(BUILD, name)
+        builds.append((name, os.path.relpath(filelist, ROOT), "tb_" + unit))
+        tests.append({"name": name, "mdir": mdir, "args": [], "unit_dir": unit_dir, "build": name})
+
+    # TOP-LEVEL TESTS
+    test_list = os.path.join(ROOT, "dv", "tests.txt")
+    if not opts.no_top and os.path.exists(test_list):
+        top_tests = []
+        for line in open(test_list):
+            line = line.split("#")[0].strip()
+            if not line:
+                continue
+            fields = line.split()
+            name = "top_" + fields[0]
+            if select and not select.search(name):
+                continue
+            seed = 1
+            for arg in fields[1:]:
+                if arg.startswith("+SEED="):
+                    seed = int(arg.split("=")[1])
+            top_tests.append({"name": name, "mdir": os.path.join(BUILD, "top"),
+                              "args": fields[1:], "seed": seed, "build": "top"})
+        if top_tests:
+            builds.append(("top", "dv/tb/files.f", "tb_hl_mimo"))
+            tests += top_tests
+
+    # BUILDS
+    built = {}
+    per_build_jobs = max(1, opts.jobs // max(1, min(len(builds), opts.jobs)))
+    with concurrent.futures.ThreadPoolExecutor(max_workers=opts.jobs) as pool:
+        futures = {pool.submit(build, b[0], b[1], b[2], per_build_jobs): b[0] for b in builds}
+        for future in concurrent.futures.as_completed(futures):
+            ok, log = future.result()
+            built[futures[future]] = (ok, log)
+            if not ok:
+                print("BUILD FAILED %s (see %s)" % (futures[future], os.path.relpath(log, ROOT)))
+                sys.stdout.flush()
+
+    # RUNS
+    passed, failed, known_failed, figures = 0, 0, 0, []
+    runnable = [t for t in tests if built[t["build"]][0]]
+    for t in tests:
+        if not built[t["build"]][0]:
+            if t["name"] in known:
+                known_failed += 1
+                print("KNOWN  %s (build failed)" % t["name"])
+            else:
+                failed += 1
+                print("FAIL   %s (build failed)" % t["name"])
+    with concurrent.futures.ThreadPoolExecutor(max_workers=opts.jobs) as pool:
+        for name, ok, reason, figs, seconds in pool.map(run_one, runnable):
+            figures += figs
+            if ok:
+                passed += 1
+                print("PASS   %-32s %6.1f s" % (name, seconds))
+            elif name in known:
+                known_failed += 1
+                print("KNOWN  %-32s %6.1f s  %s" % (name, seconds, reason))
+            else:
+                failed += 1
+                print("FAIL   %-32s %6.1f s  %s" % (name, seconds, reason))
+            sys.stdout.flush()
+
+    for line in figures:
+        print(line)
+    if known_failed:
+        print("known-failing tests (listed in dv/known_failures.txt and the README): %d" % known_failed)
+    print("%d passed, %d failed" % (passed, failed))
+    return 1 if failed or (passed + known_failed) == 0 else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
