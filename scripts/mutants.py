@@ -40,6 +40,9 @@ def candidate(line):
     text = line.split("//")[0]
     if not text.strip() or text.strip().startswith(("`", "input", "output", "module", "parameter", "localparam")):
         return False
+    # Loop headers only unroll differently and replication counts only change widths.
+    if re.search(r"\bfor\s*\(", text) or re.search(r"\{\s*\(", text):
+        return False
     return any(re.search(pattern, text) for _, pattern, _ in OPERATORS)
 
 
