@@ -635,6 +635,8 @@ package hl_tb_pkg;
       hl_latency_rec            rec;
       int                       lat;
       string                    lanes;
+      byte                      seen;
+      byte                      want;
       llr_count++;
       llr_cycles.push_back(cycle);
       if (llr_vif.tuser[`HL_OUT_ERR_BIT]) llr_err_count++;
@@ -644,8 +646,11 @@ package hl_tb_pkg;
       else if (llr_vif.tdata != data || llr_vif.tuser != user || llr_vif.tlast != last) begin
         lanes = "";
         for (int l = 0; l < `HL_LLR_LANES; l++)
-          if (llr_vif.tdata[8*l+:8] != data[8*l+:8] && lanes.len() < 120)
-            lanes = {lanes, $sformatf(" %0d:%0d/%0d", l, $signed(llr_vif.tdata[8*l+:8]), $signed(data[8*l+:8]))};
+          if (llr_vif.tdata[8*l+:8] != data[8*l+:8] && lanes.len() < 120) begin
+            seen  = llr_vif.tdata[8*l+:8];
+            want  = data[8*l+:8];
+            lanes = {lanes, $sformatf(" %0d:%0d/%0d", l, seen, want)};
+          end
         fail($sformatf("SCOREBOARD beat %0d tone %0d: tuser %04x tlast %0d, expected tuser %04x tlast %0d; lanes seen/expected%s",
                        llr_count, user[10:0], llr_vif.tuser, llr_vif.tlast, user, last, lanes));
       end
