@@ -218,7 +218,8 @@ module hl_ctl #(
   assign bank_value[BANK_SET_LSB+:`HL_SET_ID_W] = bank_set_i[0+:`HL_SET_ID_W];
   assign bank_value[BANK_STRIDE+:`HL_BANK_ST_W] = bank_state_i[`HL_BANK_ST_W+:`HL_BANK_ST_W];
   assign bank_value[BANK_STRIDE+`HL_BANK_ST_W] = 1'b0;
-  assign bank_value[BANK_STRIDE+BANK_SET_LSB+:`HL_SET_ID_W] = bank_set_i[`HL_SET_ID_W+:`HL_SET_ID_W];
+  assign bank_value[BANK_STRIDE+BANK_SET_LSB+:`HL_SET_ID_W] =
+      bank_set_i[`HL_SET_ID_W+:`HL_SET_ID_W];
   assign bank_value[DATA_W-1:2*BANK_STRIDE] = {(DATA_W - 2 * BANK_STRIDE) {1'b0}};
 
   reg     [DATA_W-1:0] read_value;
@@ -253,9 +254,12 @@ module hl_ctl #(
       | write_bits[MODUL_W-1:0];
   wire [LLR_W-1:0] llr_merged = (llr_value[LLR_W-1:0] & ~strobe_mask[LLR_W-1:0])
       | write_bits[LLR_W-1:0];
-  wire [`HL_STATUS_W-1:0] irq_enable_merged = (irq_enable_value[`HL_STATUS_W-1:0] & ~strobe_mask[`HL_STATUS_W-1:0])
+  wire [`HL_STATUS_W-1:0] irq_enable_merged;
+  wire [SWAP_WAIT_W-1:0] swap_wait_merged;
+
+  assign irq_enable_merged = (irq_enable_reg & ~strobe_mask[`HL_STATUS_W-1:0])
       | write_bits[`HL_STATUS_W-1:0];
-  wire [SWAP_WAIT_W-1:0] swap_wait_merged = (swap_wait_value[SWAP_WAIT_W-1:0] & ~strobe_mask[SWAP_WAIT_W-1:0])
+  assign swap_wait_merged = (swap_wait_reg & ~strobe_mask[SWAP_WAIT_W-1:0])
       | write_bits[SWAP_WAIT_W-1:0];
 
   reg modul_legal;

@@ -29,13 +29,13 @@ def sh(cmd, log, timeout):
             return -1
 
 
-def build(name, filelist, top, jobs):
+def build(name, filelist, top, jobs, extra=()):
     mdir = os.path.join(BUILD, name)
     os.makedirs(mdir, exist_ok=True)
     log = os.path.join(mdir, "build.log")
     open(log, "w").close()
-    cmd = ["verilator"] + VERILATOR_FLAGS + ["-j", str(jobs), "-f", filelist,
-                                             "--top-module", top, "-Mdir", mdir, "-o", "sim"]
+    cmd = ["verilator"] + VERILATOR_FLAGS + list(extra) + ["-j", str(jobs), "-f", filelist,
+                                                           "--top-module", top, "-Mdir", mdir, "-o", "sim"]
     ok = sh(cmd, log, 3600) == 0 and os.path.exists(os.path.join(mdir, "sim"))
     return ok, log
 
@@ -112,21 +112,26 @@ def main():
             name = "top_" + fields[0]
             if select and not select.search(name):
                 continue
-            seed = 1
+            seed, tones = 1, 2048
             for arg in fields[1:]:
                 if arg.startswith("+SEED="):
                     seed = int(arg.split("=")[1])
-            top_tests.append({"name": name, "mdir": os.path.join(BUILD, "top"),
-                              "args": fields[1:], "seed": seed, "build": "top"})
-        if top_tests:
-            builds.append(("top", "dv/tb/files.f", "tb_hl_mimo"))
-            tests += top_tests
+                if arg.startswith("+BANK_TONES="):
+                    tones = int(arg.split("=")[1])
+            top_tests.append({"name": name, "mdir": os.path.join(BUILD, "top_%d" % tones),
+                              "args": fields[1:], "seed": seed, "build": "top_%d" % tones})
+        for tones in sorted({int(t["build"].split("_")[1]) for t in top_tests}):
+            builds.append(("top_%d" % tones, "dv/tb/files.f", "tb_hl_mimo", ["-DHL_TB_BANK_TONES=%d" % tones]))
+        tests += top_tests
 
     # BUILDS
     built = {}
     per_build_jobs = max(1, opts.jobs // max(1, min(len(builds), opts.jobs)))
     with concurrent.futures.ThreadPoolExecutor(max_workers=opts.jobs) as pool:
-        futures = {pool.submit(build, b[0], b[1], b[2], per_build_jobs): b[0] for b in builds}
+        futures = {pool.submit(build, b[0], b[1], b[2],
+                               max(2, opts.jobs // 2) if b[0].startswith("top") else per_build_jobs,
+                               b[3] if len(b) > 3 else ()): b[0]
+                   for b in builds}
         for future in concurrent.futures.as_completed(futures):
             ok, log = future.result()
             built[futures[future]] = (ok, log)

@@ -40,13 +40,21 @@ module hl_apb_checker #(
   else fail("access phase without a setup phase");
 
   // STABLE TRANSFER
-  assert property (@(posedge clk) disable iff (!rst_n)
-      setup || waiting |=> $stable(s_apb_paddr) && $stable(s_apb_pwrite) &&
-          $stable(s_apb_pstrb) && $stable(s_apb_pprot))
+  assert property (@(posedge clk) disable iff (!rst_n) setup || waiting |=> $stable(
+      s_apb_paddr
+  ) && $stable(
+      s_apb_pwrite
+  ) && $stable(
+      s_apb_pstrb
+  ) && $stable(
+      s_apb_pprot
+  ))
   else fail("address or control changed during a transfer");
 
   assert property (@(posedge clk) disable iff (!rst_n)
-      (setup || waiting) && s_apb_pwrite |=> $stable(s_apb_pwdata))
+      (setup || waiting) && s_apb_pwrite |=> $stable(
+      s_apb_pwdata
+  ))
   else fail("write data changed during a transfer");
 
   assert property (@(posedge clk) disable iff (!rst_n) s_apb_psel && !s_apb_pwrite |-> s_apb_pstrb == 4'b0)
@@ -61,7 +69,8 @@ module hl_apb_checker #(
 
   always @(posedge clk) begin
     rst_n_q <= rst_n;
-    if ((!rst_n || rst_n_q !== 1'b1) && s_apb_pready) fail("pready high in reset or the cycle after");
+    if ((!rst_n || rst_n_q !== 1'b1) && s_apb_pready)
+      fail("pready high in reset or the cycle after");
     if (rst_n && rst_n_q === 1'b1 && access && !s_apb_pready) fail("wait state inserted");
   end
 

@@ -25,22 +25,22 @@ module hl_out_checker #(
   localparam longint TreeDeadline = 118;
 
   typedef struct {
-    logic [`HL_SEQ_W-1:0]       seq;
-    logic [`HL_CTX_W-1:0]       ctx;
-    logic [`HL_LLR_DATA_W-1:0]  data;
+    logic [`HL_SEQ_W-1:0]      seq;
+    logic [`HL_CTX_W-1:0]      ctx;
+    logic [`HL_LLR_DATA_W-1:0] data;
   } entry_t;
 
   int unsigned errors = 0;
-  longint      cycle = 0;
-  longint      last_write = -2;
-  bit          have_seq = 0;
+  longint cycle = 0;
+  longint last_write = -2;
+  bit have_seq = 0;
   logic [`HL_SEQ_W-1:0] last_seq;
-  bit          have_sent_seq = 0;
+  bit have_sent_seq = 0;
   logic [`HL_SEQ_W-1:0] last_sent_seq;
 
-  longint      due_q[$];  // cycle each admitted, unsent vector must be presented
-  longint      deadline_q[$];  // latest write cycle of each admitted, unwritten vector
-  entry_t      store_q[$];  // written and not yet sent
+  longint due_q[$];  // cycle each admitted, unsent vector must be presented
+  longint deadline_q[$];  // latest write cycle of each admitted, unwritten vector
+  entry_t store_q[$];  // written and not yet sent
 
   function automatic void fail(string text);
     errors++;
@@ -108,8 +108,8 @@ module hl_out_checker #(
         else void'(deadline_q.pop_front());
         if (have_seq && incoming.seq != last_seq + 1'b1)
           fail($sformatf("seq %0d written after seq %0d", incoming.seq, last_seq));
-        last_seq <= incoming.seq;
-        have_seq <= 1'b1;
+        last_seq   <= incoming.seq;
+        have_seq   <= 1'b1;
         last_write <= cycle;
         store_q.push_back(incoming);
       end
@@ -128,9 +128,13 @@ module hl_out_checker #(
 
   // AXI4-STREAM HOLD
   property hold_beat;
-    @(posedge clk) disable iff (!rst_n)
-    m_llr_tvalid && !m_llr_tready |=> m_llr_tvalid && $stable(m_llr_tdata) &&
-        $stable(m_llr_tuser) && $stable(m_llr_tlast);
+    @(posedge clk) disable iff (!rst_n) m_llr_tvalid && !m_llr_tready |=> m_llr_tvalid && $stable(
+        m_llr_tdata
+    ) && $stable(
+        m_llr_tuser
+    ) && $stable(
+        m_llr_tlast
+    );
   endproperty
 
   assert property (hold_beat)
@@ -141,7 +145,8 @@ module hl_out_checker #(
 
   always @(posedge clk) begin
     rst_n_q <= rst_n;
-    if (rst_n && rst_n_q === 1'b0 && m_llr_tvalid) fail("tvalid high in the first cycle after reset");
+    if (rst_n && rst_n_q === 1'b0 && m_llr_tvalid)
+      fail("tvalid high in the first cycle after reset");
   end
 
 endmodule

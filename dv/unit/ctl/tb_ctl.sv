@@ -26,8 +26,25 @@ module tb_ctl;
   localparam logic [31:0] ConfigValue = 32'd4 | (32'd4 << 3) | (32'd16 << 6) | (32'd11 << 11);
 
   logic [11:0] mapped_list[19] = '{
-      12'h000, 12'h004, 12'h010, 12'h014, 12'h018, 12'h01C, 12'h020, 12'h024, 12'h028,
-      12'h030, 12'h034, 12'h038, 12'h03C, 12'h040, 12'h044, 12'h048, 12'h04C, 12'h050, 12'h054
+      12'h000,
+      12'h004,
+      12'h010,
+      12'h014,
+      12'h018,
+      12'h01C,
+      12'h020,
+      12'h024,
+      12'h028,
+      12'h030,
+      12'h034,
+      12'h038,
+      12'h03C,
+      12'h040,
+      12'h044,
+      12'h048,
+      12'h04C,
+      12'h050,
+      12'h054
   };
 
   // CLOCK AND DUT
@@ -36,25 +53,25 @@ module tb_ctl;
 
   always #5 clk = ~clk;
 
-  logic        psel = 1'b0;
-  logic        penable = 1'b0;
-  logic        pwrite = 1'b0;
-  logic [11:0] paddr = '0;
-  logic [31:0] pwdata = '0;
-  logic [ 3:0] pstrb = '0;
-  logic [ 2:0] pprot = '0;
-  wire  [31:0] prdata;
-  wire         pready;
-  wire         pslverr;
-  wire  [31:0] mode_next;
-  wire  [31:0] mode_active;
-  logic        sop_admit;
-  wire  [15:0] swap_wait;
-  logic [10:0] events;
+  logic                psel = 1'b0;
+  logic                penable = 1'b0;
+  logic                pwrite = 1'b0;
+  logic [        11:0] paddr = '0;
+  logic [        31:0] pwdata = '0;
+  logic [         3:0] pstrb = '0;
+  logic [         2:0] pprot = '0;
+  wire  [        31:0] prdata;
+  wire                 pready;
+  wire                 pslverr;
+  wire  [        31:0] mode_next;
+  wire  [        31:0] mode_active;
+  logic                sop_admit;
+  wire  [        15:0] swap_wait;
+  logic [        10:0] events;
   logic [Counters-1:0] incs;
-  logic [ 5:0] bank_state = '0;
-  logic [ 7:0] bank_set = '0;
-  wire         irq;
+  logic [         5:0] bank_state = '0;
+  logic [         7:0] bank_set = '0;
+  wire                 irq;
 
   hl_ctl u_dut (
       .clk          (clk),
@@ -88,10 +105,10 @@ module tb_ctl;
   // REFERENCE MODEL
   logic [31:0] r_mode, r_modul, r_llr;  // pending set, register views
   logic [31:0] a_mode, a_modul, a_llr;  // active set
-  bit          r_armed;
+  bit r_armed;
   logic [10:0] r_status, r_irq_enable;
   logic [15:0] r_swap_wait;
-  logic [31:0] r_count[Counters];
+  logic [31:0] r_count     [Counters];
   bit          r_irq;
   bit          r_rst_prev;
 
@@ -112,12 +129,12 @@ module tb_ctl;
 
   function automatic logic [31:0] word_of(logic [31:0] mode, logic [31:0] modul, logic [31:0] llr);
     logic [31:0] w = '0;
-    w[`HL_MW_DET_LSB+:2] = mode[1:0];
+    w[`HL_MW_DET_LSB+:2]  = mode[1:0];
     w[`HL_MW_KSEL_LSB+:2] = mode[3:2];
-    w[`HL_MW_PRESEL_BIT] = mode[4];
+    w[`HL_MW_PRESEL_BIT]  = mode[4];
     for (int s = 0; s < 4; s++) w[`HL_MW_MOD_LSB+3*s+:3] = modul[3*s+:3];
     w[`HL_MW_SCALE_LSB+:8] = llr[7:0];
-    w[`HL_MW_CLIP_LSB+:7] = llr[14:8];
+    w[`HL_MW_CLIP_LSB+:7]  = llr[14:8];
     return w;
   endfunction
 
@@ -160,14 +177,12 @@ module tb_ctl;
     logic [31:0] merged;
     if (!is_mapped(addr)) return 1;
     if (!wr) return 0;
-    if (addr inside {AddrId, AddrConfig, AddrActMode, AddrActModul, AddrActLlr, AddrBank})
-      return 1;
+    if (addr inside {AddrId, AddrConfig, AddrActMode, AddrActModul, AddrActLlr, AddrBank}) return 1;
     if (addr inside {AddrMode, AddrModul, AddrLlr}) begin
       if (r_armed) return 1;
       merged = (model_read(addr) & ~byte_mask(strb)) | (data & byte_mask(strb));
       if (addr == AddrMode && merged[1:0] >= 2) return 1;
-      if (addr == AddrModul)
-        for (int s = 0; s < 4; s++) if (merged[3*s+:3] == 3'd7) return 1;
+      if (addr == AddrModul) for (int s = 0; s < 4; s++) if (merged[3*s+:3] == 3'd7) return 1;
       if (addr == AddrLlr && merged[14:8] == 0) return 1;
     end
     return 0;
@@ -190,26 +205,26 @@ module tb_ctl;
     set = ev;
     if (inc[0] || inc[1] || inc[2]) set[7] = 1'b1;
 
-    n_mode = r_mode;
+    n_mode  = r_mode;
     n_modul = r_modul;
-    n_llr = r_llr;
+    n_llr   = r_llr;
     if (write_ok && addr == AddrMode) n_mode = merged & 32'h1F;
     if (write_ok && addr == AddrModul) n_modul = merged & 32'hFFF;
     if (write_ok && addr == AddrLlr) n_llr = merged & 32'h7FFF;
 
     if (sop && r_armed) begin
-      a_mode = r_mode;
+      a_mode  = r_mode;
       a_modul = r_modul;
-      a_llr = r_llr;
+      a_llr   = r_llr;
       r_armed = 0;
     end
     if (write_ok && addr == AddrCtrl && strb[0]) begin
       if (data[1]) r_armed = 0;
       else if (data[0]) r_armed = 1;
     end
-    r_mode = n_mode;
+    r_mode  = n_mode;
     r_modul = n_modul;
-    r_llr = n_llr;
+    r_llr   = n_llr;
 
     if (write_ok && addr == AddrStatus) r_status = r_status & ~(data[10:0] & mask[10:0]);
     r_status = r_status | set;
@@ -224,26 +239,27 @@ module tb_ctl;
   endfunction
 
   // CYCLE DRIVER
-  bit          req_rst_n = 0;
-  logic        req_psel = 0;
-  logic        req_penable = 0;
-  logic        req_pwrite = 0;
-  logic [11:0] req_paddr = '0;
-  logic [31:0] req_pwdata = '0;
-  logic [ 3:0] req_pstrb = '0;
-  logic [ 2:0] req_pprot = '0;
-  logic [ 5:0] req_bank_state = '0;
-  logic [ 7:0] req_bank_set = '0;
-  int          errors = 0;
-  int          checks = 0;
-  longint      cycle = 0;
-  bit          next_sop = 0;
-  logic [10:0] next_events = '0;
-  logic [Counters-1:0] next_incs = '0;
-  bit          random_side = 0;
-  bit          last_pready;
-  bit          last_pslverr;
-  logic [31:0] last_prdata;
+  bit                    req_rst_n = 0;
+  logic                  req_psel = 0;
+  logic                  req_penable = 0;
+  logic                  req_pwrite = 0;
+  logic   [        11:0] req_paddr = '0;
+  logic   [        31:0] req_pwdata = '0;
+  logic   [         3:0] req_pstrb = '0;
+  logic   [         2:0] req_pprot = '0;
+  logic   [         5:0] req_bank_state = '0;
+  logic   [         7:0] req_bank_set = '0;
+  int                    errors = 0;
+  int                    checks = 0;
+  longint                cycle = 0;
+  bit                    next_sop = 0;
+  logic   [        10:0] next_events = '0;
+  logic   [Counters-1:0] next_incs = '0;
+  bit                    random_side = 0;
+  bit                    release_counts = 0;
+  bit                    last_pready;
+  bit                    last_pslverr;
+  logic   [        31:0] last_prdata;
 
   task automatic fail(string text);
     errors++;
@@ -270,6 +286,10 @@ module tb_ctl;
     pwdata = req_pwdata;
     pstrb = req_pstrb;
     pprot = req_pprot;
+    if (release_counts) begin
+      release u_dut.count_reg;
+      release_counts = 0;
+    end
     sop_admit = next_sop;
     events = next_events;
     incs = next_incs;
@@ -287,25 +307,25 @@ module tb_ctl;
     next_incs = '0;
     @(negedge clk);
 
-    ready = rst_n && r_rst_prev;
+    ready  = rst_n && r_rst_prev;
     access = psel && penable && ready;
     expect_eq("pready", pready, ready);
-    expect_eq("mode_next_o", mode_next,
-              r_armed ? word_of(r_mode, r_modul, r_llr) : word_of(a_mode, a_modul, a_llr));
+    expect_eq("mode_next_o", mode_next, r_armed ? word_of(r_mode, r_modul, r_llr) : word_of(
+              a_mode, a_modul, a_llr));
     expect_eq("mode_active_o", mode_active, word_of(a_mode, a_modul, a_llr));
     expect_eq("swap_wait_o", swap_wait, r_swap_wait);
     expect_eq("irq", irq, r_irq);
     if (access) begin
-      expect_eq($sformatf("pslverr at %03h", paddr), pslverr,
-                model_error(pwrite, paddr, pwdata, pstrb));
+      expect_eq($sformatf("pslverr at %03h", paddr), pslverr, model_error(
+                pwrite, paddr, pwdata, pstrb));
       if (!pwrite && !model_error(0, paddr, pwdata, pstrb))
         expect_eq($sformatf("read of %03h", paddr), prdata, model_read(paddr));
     end else begin
       expect_eq("pslverr outside an access", pslverr, 0);
     end
-    last_pready = pready;
+    last_pready  = pready;
     last_pslverr = pslverr;
-    last_prdata = prdata;
+    last_prdata  = prdata;
 
     if (!rst_n) model_reset();
     else model_step(access, pwrite, paddr, pwdata, pstrb, sop_admit, events, incs);
@@ -342,21 +362,41 @@ module tb_ctl;
     bit err;
     apb(1, addr, data, strb, rdata, err);
     if (err !== want_err)
-      fail($sformatf("write %08h/%b to %03h: pslverr %b, expected %b", data, strb, addr, err,
-                     want_err));
+      fail($sformatf(
+           "write %08h/%b to %03h: pslverr %b, expected %b", data, strb, addr, err, want_err));
   endtask
 
   task automatic read(logic [11:0] addr, logic [31:0] want, bit want_err = 0);
     logic [31:0] rdata;
     bit err;
     apb(0, addr, 0, 0, rdata, err);
-    if (err !== want_err) fail($sformatf("read of %03h: pslverr %b, expected %b", addr, err, want_err));
+    if (err !== want_err)
+      fail($sformatf("read of %03h: pslverr %b, expected %b", addr, err, want_err));
     if (!want_err) expect_eq($sformatf("read of %03h", addr), rdata, want);
   endtask
 
   // Reads every mapped register against the model.
   task automatic read_all();
     foreach (mapped_list[k]) read(mapped_list[k], model_read(mapped_list[k]));
+  endtask
+
+  // Write whose access cycle also carries the given side inputs.
+  task automatic write_meeting(logic [11:0] addr, logic [31:0] data, logic [3:0] strb, bit sop,
+                               logic [10:0] ev, logic [Counters-1:0] inc);
+    req_psel = 1;
+    req_penable = 0;
+    req_pwrite = 1;
+    req_paddr = addr;
+    req_pwdata = data;
+    req_pstrb = strb;
+    step();
+    req_penable = 1;
+    next_sop = sop;
+    next_events = ev;
+    next_incs = inc;
+    step();
+    req_psel = 0;
+    req_penable = 0;
   endtask
 
   // WATCHDOG
@@ -436,9 +476,16 @@ module tb_ctl;
     // BANK
     for (int k = 0; k < 8; k++) begin
       req_bank_state = 6'($urandom);
-      req_bank_set = 8'($urandom);
-      read(AddrBank, {16'd0, req_bank_set[7:4], 1'b0, req_bank_state[5:3], req_bank_set[3:0], 1'b0,
-                      req_bank_state[2:0]});
+      req_bank_set   = 8'($urandom);
+      read(AddrBank, {
+           16'd0,
+           req_bank_set[7:4],
+           1'b0,
+           req_bank_state[5:3],
+           req_bank_set[3:0],
+           1'b0,
+           req_bank_state[2:0]
+           });
     end
 
     // UNMAPPED ADDRESSES
@@ -551,23 +598,7 @@ module tb_ctl;
     write(AddrMode, 32'h0);
     write(AddrModul, 32'h249);
     write(AddrCtrl, 32'h1);
-    next_sop = 0;
-    begin
-      logic [31:0] rd;
-      bit er;
-      req_psel = 1;
-      req_penable = 0;
-      req_pwrite = 1;
-      req_paddr = AddrCtrl;
-      req_pwdata = 32'h1;
-      req_pstrb = 4'hF;
-      step();
-      req_penable = 1;
-      next_sop = 1;
-      step();
-      req_psel = 0;
-      req_penable = 0;
-    end
+    write_meeting(AddrCtrl, 32'h1, 4'hF, 1, '0, '0);
     read(AddrCtrl, 1);
     read(AddrActMode, 0);
     read(AddrActModul, 32'h249);
@@ -578,18 +609,7 @@ module tb_ctl;
 
     // COMMIT AND SOP WHEN NOT ARMED
     write(AddrMode, 32'h1);
-    req_psel = 1;
-    req_penable = 0;
-    req_pwrite = 1;
-    req_paddr = AddrCtrl;
-    req_pwdata = 32'h1;
-    req_pstrb = 4'hF;
-    step();
-    req_penable = 1;
-    next_sop = 1;
-    step();
-    req_psel = 0;
-    req_penable = 0;
+    write_meeting(AddrCtrl, 32'h1, 4'hF, 1, '0, '0);
     read(AddrCtrl, 1);
     read(AddrActMode, 0);
     next_sop = 1;
@@ -627,19 +647,7 @@ module tb_ctl;
     read(AddrStatus, 32'h555);
     write(AddrStatus, 32'h7FF, 4'h1);
     read(AddrStatus, 32'h500);
-    next_events = 11'h100;
-    req_psel = 1;
-    req_penable = 0;
-    req_pwrite = 1;
-    req_paddr = AddrStatus;
-    req_pwdata = 32'h7FF;
-    req_pstrb = 4'h3;
-    step();
-    req_penable = 1;
-    next_events = 11'h104;
-    step();
-    req_psel = 0;
-    req_penable = 0;
+    write_meeting(AddrStatus, 32'h7FF, 4'h3, 0, 11'h104, '0);
     read(AddrStatus, 32'h104);
     write(AddrStatus, 32'hFFFF_FFFF);
     read(AddrStatus, 0);
@@ -682,23 +690,24 @@ module tb_ctl;
     next_incs = 6'b111111;
     write(AddrCount0, 32'hFFFF_FFFF, 4'h1);
     read_all();
-    begin
-      for (int k = 0; k < Counters; k++) begin
-        req_psel = 1;
-        req_penable = 0;
-        req_pwrite = 1;
-        req_paddr = AddrCount0 + 12'(4 * k);
-        req_pwdata = 32'($urandom);
-        req_pstrb = 4'($urandom);
-        step();
-        req_penable = 1;
-        next_incs = 6'b111111;
-        step();
-        req_psel = 0;
-        req_penable = 0;
-        read(AddrCount0 + 12'(4 * k), 0);
-      end
+    for (int k = 0; k < Counters; k++) begin
+      write_meeting(AddrCount0 + 12'(4 * k), 32'($urandom), 4'($urandom), 0, '0, 6'b111111);
+      read(AddrCount0 + 12'(4 * k), 0);
     end
+
+    // COUNTER SATURATION
+    // The counters are preset by a force because 2^32 counts cannot be simulated.
+    force u_dut.count_reg = {Counters{32'hFFFF_FFFD}};
+    foreach (r_count[k]) r_count[k] = 32'hFFFF_FFFD;
+    release_counts = 1;
+    for (int k = 0; k < 5; k++) begin
+      next_incs = 6'b111111;
+      idle(1);
+    end
+    for (int k = 0; k < Counters; k++) read(AddrCount0 + 12'(4 * k), 32'hFFFF_FFFF);
+    write(AddrCount0 + 12'h8, 32'h0);
+    read(AddrCount0 + 12'h8, 0);
+    for (int k = 0; k < Counters; k++) write(AddrCount0 + 12'(4 * k), 32'h0);
 
     // RANDOM TRAFFIC AGAINST THE MODEL
     random_side = 1;
@@ -708,10 +717,10 @@ module tb_ctl;
       bit wr;
       int pick;
       pick = $urandom % 100;
-      if (pick < 85) addr = mapped_list[$urandom % 19];
-      else if (pick < 95) addr = mapped_list[$urandom % 19] + 12'(1 + $urandom % 3);
+      if (pick < 85) addr = mapped_list[$urandom%19];
+      else if (pick < 95) addr = mapped_list[$urandom%19] + 12'(1 + $urandom % 3);
       else addr = 12'($urandom);
-      wr = $urandom % 2;
+      wr   = $urandom % 2;
       data = 32'($urandom);
       if ($urandom % 2) data = data & 32'h7FFF & ~32'h0002;
       if (wr && addr == AddrStatus) data = data & 32'($urandom);

@@ -58,11 +58,11 @@ module tb_out;
   );
 
   // CHECKER UNDER A COLLISION
-  logic                      probe_rst_n = 1'b0;
-  logic                      probe_adm = 1'b0;
-  logic                      probe_tree = 1'b0;
-  logic                      probe_valid = 1'b0;
-  logic [     `HL_CTX_W-1:0] probe_ctx = '0;
+  logic                 probe_rst_n = 1'b0;
+  logic                 probe_adm = 1'b0;
+  logic                 probe_tree = 1'b0;
+  logic                 probe_valid = 1'b0;
+  logic [`HL_CTX_W-1:0] probe_ctx = '0;
 
   hl_out_checker #(
       .STOP_ON_ERROR(1'b0)
@@ -86,27 +86,27 @@ module tb_out;
 
   // MODEL STATE
   vector_t vectors[$];  // every vector admitted since the last reset
-  int      head = 0;  // oldest vector not yet sent
-  write_t  writes[$];
-  longint  cycle = 0;
-  longint  last_adm = -10;
-  longint  last_tree = -1000;
-  int      seq = 0;
-  int      errors = 0;
-  int      beats = 0;
-  int      on_time = 0;
-  longint  max_wait = 0;
-  int      held_peak = 0;
-  bit      in_reset = 1'b1;
-  bit      after_reset = 1'b0;
+  int head = 0;  // oldest vector not yet sent
+  write_t writes[$];
+  longint cycle = 0;
+  longint last_adm = -10;
+  longint last_tree = -1000;
+  int seq = 0;
+  int errors = 0;
+  int beats = 0;
+  int on_time = 0;
+  longint max_wait = 0;
+  int held_peak = 0;
+  bit in_reset = 1'b1;
+  bit after_reset = 1'b0;
 
   // PHASE CONTROLS
-  int      admit_pct = 0;
-  int      tree_pct = 0;
-  int      ready_pct = 100;
-  int      delay_lin = 38;
-  int      delay_tree = 118;
-  bit      fill = 1'b0;  // admit as fast as the rules allow
+  int admit_pct = 0;
+  int tree_pct = 0;
+  int ready_pct = 100;
+  int delay_lin = 38;
+  int delay_tree = 118;
+  bit fill = 1'b0;  // admit as fast as the rules allow
 
   function automatic bit chance(int percent);
     return ($urandom % 100) < percent;
@@ -129,17 +129,17 @@ module tb_out;
 
     if (rst_n && !after_reset && last_adm != cycle - 1 && (fill || chance(admit_pct))) begin
       want_tree = chance(tree_pct);
-      allowed = outstanding() < (want_tree ? LimitTree : LimitLin);
+      allowed   = outstanding() < (want_tree ? LimitTree : LimitLin);
       if (!want_tree && cycle < last_tree + `HL_GAP_TREE_LIN) allowed = 1'b0;
       if (allowed) begin
         vector_t v;
-        write_t w;
+        write_t  w;
         v.due = cycle + (want_tree ? `HL_LAT_TREE : `HL_LAT_LIN);
         v.ctx = {$urandom, $urandom};
         v.ctx[`HL_CTX_SEQ_LSB+:`HL_SEQ_W] = seq[`HL_SEQ_W-1:0];
         for (int k = 0; k < `HL_LLR_DATA_W / 32; k++) v.data[32*k+:32] = $urandom;
         vectors.push_back(v);
-        w.when = cycle + (want_tree ? delay_tree : delay_lin);
+        w.when  = cycle + (want_tree ? delay_tree : delay_lin);
         w.index = vectors.size() - 1;
         writes.push_back(w);
         seq++;
@@ -240,31 +240,31 @@ module tb_out;
 
     rst_req = 1'b0;
     run(4);
-    rst_req = 1'b1;
+    rst_req   = 1'b1;
 
     // LINEAR ONLY, RANDOM READY
     admit_pct = 60;
-    tree_pct = 0;
+    tree_pct  = 0;
     ready_pct = 80;
     run(3000);
 
     // MIXED CLASSES
-    tree_pct = 30;
+    tree_pct  = 30;
     ready_pct = 60;
     run(6000);
 
     // SHORT PIPE DELAYS
-    delay_lin = 20;
+    delay_lin  = 20;
     delay_tree = 100;
-    tree_pct = 20;
-    ready_pct = 40;
+    tree_pct   = 20;
+    ready_pct  = 40;
     run(4000);
-    delay_lin = 38;
+    delay_lin  = 38;
     delay_tree = 118;
 
     // STALL WITH 64 HELD
-    admit_pct = 0;
-    ready_pct = 100;
+    admit_pct  = 0;
+    ready_pct  = 100;
     run(200);
     ready_pct = 0;
     tree_pct = 0;
@@ -288,7 +288,7 @@ module tb_out;
 
     // LONG STALLS UNDER LOAD
     admit_pct = 70;
-    tree_pct = 30;
+    tree_pct  = 30;
     for (int burst = 0; burst < 20; burst++) begin
       ready_pct = 0;
       run(150 + ($urandom % 100));
@@ -300,7 +300,8 @@ module tb_out;
     for (int round = 0; round < 4; round++) begin
       ready_pct = 30;
       run(300 + ($urandom % 200));
-      $display("reset with %0d vectors outstanding, %0d writes pending", outstanding(), writes.size());
+      $display("reset with %0d vectors outstanding, %0d writes pending", outstanding(),
+               writes.size());
       rst_req = 1'b0;
       drop_all();
       run(1 + ($urandom % 3));
@@ -322,12 +323,12 @@ module tb_out;
     // CHECKER CATCHES A TREE TO LINEAR COLLISION
     @(negedge clk);
     probe_rst_n = 1'b1;
-    probe_adm = 1'b1;
-    probe_tree = 1'b1;
+    probe_adm   = 1'b1;
+    probe_tree  = 1'b1;
     @(negedge clk);
     probe_adm = 1'b0;
     @(negedge clk);
-    probe_adm = 1'b1;
+    probe_adm  = 1'b1;
     probe_tree = 1'b0;
     @(negedge clk);
     probe_adm = 1'b0;
