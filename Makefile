@@ -5,7 +5,7 @@ JOBS       ?= $(shell nproc)
 ONLY       ?=
 export TMPDIR ?= /tmp
 
-.PHONY: all lint test elab check clean
+.PHONY: all lint test elab check clean mutants
 
 all: lint test elab
 
@@ -32,3 +32,8 @@ elab:
 
 clean:
 	rm -rf $(BUILD)
+
+# MUTANTS
+# Every row of dv/mutants.tsv is a deliberate test bug, applied to a copy of the tree.
+mutants:
+	python3 scripts/mutants.py run --jobs $(JOBS)

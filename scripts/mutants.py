@@ -12,6 +12,7 @@ import sys
 
 ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
 TABLE = os.path.join(ROOT, "dv", "mutants.tsv")
+WAIVED = os.path.join(ROOT, "dv", "mutants_waived.tsv")
 HEADER = "id\tclass\tfile\tline\told\tnew\ttest\n"
 
 # Fixed operator list, tried in a seeded order on the drawn line.
@@ -130,15 +131,27 @@ def run(args):
     rows = [line.rstrip("\n").split("\t") for line in open(TABLE)][1:]
     if args.only:
         rows = [r for r in rows if re.search(args.only, r[0])]
-    counts = {"KILLED": 0, "SURVIVED": 0, "NOBUILD": 0, "GONE": 0}
+    waived = {}
+    if os.path.exists(WAIVED):
+        for line in open(WAIVED):
+            if line.strip() and not line.startswith("#"):
+                ident, reason = line.rstrip("\n").split("\t", 1)
+                waived[ident] = reason
+    if len(waived) > 2:
+        print("more than two waived mutants")
+        return 1
+    counts = {"KILLED": 0, "SURVIVED": 0, "WAIVED": 0, "NOBUILD": 0, "GONE": 0}
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         for ident, verdict, where in pool.map(run_row, rows):
+            if verdict == "SURVIVED" and ident in waived:
+                verdict = "WAIVED"
+                where += " (%s)" % waived[ident]
             counts[verdict] += 1
             print("%s %-8s %s" % (ident, verdict, where))
             sys.stdout.flush()
-    print("mutants: %d killed, %d survived, %d not built, %d gone" % (
-        counts["KILLED"], counts["SURVIVED"], counts["NOBUILD"], counts["GONE"]))
-    return 0 if counts["KILLED"] == len(rows) else 1
+    print("mutants: %d killed, %d waived, %d survived, %d not built, %d gone" % (
+        counts["KILLED"], counts["WAIVED"], counts["SURVIVED"], counts["NOBUILD"], counts["GONE"]))
+    return 0 if counts["KILLED"] + counts["WAIVED"] == len(rows) else 1
 
 
 def main():

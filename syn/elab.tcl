@@ -25,6 +25,7 @@ close $handle
 yosys read_slang -Irtl/include --top hl_mimo {*}$files
 yosys hierarchy -check -top hl_mimo
 yosys proc
+yosys flatten
 yosys opt_clean
 
 # LATCHES
