@@ -5,7 +5,7 @@ JOBS       ?= $(shell nproc)
 ONLY       ?=
 export TMPDIR ?= /tmp
 
-.PHONY: all lint test elab check clean mutants
+.PHONY: all lint test elab check clean mutants study
 
 all: lint test elab
 
@@ -37,3 +37,8 @@ clean:
 # Every row of dv/mutants.tsv is a deliberate test bug, applied to a copy of the tree.
 mutants:
 	python3 scripts/mutants.py run --jobs $(JOBS)
+
+# FLOAT STUDY OF THE K-BEST SEARCH
+# Runs for about half an hour on four cores; not part of CI.
+study:
+	cd dv/py && python3 kbest_study.py --vectors 12000 --processes 4
