@@ -5,7 +5,7 @@ JOBS       ?= $(shell nproc)
 ONLY       ?=
 export TMPDIR ?= /tmp
 
-.PHONY: all lint test elab check clean mutants study
+.PHONY: all lint test elab check clean mutants study formal
 
 all: lint test elab
 
@@ -42,3 +42,7 @@ mutants:
 # Runs for about half an hour on four cores; not part of CI.
 study:
 	cd dv/py && python3 kbest_study.py --vectors 12000 --processes 4
+
+# FORMAL
+formal:
+	python3 dv/formal/run.py --jobs 2

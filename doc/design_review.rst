@@ -4,7 +4,7 @@ Design review
 The plan was reviewed before design work by reviewers who had no part in it
 and got only the requirements and the plan. They worked concrete cases
 through it and recomputed its budgets. A second reading of the plan added the
-cases R13 to R16. Each row gives the failing case, its severity, the fix that
+cases DR13 to DR16. Each row gives the failing case, its severity, the fix that
 went into the plan and the specification, and the test or run that covers
 it. Test names are those printed by ``make test``.
 
@@ -17,7 +17,7 @@ it. Test names are those printed by ``make test``.
      - severity
      - fix
      - test or run
-   * - R1
+   * - DR1
      - MMSE stream with the decoder stalled until 64 vectors are buffered,
        then ``m_llr_tready`` high. A vector admitted at once finds about 28
        beats ahead of it and leaves about 63 cycles after admission.
@@ -26,7 +26,7 @@ it. Test names are those printed by ``make test``.
        for the linear class and 64 for the tree class.
      - ``top_stall_release``, and the admission checker in every top-level
        test
-   * - R2
+   * - DR2
      - Tree packet followed by a linear packet. With a gap of exactly the
        latency difference the last tree vector and the first linear vector
        reach the ``hl_out`` write port in one cycle and one is lost.
@@ -36,7 +36,7 @@ it. Test names are those printed by ``make test``.
      - ``hl_out_checker`` in every test. The tree class is not built, so the
        back-to-back tree and linear test is in the test plan only, and the
        gap is on the known-issues list.
-   * - R3
+   * - DR3
      - The linear and tree LLRs need 1/sigma^2, the unbias factor and the
        SINR per stream, which would need dividers in the receive path.
      - medium
@@ -45,14 +45,14 @@ it. Test names are those printed by ``make test``.
        and a remainder correction.
      - ``unit_qrd_post``, ``unit_recip``. ``make lint`` and ``make elab``
        read every file, and no RTL file contains a divide operator.
-   * - R4
+   * - DR4
      - Two channel sets arrive after reset before any data. The first
        packet's swap took an arbitrary ready bank.
      - high
      - Set id on every ``s_csi`` and ``s_rx`` beat. A swap takes the ready
        bank whose id matches.
      - ``top_two_sets``
-   * - R5
+   * - DR5
      - The ``s_rx`` beat was registered before the admission check, so a
        beat held for the class gap or a bank wait was already accepted and
        its wait counted in its latency.
@@ -61,35 +61,35 @@ it. Test names are those printed by ``make test``.
        presented beat.
      - Latency measured from the handshake in ``top_latency``,
        ``top_two_sets`` and ``top_stall_release``
-   * - R6
+   * - DR6
      - Reset in mid-symbol while the upstream carries on. The beat waited
        for a swap that sits behind it and ``s_rx`` hung.
      - high
      - Only a first-of-symbol beat with ``swap`` waits. Other beats naming a
        set that is not reading leave as error vectors.
      - ``top_reset_mid``
-   * - R7
+   * - DR7
      - An ``s_csi`` beat with a bad tone index also carries ``tlast``. It
        was dropped with its ``tlast`` and the bank stayed in writing.
      - high
      - ``tlast`` always closes the set. A tone-index change drops the
        unfinished tone.
      - ``top_malformed_csi``, ``unit_csi``
-   * - R8
+   * - DR8
      - Swaps were paired with sets by position. A missing ``s_rx_tlast`` or
        a dropped packet shifted every later packet onto the wrong set.
      - high
      - Set ids with the four bank rules. A ready set that a swap does not
        name is discarded with a status bit.
      - ``top_missing_tlast``, ``top_unused_set``
-   * - R9
+   * - DR9
      - A per-record tag matched records that were never written, after
        reset, from random initial memory or after tag wrap.
      - high
      - Written map of one bit per tone and bank in flops, cleared on reset
        and on claim.
      - ``top_unwritten``, ``unit_tbuf``
-   * - R10
+   * - DR10
      - The layout partitions as planned were 170,000 and 180,000 cells, far
        past what routes on a 24 GB machine.
      - high
@@ -97,7 +97,7 @@ it. Test names are those printed by ``make test``.
        ``make synth`` counts.
      - ``make synth`` and ``make pnr``. Neither has run yet, see the
        known-issues list.
-   * - R11
+   * - DR11
      - The QR needs 448 CORDIC operations per tone, not 320, and a
        14-iteration unit is larger than planned.
      - medium
@@ -105,13 +105,13 @@ it. Test names are those printed by ``make test``.
        the specification (18 iterations, 26-bit words).
      - ``unit_qrd_core`` and the QR accuracy test. The cell count waits for
        ``make synth``.
-   * - R12
+   * - DR12
      - ``hl_kbest`` at K = 16 came to 0.8 to 1.0 million cells.
      - medium
      - Per-level products shared by all parents, narrow error squares, delay
        memories instead of flop chains.
      - Not built yet. ``make synth`` of ``hl_kbest``.
-   * - R13
+   * - DR13
      - A reset between a channel set and its packet clears the banks. The
        packet's first beat names the lost set with ``swap`` and waits under
        rule 3, and every later set is discarded because its id differs, so
@@ -121,7 +121,7 @@ it. Test names are those printed by ``make test``.
        ready newer set, or the ``SWAP_WAIT`` limit, ends the wait with an
        error vector and status bit ``SWAP_GIVEUP``.
      - ``top_reset_csi_then_packet``
-   * - R14
+   * - DR14
      - A dropped packet leaves its set ready while the other bank is reading
        the finished packet. The next set waits on ``s_csi`` for a free bank
        and its packet never comes, so both ports wait forever.
@@ -129,7 +129,7 @@ it. Test names are those printed by ``make test``.
      - ``discard`` bit on the first beat of a set frees every ready bank. A
        swap in the same cycle keeps its bank.
      - ``top_discard``
-   * - R15
+   * - DR15
      - A symbol truncated without ``tlast`` makes the next packet's ``sop``
        beat not first of its symbol. Its mode and swap were ignored and the
        packet was detected in the old mode with ``err`` clear.
@@ -137,7 +137,7 @@ it. Test names are those printed by ``make test``.
      - Every ``sop`` beat is first of its symbol. Its mode and swap apply and
        status bit ``RX_FLAG`` is set.
      - ``top_sop_truncated``
-   * - R16
+   * - DR16
      - A draining bank became free after the last bank read, early in the
        tree pipe, so a new set could claim it and change the stream count
        under vectors still in flight.

@@ -48,3 +48,8 @@ bind hl_mimo hl_axis_checker #(
 bind hl_mimo hl_mimo_checker u_mimo_checker (.*);
 
 bind hl_tbuf hl_tbuf_checker #(.BANK_TONES(BANK_TONES)) u_tbuf_checker (.*);
+
+bind hl_rot_admit hl_rot_admit_sva u_rot_admit_sva (.*);
+bind hl_tbuf hl_tbuf_sva u_tbuf_sva (.*);
+bind hl_out hl_out_sva u_out_sva (.*);
+bind hl_ctl hl_ctl_sva u_ctl_sva (.*);
