@@ -5,7 +5,7 @@ JOBS       ?= $(shell nproc)
 ONLY       ?=
 export TMPDIR ?= /tmp
 
-.PHONY: all lint test elab check clean mutants study formal
+.PHONY: all lint test elab check clean mutants study formal coverage
 
 all: lint test elab
 
@@ -46,3 +46,7 @@ study:
 # FORMAL
 formal:
 	python3 dv/formal/run.py --jobs 2
+
+# COVERAGE
+coverage:
+	python3 scripts/coverage.py --jobs 3

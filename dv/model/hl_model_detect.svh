@@ -115,7 +115,10 @@ function automatic void detect_vector(input hl_record rec, input bit [127:0] yda
 
   // INPUT AND NORMALIZATION
   for (int r = 0; r < 4; r++) begin
-    longint y_re = 0, y_im = 0;
+    longint y_re;
+    longint y_im;
+    y_re = 0;
+    y_im = 0;
     if (r < nrx) begin
       y_re = clamp_sample(ydata[32*r +: 16]);
       y_im = clamp_sample(ydata[32*r + 16 +: 16]);

@@ -46,6 +46,8 @@ package hl_test_pkg;
     endfunction
   endclass
 
+  typedef class hl_cover_tests;
+
   class hl_tests;
 
     hl_env env;
@@ -145,6 +147,7 @@ package hl_test_pkg;
 
     // DISPATCH
     task run(string name);
+      bit found;
       case (name)
         "smoke":                 smoke();
         "random_linear":         random_linear();
@@ -164,8 +167,11 @@ package hl_test_pkg;
         "sop_truncated":         sop_truncated();
         "drain_busy":            drain_busy();
         default: begin
-          fail($sformatf("unknown test '%s'", name));
-          env.finish_now();
+          hl_cover_tests::run(this, name, found);
+          if (!found) begin
+            fail($sformatf("unknown test '%s'", name));
+            env.finish_now();
+          end
         end
       endcase
     endtask
@@ -888,5 +894,8 @@ package hl_test_pkg;
     endtask
 
   endclass
+
+  // COVERAGE TESTS
+  `include "dv/tb/hl_tests_cover.sv"
 
 endpackage

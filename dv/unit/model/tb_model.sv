@@ -107,9 +107,18 @@ module tb_model;
 
   // CORDIC
   task automatic test_cordic();
-    longint x = 3 <<< 20, y = 4 <<< 20, u = 1 <<< 22, v = 0;
+    longint x;
+    longint y;
+    longint u;
+    longint v;
     bit flip;
     bit [17:0] dirs;
+    // Values are assigned here rather than in the declarations, which some C++
+    // optimization levels of the Verilator build did not honour.
+    x = 3 <<< 20;
+    y = 4 <<< 20;
+    u = 1 <<< 22;
+    v = 0;
     cordic_vector(x, y, flip, dirs);
     check_near(x, 5 <<< 20, 4, "vectoring magnitude");
     check_eq(flip, 0, "vectoring flip");
