@@ -95,6 +95,18 @@ whose line in ``dv/tests.txt`` has ``+BANK_TONES=256`` run on the second.
    * - ``drain_busy``
      - A swap while the old bank still has vectors in flight under a decoder
        stall. A waiting set cannot claim that bank until they have all left.
+   * - ``cover_modes``
+     - Every pair of ``nss`` and ``nrx`` with ``nrx`` at least ``nss``, seven
+       modes each, so that every modulation lands on every stream under both
+       detectors.
+   * - ``cover_banks``
+     - Rule-3 waits that free an older set and end when their set arrives,
+       that end at once on a newer set, and that give up after ``SWAP_WAIT``,
+       and both banks ready with one set id after a reset.
+   * - ``wait_long``
+     - A rule-3 wait of 70,000 cycles with ``SWAP_WAIT`` at 0, then a write
+       of 0xFFFF. The wait count stops at its top value, so the beat gives up
+       at once.
 
 Checkers
 --------
@@ -179,11 +191,63 @@ itself, and runs its test. A build error or a wall-clock time-out is not a
 kill. One survivor, M17, is an equivalent mutant and is waived in
 ``dv/mutants_waived.tsv`` with its reason.
 
+Formal proofs
+-------------
+
+``make formal`` runs SymbiYosys on four units at 256-tone banks. Each proved
+property is also written as a concurrent assertion in ``dv/formal/*_sva.sv``
+and bound into every top-level test.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 45 25
+
+   * - proof
+     - properties
+     - result
+   * - ``hl_rot_admit`` prove
+     - ``s_rx_tready`` low in reset, in the cycle after reset and after a
+       handshake, outstanding count within 32 and 64, no linear beat within
+       82 cycles of a tree beat
+     - unbounded (abc pdr)
+   * - ``hl_tbuf`` prove, with ``hl_rot``
+     - no Q read of a free or writing bank, at most one bank reading, a claim
+       takes only a free bank
+     - unbounded (abc pdr)
+   * - ``hl_tbuf`` count, with ``hl_rot``
+     - no R read of a free or writing bank, a draining bank frees only with
+       no vector in flight, no claim of a bank with vectors in flight
+     - bounded, depth 60
+   * - ``hl_out`` order and data
+     - every written vector presented once and in order, never before it is
+       due, presented at t0 + 44 once every earlier vector has left, payload
+       held until the handshake
+     - bounded, depth 56 (order) and 46 (with the 384-bit data)
+   * - ``hl_ctl`` prove
+     - an access that ends with ``PSLVERR`` changes no output or later read,
+       the pending set holds while armed
+     - unbounded (abc pdr)
+
+Each proof has a cover task that reaches the interesting cases, so the
+proofs are not vacuous. The bounded proofs cover few drain transitions and
+never wrap the 64-entry output buffer.
+
+Coverage
+--------
+
+``make coverage`` builds every unit testbench and both top-level builds with
+line and user coverage, runs the whole list and merges the results. It fails
+below 90 percent line or branch coverage of ``rtl/``, on a cover point that
+is never hit, or on an exclusion without a reason. The cover points are in
+``dv/tb/hl_cover.sv``: each bank rule, each way a rule-3 wait ends, discard,
+drain and admission limits, every modulation on every stream, both linear
+detectors, every ``nss`` and ``nrx``, each cause of an error vector, each
+counter, the interrupt and each cause of ``PSLVERR``. Verilator measures
+procedural code only, so continuous assignments are not part of the figure.
+
 Not run yet
 -----------
 
-* Coverage (``make coverage``) and the formal proofs (``make formal``) are
-  not part of CI.
 * The K-best detector is not built, so its tests, the merge-network proof and
   the accuracy target wait for it.
 * No gate-level simulation has been run.
