@@ -10,16 +10,20 @@ module hl_recip #(
 );
 
   // PRECISION
-  // The seed table bound holds for W up to 25: the estimate then falls short by at most three.
-  localparam K = 11;  // seed index bits
-  localparam S = 16;  // seed bits
-  localparam MW = (IN_W > K) ? IN_W : K + 1;  // mantissa bits
-  localparam EB = W + 4;  // kept bits of 2 - m y0
+  // The seed table bounds, checked by its generator, hold for W from 2 to 25: the estimate
+  // then falls short by at most one.
+  localparam K = 6;  // seed index bits
+  localparam D = 8;  // interpolation fraction bits
+  localparam S = 15;  // seed bits
+  localparam GW = 9;  // seed slope bits
+  localparam MW = (IN_W > K + D) ? IN_W : K + D + 1;  // mantissa bits
+  localparam EB = W + 2;  // kept bits of 2 - m y0
+  localparam EW = (EB > 15) ? EB - 12 : 3;  // signed bits of e - 2^EB
   localparam ESH = MW + S - 1 - EB;
   localparam TSH = S + EB - W;
   localparam SMAX = IN_W + W - 1 - P;  // most leading zeros of an unclamped x
   localparam ZW = $clog2(IN_W + 1);
-  localparam RW = MW + 3;  // remainder bits
+  localparam RW = MW + 1;  // remainder bits
   localparam integer TOP_INT = IN_W - 1;
   localparam integer ALL_INT = IN_W;
   localparam [ZW-1:0] TOP_BIT = TOP_INT[ZW-1:0];
@@ -84,153 +88,140 @@ module hl_recip #(
     clamp2_reg <= clamp2_next;
   end
 
-  // STAGE 3: SEED
-  wire [ S-2:0] seed;
-  reg  [ S-1:0] y0_3_reg;
-  reg  [ S-1:0] y0_3_next;
-  reg  [MW-1:0] m3_reg;
-  reg  [MW-1:0] m3_next;
-  reg  [ZW-1:0] zeros3_reg;
-  reg  [ZW-1:0] zeros3_next;
-  reg           clamp3_reg;
-  reg           clamp3_next;
+  // STAGE 3: SEED LINE
+  wire [S+GW-2:0] entry;
+  reg  [   S-2:0] base3_reg;
+  reg  [   S-2:0] base3_next;
+  reg  [  GW-1:0] slope3_reg;
+  reg  [  GW-1:0] slope3_next;
+  reg  [  MW-1:0] m3_reg;
+  reg  [  MW-1:0] m3_next;
+  reg  [  ZW-1:0] zeros3_reg;
+  reg  [  ZW-1:0] zeros3_next;
+  reg             clamp3_reg;
+  reg             clamp3_next;
 
   hl_recip_seed u_seed (
       .index_i(m2_reg[MW-2-:K]),
-      .seed_o (seed)
+      .entry_o(entry)
   );
 
   always @(*) begin
-    y0_3_next   = {1'b1, seed};
+    base3_next  = entry[S+GW-2:GW];
+    slope3_next = entry[GW-1:0];
     m3_next     = m2_reg;
     zeros3_next = zeros2_reg;
     clamp3_next = clamp2_reg;
   end
 
   always @(posedge clk) begin
-    y0_3_reg   <= y0_3_next;
+    base3_reg  <= base3_next;
+    slope3_reg <= slope3_next;
     m3_reg     <= m3_next;
     zeros3_reg <= zeros3_next;
     clamp3_reg <= clamp3_next;
   end
 
-  // STAGE 4: M TIMES SEED
-  reg [MW+S-1:0] p4_reg;
-  reg [MW+S-1:0] p4_next;
-  reg [   S-1:0] y0_4_reg;
-  reg [   S-1:0] y0_4_next;
-  reg [  MW-1:0] m4_reg;
-  reg [  MW-1:0] m4_next;
-  reg [  ZW-1:0] zeros4_reg;
-  reg [  ZW-1:0] zeros4_next;
-  reg            clamp4_reg;
-  reg            clamp4_next;
+  // STAGE 4: SEED
+  wire [GW+D-1:0] drop;
+  wire [ S+D-1:0] line;
+  wire            unused_line;
+  reg  [   S-1:0] y0_4_reg;
+  reg  [   S-1:0] y0_4_next;
+  reg  [  MW-1:0] m4_reg;
+  reg  [  MW-1:0] m4_next;
+  reg  [  ZW-1:0] zeros4_reg;
+  reg  [  ZW-1:0] zeros4_next;
+  reg             clamp4_reg;
+  reg             clamp4_next;
+
+  // y0 = base - slope d / 2^D for the fraction d of the mantissa within its interval
+  assign drop        = {{D{1'b0}}, slope3_reg} * {{GW{1'b0}}, m3_reg[MW-2-K-:D]};
+  assign line        = {1'b1, base3_reg, {D{1'b0}}} - {{(S - GW) {1'b0}}, drop};
+  assign unused_line = ^line[D-1:0];
 
   always @(*) begin
-    p4_next     = {{S{1'b0}}, m3_reg} * {{MW{1'b0}}, y0_3_reg};
-    y0_4_next   = y0_3_reg;
+    y0_4_next   = line[S+D-1:D];
     m4_next     = m3_reg;
     zeros4_next = zeros3_reg;
     clamp4_next = clamp3_reg;
   end
 
   always @(posedge clk) begin
-    p4_reg     <= p4_next;
     y0_4_reg   <= y0_4_next;
     m4_reg     <= m4_next;
     zeros4_reg <= zeros4_next;
     clamp4_reg <= clamp4_next;
   end
 
-  // STAGE 5: TWO MINUS M Y0
-  wire [MW+S-1:0] e;
-  wire [    EB:0] e_top;
-  reg  [    EB:0] e5_reg;
-  reg  [    EB:0] e5_next;
-  reg  [   S-1:0] y0_5_reg;
-  reg  [   S-1:0] y0_5_next;
-  reg  [  MW-1:0] m5_reg;
-  reg  [  MW-1:0] m5_next;
-  reg  [  RW-1:0] triple5_reg;
-  reg  [  RW-1:0] triple5_next;
-  reg  [  ZW-1:0] zeros5_reg;
-  reg  [  ZW-1:0] zeros5_next;
-  reg             clamp5_reg;
-  reg             clamp5_next;
-
-  // The product m y0 lies strictly between 2^(MW+S-2) and 2^(MW+S), so the wrapped negation is 2^(MW+S) - p.
-  assign e = -p4_reg;
-
-  generate
-    if (ESH >= 0) begin : g_cut
-      wire [MW+S-1:0] e_shifted;
-      wire            unused_e_high;
-      assign e_shifted     = e >> ESH;
-      assign e_top         = e_shifted[EB:0];
-      assign unused_e_high = ^e_shifted[MW+S-1:EB];
-    end else begin : g_widen
-      assign e_top = {e, {(-ESH) {1'b0}}};
-    end
-  endgenerate
+  // STAGE 5: M TIMES SEED
+  reg [MW+S-1:0] p5_reg;
+  reg [MW+S-1:0] p5_next;
+  reg [   S-1:0] y0_5_reg;
+  reg [   S-1:0] y0_5_next;
+  reg [  MW-1:0] m5_reg;
+  reg [  MW-1:0] m5_next;
+  reg [  ZW-1:0] zeros5_reg;
+  reg [  ZW-1:0] zeros5_next;
+  reg            clamp5_reg;
+  reg            clamp5_next;
 
   always @(*) begin
-    e5_next      = e_top;
-    y0_5_next    = y0_4_reg;
-    m5_next      = m4_reg;
-    triple5_next = {3'b000, m4_reg} + {2'b00, m4_reg, 1'b0};
-    zeros5_next  = zeros4_reg;
-    clamp5_next  = clamp4_reg;
+    p5_next     = {{S{1'b0}}, m4_reg} * {{MW{1'b0}}, y0_4_reg};
+    y0_5_next   = y0_4_reg;
+    m5_next     = m4_reg;
+    zeros5_next = zeros4_reg;
+    clamp5_next = clamp4_reg;
   end
 
   always @(posedge clk) begin
-    e5_reg      <= e5_next;
-    y0_5_reg    <= y0_5_next;
-    m5_reg      <= m5_next;
-    triple5_reg <= triple5_next;
-    zeros5_reg  <= zeros5_next;
-    clamp5_reg  <= clamp5_next;
+    p5_reg     <= p5_next;
+    y0_5_reg   <= y0_5_next;
+    m5_reg     <= m5_next;
+    zeros5_reg <= zeros5_next;
+    clamp5_reg <= clamp5_next;
   end
 
   // STAGE 6: NEWTON STEP
+  wire [  EB:0] e;
+  wire          unused_p;
+  wire [S+EW:0] adjust;
+  wire          unused_e;
   wire [S+EB:0] y1;
   wire          unused_y1;
   reg  [   W:0] t0_6_reg;
   reg  [   W:0] t0_6_next;
   reg  [MW-1:0] m6_reg;
   reg  [MW-1:0] m6_next;
-  reg  [RW-1:0] limit1_6_reg;
-  reg  [RW-1:0] limit1_6_next;
-  reg  [RW-1:0] limit2_6_reg;
-  reg  [RW-1:0] limit2_6_next;
-  reg  [RW-1:0] limit3_6_reg;
-  reg  [RW-1:0] limit3_6_next;
   reg  [ZW-1:0] zeros6_reg;
   reg  [ZW-1:0] zeros6_next;
   reg           clamp6_reg;
   reg           clamp6_next;
 
-  assign y1        = {{(EB + 1) {1'b0}}, y0_5_reg} * {{S{1'b0}}, e5_reg};
+  // The scaled product m y0 lies strictly between 0 and 2, so the complement of its top bits is
+  // (2 - m y0) 2^EB short by less than one, which the bound allows for.
+  assign e = ~p5_reg[MW+S-1:ESH];
+  assign unused_p = ^p5_reg[ESH-1:0];
+
+  // y1 = y0 e = y0 2^EB + y0 (e - 2^EB), where e - 2^EB is small enough to be the low EW bits
+  // of e read as a signed value.
+  assign adjust = $signed({1'b0, y0_5_reg}) * $signed(e[EW-1:0]);
+  assign unused_e = ^e[EB:EW];
+  assign y1 = {1'b0, y0_5_reg, {EB{1'b0}}} + {{(EB - EW) {adjust[S+EW]}}, adjust};
   assign unused_y1 = ^y1[TSH-1:0];
 
-  // limitN = 2^RW - N m: the remainder 2^RW - t0 m reaches N m exactly when t0 m <= limitN
   always @(*) begin
-    t0_6_next     = y1[TSH+W:TSH];
-    m6_next       = m5_reg;
-    limit1_6_next = -{3'b000, m5_reg};
-    limit2_6_next = -{2'b00, m5_reg, 1'b0};
-    limit3_6_next = -triple5_reg;
-    zeros6_next   = zeros5_reg;
-    clamp6_next   = clamp5_reg;
+    t0_6_next   = y1[TSH+W:TSH];
+    m6_next     = m5_reg;
+    zeros6_next = zeros5_reg;
+    clamp6_next = clamp5_reg;
   end
 
   always @(posedge clk) begin
-    t0_6_reg     <= t0_6_next;
-    m6_reg       <= m6_next;
-    limit1_6_reg <= limit1_6_next;
-    limit2_6_reg <= limit2_6_next;
-    limit3_6_reg <= limit3_6_next;
-    zeros6_reg   <= zeros6_next;
-    clamp6_reg   <= clamp6_next;
+    t0_6_reg   <= t0_6_next;
+    m6_reg     <= m6_next;
+    zeros6_reg <= zeros6_next;
+    clamp6_reg <= clamp6_next;
   end
 
   // STAGE 7: ESTIMATE TIMES M
@@ -238,14 +229,10 @@ module hl_recip #(
   wire          unused_prod;
   reg  [RW-1:0] prod7_reg;
   reg  [RW-1:0] prod7_next;
+  reg  [RW-1:0] limit7_reg;
+  reg  [RW-1:0] limit7_next;
   reg  [   W:0] t0_7_reg;
   reg  [   W:0] t0_7_next;
-  reg  [RW-1:0] limit1_7_reg;
-  reg  [RW-1:0] limit1_7_next;
-  reg  [RW-1:0] limit2_7_reg;
-  reg  [RW-1:0] limit2_7_next;
-  reg  [RW-1:0] limit3_7_reg;
-  reg  [RW-1:0] limit3_7_next;
   reg  [ZW-1:0] zeros7_reg;
   reg  [ZW-1:0] zeros7_next;
   reg           clamp7_reg;
@@ -254,29 +241,27 @@ module hl_recip #(
   assign prod        = {{MW{1'b0}}, t0_6_reg} * {{(W + 1) {1'b0}}, m6_reg};
   assign unused_prod = ^prod[W+MW:RW];
 
+  // The remainder 2^(W+MW-1) - t0 m lies below 2 m, so it is 2^RW - prod for a nonzero prod and
+  // reaches m exactly when prod <= limit = 2^RW - m.
   always @(*) begin
-    prod7_next    = prod[RW-1:0];
-    t0_7_next     = t0_6_reg;
-    limit1_7_next = limit1_6_reg;
-    limit2_7_next = limit2_6_reg;
-    limit3_7_next = limit3_6_reg;
-    zeros7_next   = zeros6_reg;
-    clamp7_next   = clamp6_reg;
+    prod7_next  = prod[RW-1:0];
+    limit7_next = -{1'b0, m6_reg};
+    t0_7_next   = t0_6_reg;
+    zeros7_next = zeros6_reg;
+    clamp7_next = clamp6_reg;
   end
 
   always @(posedge clk) begin
-    prod7_reg    <= prod7_next;
-    t0_7_reg     <= t0_7_next;
-    limit1_7_reg <= limit1_7_next;
-    limit2_7_reg <= limit2_7_next;
-    limit3_7_reg <= limit3_7_next;
-    zeros7_reg   <= zeros7_next;
-    clamp7_reg   <= clamp7_next;
+    prod7_reg  <= prod7_next;
+    limit7_reg <= limit7_next;
+    t0_7_reg   <= t0_7_next;
+    zeros7_reg <= zeros7_next;
+    clamp7_reg <= clamp7_next;
   end
 
   // STAGE 8: REMAINDER CORRECTION
-  reg [   1:0] delta8_reg;
-  reg [   1:0] delta8_next;
+  reg          short8_reg;
+  reg          short8_next;
   reg [   W:0] t0_8_reg;
   reg [   W:0] t0_8_next;
   reg [ZW-1:0] zeros8_reg;
@@ -285,24 +270,14 @@ module hl_recip #(
   reg          clamp8_next;
 
   always @(*) begin
-    if (prod7_reg == {RW{1'b0}}) begin
-      delta8_next = 2'd0;
-    end else if (prod7_reg <= limit3_7_reg) begin
-      delta8_next = 2'd3;
-    end else if (prod7_reg <= limit2_7_reg) begin
-      delta8_next = 2'd2;
-    end else if (prod7_reg <= limit1_7_reg) begin
-      delta8_next = 2'd1;
-    end else begin
-      delta8_next = 2'd0;
-    end
+    short8_next = (prod7_reg != {RW{1'b0}}) && (prod7_reg <= limit7_reg);
     t0_8_next   = t0_7_reg;
     zeros8_next = zeros7_reg;
     clamp8_next = clamp7_reg;
   end
 
   always @(posedge clk) begin
-    delta8_reg <= delta8_next;
+    short8_reg <= short8_next;
     t0_8_reg   <= t0_8_next;
     zeros8_reg <= zeros8_next;
     clamp8_reg <= clamp8_next;
@@ -317,7 +292,7 @@ module hl_recip #(
   reg          clamp9_next;
 
   always @(*) begin
-    t9_next     = t0_8_reg + {{(W - 1) {1'b0}}, delta8_reg};
+    t9_next     = t0_8_reg + {{W{1'b0}}, short8_reg};
     zeros9_next = zeros8_reg;
     clamp9_next = clamp8_reg;
   end

@@ -1,55 +1,132 @@
 #!/usr/bin/env python3
 
+import math
 import sys
 from fractions import Fraction
 
-INDEX_BITS = 11
-SEED_BITS = 16
+INDEX_BITS = 6
+FRACTION_BITS = 8
+SEED_BITS = 15
+SLOPE_BITS = 9
+MIN_QUOTIENT_BITS = 2
 MAX_QUOTIENT_BITS = 25
-EXTRA_BITS = 4
-MAX_CORRECTION = 3
+EXTRA_BITS = 2
+ADJUST_CUT = 12
+ADJUST_MIN_BITS = 3
+MAX_CORRECTION = 1
+
+CELL_BITS = INDEX_BITS + FRACTION_BITS
+CELLS = 1 << FRACTION_BITS
 
 
-def seed(index):
-    # best seed for the interval [a, b) of the normalized mantissa is 2 / (a + b)
-    span = 1 << INDEX_BITS
-    return round(Fraction(2 * span << SEED_BITS, 2 * (span + index) + 1))
+def drops(slope):
+    # the seed line loses ceil(slope d / 2^D) at fraction d, as floor((base 2^D - slope d) / 2^D)
+    return [-((-slope * d) >> FRACTION_BITS) for d in range(CELLS)]
 
 
-def check_bound():
-    span = 1 << INDEX_BITS
+def error_range(index, base, drop):
+    # eps = 1 - mu y0 in units of 2^-(CELL_BITS + SEED_BITS), at both ends of each mantissa cell
+    one = 1 << (CELL_BITS + SEED_BITS)
+    low = high = None
+    for d in range(CELLS):
+        cell = (1 << CELL_BITS) + (index << FRACTION_BITS) + d
+        seed = base - drop[d]
+        top = one - cell * seed
+        bottom = one - (cell + 1) * seed
+        high = top if high is None else max(high, top)
+        low = bottom if low is None else min(low, bottom)
+    return low, high
+
+
+def fit(index):
+    # seed line of one interval with the smallest worst relative error
+    start = Fraction((1 << INDEX_BITS) + index, 1 << INDEX_BITS)
+    end = start + Fraction(1, 1 << INDEX_BITS)
+    chord = int((1 / start - 1 / end) * (1 << SEED_BITS))
+    best = None
+    for slope in range(chord - 2, chord + 4):
+        drop = drops(slope)
+        base = round((1 << SEED_BITS) / start)
+        # raising the base by one lowers both error ends by about one unit
+        while True:
+            low, high = error_range(index, base, drop)
+            if high + low > 2 << CELL_BITS:
+                base += 1
+            elif high + low < -(2 << CELL_BITS):
+                base -= 1
+            else:
+                break
+        for candidate in (base - 1, base, base + 1):
+            low, high = error_range(index, candidate, drop)
+            key = (max(high, -low), slope, candidate)
+            if best is None or key < best[0]:
+                best = (key, slope, candidate)
+    return best[2], best[1]
+
+
+def check_adjust(low, high):
+    # the narrowest mantissa has CELL_BITS + 1 bits and m y0 has bits below the kept ones
+    assert CELL_BITS + SEED_BITS > MAX_QUOTIENT_BITS + EXTRA_BITS
+    # e - 2^EB, from 2 - mu y0 kept to EB bits and up to one unit less, fits in EW signed bits
+    for quotient_bits in range(MIN_QUOTIENT_BITS, MAX_QUOTIENT_BITS + 1):
+        kept = quotient_bits + EXTRA_BITS
+        bits = max(kept - ADJUST_CUT, ADJUST_MIN_BITS)
+        assert low * (1 << kept) - 1 >= -(1 << (bits - 1)), quotient_bits
+        assert high * (1 << kept) <= (1 << (bits - 1)) - 1, quotient_bits
+
+
+def check_bound(table):
+    scale = 1 << (CELL_BITS + SEED_BITS)
+    worst_error = 0
+    lowest = highest = 0
     worst = Fraction(0)
-    for index in range(span):
-        y = Fraction(seed(index), 1 << SEED_BITS)
-        assert Fraction(1, 2) <= y < 1
-        for m in (1 + Fraction(index, span), 1 + Fraction(index + 1, span)):
-            worst = max(worst, (1 - m * y) ** 2 / m)
-    # Newton shortfall, truncation of 2 - m y0, floor of the estimate
+    for index, (base, slope) in enumerate(table):
+        assert 1 << (SEED_BITS - 1) <= base < 1 << SEED_BITS
+        assert 0 <= slope < 1 << SLOPE_BITS
+        drop = drops(slope)
+        for d in range(CELLS):
+            assert 0 < base - drop[d] < 1 << SEED_BITS
+        low, high = error_range(index, base, drop)
+        worst_error = max(worst_error, high, -low)
+        lowest = min(lowest, low)
+        highest = max(highest, high)
+        start = Fraction((1 << INDEX_BITS) + index, 1 << INDEX_BITS)
+        worst = max(worst, Fraction(max(high, -low), scale) ** 2 / start)
+    # Newton shortfall (1 - mu y0)^2 / mu, truncation of 2 - mu y0, floor of the estimate
     shortfall = worst * (1 << MAX_QUOTIENT_BITS) + Fraction(1, 1 << EXTRA_BITS) + 1
     assert shortfall < MAX_CORRECTION + 1, float(shortfall)
-    return float(shortfall)
+    check_adjust(Fraction(lowest, scale), Fraction(highest, scale))
+    return math.log2(worst_error / scale), float(shortfall)
 
 
 def main():
     out = sys.argv[1] if len(sys.argv) > 1 else "rtl/hl_recip_seed.v"
-    shortfall = check_bound()
-    width = SEED_BITS - 1
+    table = [fit(index) for index in range(1 << INDEX_BITS)]
+    error, shortfall = check_bound(table)
+    base_bits = SEED_BITS - 1
+    width = base_bits + SLOPE_BITS
+    # ranges padded as verible-verilog-format aligns them
+    digits = len(str(max(INDEX_BITS, width) - 1))
     lines = [
         "// Reciprocal seed table, generated by scripts/gen_recip_seed.py; do not edit.",
         "module hl_recip_seed (",
-        "    input  wire [%d:0] index_i," % (INDEX_BITS - 1),
-        "    output reg  [%d:0] seed_o" % (width - 1),
+        "    input  wire [%*d:0] index_i," % (digits, INDEX_BITS - 1),
+        "    output reg  [%*d:0] entry_o" % (digits, width - 1),
         ");",
         "",
-        "  // Seed bit %d is always set and is left out; worst shortfall %.3f." % (width, shortfall),
+        "  // Each entry holds the seed line of one mantissa interval: its start value without the",
+        "  // always set top bit, then its drop across the interval. Worst seed error 2^%.2f, worst"
+        % error,
+        "  // shortfall %.3f. The default arm holds the last entry." % shortfall,
         "  always @(*) begin",
         "    case (index_i)",
     ]
-    for index in range(1 << INDEX_BITS):
-        value = seed(index) - (1 << width)
-        lines.append("      %d'd%d: seed_o = %d'd%d;" % (INDEX_BITS, index, width, value))
+    last = (1 << INDEX_BITS) - 1
+    for index, (base, slope) in enumerate(table):
+        label = "default" if index == last else "%d'd%d" % (INDEX_BITS, index)
+        lines.append("      %s: entry_o = {%d'd%d, %d'd%d};" %
+                     (label, base_bits, base - (1 << base_bits), SLOPE_BITS, slope))
     lines += [
-        "      default: seed_o = %d'd0;" % width,
         "    endcase",
         "  end",
         "",

@@ -15,6 +15,8 @@ module tb_recip_lane #(
 
   localparam int LATENCY = 10;
   localparam int EDGES = 8 * IN_W + 8;
+  localparam int CELL_BITS = 14;  // index and fraction bits of the seed line in hl_recip
+  localparam longint SWEEP = (IN_W > CELL_BITS + 1) ? longint'(2) << CELL_BITS : 0;
 
   logic [IN_W-1:0] x;
   logic [W-1:0] q;
@@ -67,11 +69,22 @@ module tb_recip_lane #(
     edge_value[n++] = 3;
   end
 
+  // Both ends of every seed line cell: the mantissa bits below the cell all zero or all one.
+  function automatic logic [IN_W-1:0] cell_end(longint n);
+    logic [127:0] value;
+    int low;
+    low = IN_W - 1 - CELL_BITS;
+    value = ((128'd1 << CELL_BITS) | 128'(n >> 1)) << low;
+    if (n[0]) value = value | ((128'd1 << low) - 1);
+    return value[IN_W-1:0] >> ((n >> 1) % 4);
+  endfunction
+
   function automatic logic [IN_W-1:0] stimulus(longint index);
     logic [63:0] raw;
     int shift;
     if (EXHAUSTIVE != 0) return index[IN_W-1:0];
     if (index < EDGES) return edge_value[index];
+    if (index < EDGES + SWEEP) return cell_end(index - EDGES);
     raw = {$urandom(), $urandom()};
     shift = $urandom_range(IN_W - 1, 0);
     return raw[IN_W-1:0] >> shift;
