@@ -1,17 +1,19 @@
-// Scaling of one rotated sample by the inverse diagonal, yt = yr * rinv.
+// Scaling of rotated samples by the inverse diagonal, yt = sat(rnd(yr * rinv, 16), 20), one part per cycle.
 `include "hl_defs.vh"
 
 module hl_lin_yt (
     input  wire                  clk,
-    input  wire [ 2*`HL_Y_W-1:0] yr_i,
+    input  wire [   `HL_Y_W-1:0] y_i,
     input  wire [`HL_RINV_W-1:0] rinv_i,
-    output wire [ 2*`HL_Y_W-1:0] yt_o,
+    input  wire                  used_i,
+    output wire [   `HL_Y_W-1:0] yt_o,
     output wire                  sat_o
 );
 
   localparam YW = `HL_Y_W;
   localparam LO_W = `HL_RINV_W / 2;
-  localparam PP_W = YW + LO_W + 1;
+  localparam HI_W = `HL_RINV_W - LO_W;
+  localparam PP_W = YW + HI_W + 1;
   localparam PROD_W = YW + `HL_RINV_W + 1;
   localparam FRAC = 16;
   localparam SUM_W = PROD_W - FRAC;
@@ -19,80 +21,75 @@ module hl_lin_yt (
   localparam signed [SUM_W-1:0] Y_MAX = (1 <<< (YW - 1)) - 1;
   localparam signed [SUM_W-1:0] Y_MIN = -Y_MAX;
 
-  wire signed [YW-1:0] yr_part[0:1];
-  assign yr_part[0] = yr_i[YW-1:0];
-  assign yr_part[1] = yr_i[2*YW-1:YW];
-
-  integer p;
-
   // PARTIAL PRODUCTS
-  reg signed [PP_W-1:0] pp_lo_reg[0:1];
-  reg signed [PP_W-1:0] pp_lo_next[0:1];
-  reg signed [PP_W-1:0] pp_hi_reg[0:1];
-  reg signed [PP_W-1:0] pp_hi_next[0:1];
+  reg signed [PP_W-1:0] pp_lo_reg;
+  reg signed [PP_W-1:0] pp_lo_next;
+  reg signed [PP_W-1:0] pp_hi_reg;
+  reg signed [PP_W-1:0] pp_hi_next;
+  reg                   used_pp_reg;
+  reg                   used_pp_next;
 
   always @(*) begin
-    for (p = 0; p < 2; p = p + 1) begin
-      pp_lo_next[p] = yr_part[p] * $signed({1'b0, rinv_i[LO_W-1:0]});
-      pp_hi_next[p] = yr_part[p] * $signed({1'b0, rinv_i[`HL_RINV_W-1:LO_W]});
-    end
+    pp_lo_next   = $signed(y_i) * $signed({{(HI_W - LO_W + 1) {1'b0}}, rinv_i[LO_W-1:0]});
+    pp_hi_next   = $signed(y_i) * $signed({1'b0, rinv_i[`HL_RINV_W-1:LO_W]});
+    used_pp_next = used_i;
   end
 
   always @(posedge clk) begin
-    pp_lo_reg[0] <= pp_lo_next[0];
-    pp_lo_reg[1] <= pp_lo_next[1];
-    pp_hi_reg[0] <= pp_hi_next[0];
-    pp_hi_reg[1] <= pp_hi_next[1];
+    pp_lo_reg   <= pp_lo_next;
+    pp_hi_reg   <= pp_hi_next;
+    used_pp_reg <= used_pp_next;
   end
 
   // ROUNDED SUM
-  reg signed [PROD_W-1:0] prod    [0:1];
-  reg signed [ SUM_W-1:0] sum_reg [0:1];
-  reg signed [ SUM_W-1:0] sum_next[0:1];
+  reg signed [PROD_W-1:0] prod;
+  reg signed [ SUM_W-1:0] sum_reg;
+  reg signed [ SUM_W-1:0] sum_next;
+  reg                     used_sum_reg;
+  reg                     used_sum_next;
 
   always @(*) begin
-    for (p = 0; p < 2; p = p + 1) begin
-      prod[p] = ({{(PROD_W - PP_W) {pp_hi_reg[p][PP_W-1]}}, pp_hi_reg[p]} <<< LO_W)
-          + {{(PROD_W - PP_W) {pp_lo_reg[p][PP_W-1]}}, pp_lo_reg[p]} + HALF;
-      sum_next[p] = prod[p][PROD_W-1:FRAC];
-    end
+    prod = ({{(PROD_W - PP_W) {pp_hi_reg[PP_W-1]}}, pp_hi_reg} <<< LO_W)
+        + {{(PROD_W - PP_W) {pp_lo_reg[PP_W-1]}}, pp_lo_reg} + HALF;
+    sum_next = prod[PROD_W-1:FRAC];
+    used_sum_next = used_pp_reg;
   end
 
-  wire unused_fraction = ^{prod[0][FRAC-1:0], prod[1][FRAC-1:0]};
+  wire unused_fraction = ^prod[FRAC-1:0];
 
   always @(posedge clk) begin
-    sum_reg[0] <= sum_next[0];
-    sum_reg[1] <= sum_next[1];
+    sum_reg      <= sum_next;
+    used_sum_reg <= used_sum_next;
   end
 
   // SATURATION
-  reg [YW-1:0] yt_reg   [0:1];
-  reg [YW-1:0] yt_next  [0:1];
+  // An unused stream leaves zero, so that it adds nothing to the substitution.
+  reg [YW-1:0] yt_reg;
+  reg [YW-1:0] yt_next;
   reg          sat_reg;
   reg          sat_next;
 
   always @(*) begin
     sat_next = 1'b0;
-    for (p = 0; p < 2; p = p + 1) begin
-      if (sum_reg[p] > Y_MAX) begin
-        yt_next[p] = Y_MAX[YW-1:0];
-        sat_next   = 1'b1;
-      end else if (sum_reg[p] < Y_MIN) begin
-        yt_next[p] = Y_MIN[YW-1:0];
-        sat_next   = 1'b1;
-      end else begin
-        yt_next[p] = sum_reg[p][YW-1:0];
-      end
+    if (!used_sum_reg) begin
+      yt_next = {YW{1'b0}};
+    end else if (sum_reg > Y_MAX) begin
+      yt_next  = Y_MAX[YW-1:0];
+      sat_next = 1'b1;
+    end else if (sum_reg < Y_MIN) begin
+      yt_next  = Y_MIN[YW-1:0];
+      sat_next = 1'b1;
+    end else begin
+      yt_next = sum_reg[YW-1:0];
     end
   end
 
   always @(posedge clk) begin
-    yt_reg[0] <= yt_next[0];
-    yt_reg[1] <= yt_next[1];
-    sat_reg   <= sat_next;
+    yt_reg  <= yt_next;
+    sat_reg <= sat_next;
   end
 
-  assign yt_o  = {yt_reg[1], yt_reg[0]};
+  assign yt_o  = yt_reg;
   assign sat_o = sat_reg;
 
 endmodule

@@ -8,13 +8,13 @@ rtl/hl_ctl.v
 rtl/hl_isqrt.v
 rtl/hl_lin.v
 rtl/hl_lin_bsub.v
-rtl/hl_lin_cmac.v
 rtl/hl_lin_const.v
 rtl/hl_lin_delay.v
 rtl/hl_lin_est.v
 rtl/hl_lin_gain.v
-rtl/hl_lin_pmul.v
-rtl/hl_lin_smac.v
+rtl/hl_lin_gl.v
+rtl/hl_lin_pair.v
+rtl/hl_lin_rdelay.v
 rtl/hl_lin_yt.v
 rtl/hl_llr.v
 rtl/hl_llr_axis.v

@@ -14,11 +14,13 @@ module hl_qrd_fdelay #(
 
   // The output holds the word taken FRAMES - 1 strobes before the last strobe.
   localparam RAM_FRAMES = 16;  // shortest chain kept in a register file
+  localparam FLOP_BITS = 4096;  // largest chain kept in flops
   localparam RAM_DEPTH = 64;
   localparam ADDR_W = 6;
+  localparam USE_RAM = (FRAMES >= 2) && ((FRAMES >= RAM_FRAMES) || (WIDTH * FRAMES > FLOP_BITS));
 
   generate
-    if (FRAMES >= RAM_FRAMES) begin : g_ram
+    if (USE_RAM) begin : g_ram
       reg  [ADDR_W-1:0] wr_addr_reg;
       reg  [ADDR_W-1:0] wr_addr_next;
       wire [ADDR_W-1:0] rd_addr = wr_addr_reg - FRAMES[ADDR_W-1:0] + 1'b1;
@@ -46,24 +48,28 @@ module hl_qrd_fdelay #(
           .rdata_o(data_o)
       );
     end else begin : g_flops
-      reg [WIDTH-1:0] stage_reg[0:FRAMES-1];
-      reg [WIDTH-1:0] stage_next[0:FRAMES-1];
-      wire unused_rst_n = rst_n;
+      // One flat vector, so that synthesis keeps the chain as pipeline flops.
+      reg  [WIDTH*FRAMES-1:0] chain_reg;
+      reg  [WIDTH*FRAMES-1:0] chain_next;
+      wire [WIDTH*FRAMES-1:0] shifted;
+      wire                    unused_rst_n = rst_n;
 
-      integer i;
+      if (FRAMES == 1) begin : g_single
+        assign shifted = data_i;
+      end else begin : g_shift
+        assign shifted = {chain_reg[WIDTH*(FRAMES-1)-1:0], data_i};
+      end
+
       always @(*) begin
-        for (i = 0; i < FRAMES; i = i + 1) stage_next[i] = stage_reg[i];
-        if (load_i) begin
-          stage_next[0] = data_i;
-          for (i = 1; i < FRAMES; i = i + 1) stage_next[i] = stage_reg[i-1];
-        end
+        chain_next = chain_reg;
+        if (load_i) chain_next = shifted;
       end
 
       always @(posedge clk) begin
-        for (i = 0; i < FRAMES; i = i + 1) stage_reg[i] <= stage_next[i];
+        chain_reg <= chain_next;
       end
 
-      assign data_o = stage_reg[FRAMES-1];
+      assign data_o = chain_reg[WIDTH*FRAMES-1-:WIDTH];
     end
   endgenerate
 
