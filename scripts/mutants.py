@@ -86,7 +86,7 @@ def draw(args):
     want = {"control": args.control, "data": args.data}
     lines = subprocess.run(["shuf", "--random-source=" + source], input="\n".join(pool) + "\n",
                            capture_output=True, text=True, check=True).stdout.splitlines()
-    next_id = len(rows) + 1
+    next_id = max([int(r[0][1:]) for r in rows] + [0]) + 1
     for entry in lines:
         rel, number, kind = entry.split("\t")
         if added[kind] >= want[kind]:
