@@ -5,6 +5,7 @@ JOBS       ?= $(shell nproc)
 ONLY       ?=
 export TMPDIR ?= /tmp
 
+
 .PHONY: all lint test elab check clean mutants study formal coverage
 
 all: lint test elab
@@ -50,3 +51,7 @@ formal:
 # COVERAGE
 coverage:
 	python3 scripts/coverage.py --jobs 3
+
+# SYNTHESIS AND LAYOUT
+# Targets synth, synth-unit and pnr run the OpenROAD flow scripts; not part of CI.
+include syn/synth.mk

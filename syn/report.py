@@ -1,0 +1,106 @@
+import argparse
+import re
+import sys
+from pathlib import Path
+
+
+# A missing report or an unparsed line is an error, never a zero.
+def fail(msg):
+    sys.exit(f"report: {msg}")
+
+
+def read(path):
+    if not path.is_file():
+        fail(f"missing report {path}")
+    return path.read_text(errors="replace")
+
+
+def find(pattern, text, where):
+    m = re.search(pattern, text, re.M)
+    if not m:
+        fail(f"no match for '{pattern}' in {where}")
+    return m
+
+
+# SYNTHESIS STATISTICS
+def stat_modules(text, where):
+    # yosys stat: one block per module, headed "=== name ===", with
+    # "<n> cells" and "Chip area ..." lines
+    blocks = re.split(r"^=== (\S+) ===$", text, flags=re.M)
+    mods = {}
+    for name, body in zip(blocks[1::2], blocks[2::2]):
+        cells = find(r"^\s*(\d+)\s+\S+\s+cells$|Number of cells:\s+(\d+)", body, where)
+        area = find(r"Chip area for (?:top )?module.*:\s+([\d.]+)", body, where)
+        mods[name] = (int(cells.group(1) or cells.group(2)), float(area.group(1)))
+    if not mods:
+        fail(f"no module statistics in {where}")
+    return mods
+
+
+# STA LOG
+def sta_figures(text, where):
+    cells = int(find(r"^HL cells (\d+)", text, where).group(1))
+    area = float(find(r"^Design area ([\d.]+)", text, where).group(1))
+    slack = {}
+    for m in re.finditer(r"^HL slack (\S+) setup (\S+) hold (\S+) tns (\S+)", text, re.M):
+        slack[m.group(1)] = tuple(float(v) for v in m.group(2, 3, 4))
+    if "WC" not in slack:
+        fail(f"no WC slack in {where}")
+    start = find(r"^Startpoint: (.*)$", text, where).group(1)
+    end = find(r"^Endpoint: (.*)$", text, where).group(1)
+    return cells, area, slack, start, end
+
+
+def main():
+    ap = argparse.ArgumentParser()
+    ap.add_argument("--work", required=True)
+    ap.add_argument("stage", choices=["synth", "full", "final"])
+    ap.add_argument("design")
+    ap.add_argument("variant")
+    ap.add_argument("blocks", nargs="*")
+    a = ap.parse_args()
+
+    tail = Path("asap7") / a.design / a.variant
+    work = Path(a.work)
+    sta_log = work / "logs" / tail / "hl_sta.log"
+    text = read(sta_log)
+    cells, area, slack, start, end = sta_figures(text, sta_log)
+
+    if a.stage == "full":
+        total = 0
+        for block in a.blocks:
+            stat_path = work / "reports" / "asap7" / block / a.variant / "synth_stat.txt"
+            mods = stat_modules(read(stat_path), stat_path)
+            n, ar = mods[max(mods, key=lambda m: mods[m][0])]
+            total += n
+            print(f"{a.design} {a.variant}: {block:<18} cells {n:>9} area {ar:>11.1f} um2")
+        print(f"{a.design} {a.variant}: {'sum of blocks':<18} cells {total:>9}")
+
+    print(f"{a.design} {a.variant}: cells {cells} area {area:.1f} um2")
+    for corner, (setup, hold, tns) in sorted(slack.items()):
+        print(f"{a.design} {a.variant}: {corner} setup {setup:.1f} ps "
+              f"(tns {tns:.1f}) hold {hold:.1f} ps")
+    print(f"{a.design} {a.variant}: worst path {start} -> {end}")
+
+    ok = True
+    if a.stage == "final":
+        route_log = work / "logs" / tail / "5_2_route.log"
+        counts = re.findall(r"Number of violations = (\d+)", read(route_log))
+        if not counts:
+            fail(f"no violation count in {route_log}")
+        violations = int(counts[-1])
+        unrouted = int(find(r"^HL unrouted (\d+)", text, sta_log).group(1))
+        if set(slack) != {"WC", "BC"}:
+            fail(f"expected WC and BC slack in {sta_log}")
+        print(f"{a.design} {a.variant}: drc {violations} unrouted {unrouted}")
+        ok = violations == 0 and unrouted == 0
+        ok = ok and all(s >= 0 and h >= 0 for s, h, _ in slack.values())
+    else:
+        ok = slack["WC"][0] >= 0
+
+    print(f"{a.design} {a.variant}: {'PASS' if ok else 'FAIL'}")
+    return 0 if ok else 1
+
+
+if __name__ == "__main__":
+    sys.exit(main())

@@ -1,0 +1,52 @@
+source $::env(SCRIPTS_DIR)/load.tcl
+
+# HL_STAGE=synth times the synthesized netlist, HL_STAGE=final the routed one
+set stage [expr {[info exists ::env(HL_STAGE)] ? $::env(HL_STAGE) : "synth"}]
+
+# DESIGN
+if {$stage eq "synth"} {
+  load_design 1_synth.odb 1_synth.sdc
+  # The reset net gets its buffer tree in placement; until then only data
+  # paths are timed.
+  set rst [get_ports -quiet rst_n]
+  if {[llength $rst]} {
+    set_false_path -from $rst
+  }
+} else {
+  load_design 6_final.odb 6_final.sdc
+  read_spef $::env(RESULTS_DIR)/6_final.spef
+}
+
+# ROUTING
+if {$stage ne "synth"} {
+  set unrouted 0
+  foreach net [[ord::get_db_block] getNets] {
+    if {[$net getSigType] ni {SIGNAL CLOCK}} {
+      continue
+    }
+    set terms [expr {[$net getITermCount] + [$net getBTermCount]}]
+    if {$terms >= 2 && [$net getWire] eq "NULL"} {
+      incr unrouted
+    }
+  }
+  puts "HL unrouted $unrouted"
+}
+
+# SIZE
+puts "HL cells [llength [[ord::get_db_block] getInsts]]"
+report_design_area
+
+# SLACK PER CORNER
+foreach corner $::env(CORNERS) {
+  set setup [sta::worst_slack -max -corner $corner]
+  set hold [sta::worst_slack -min -corner $corner]
+  set tns [sta::total_negative_slack -max -corner $corner]
+  puts [format "HL slack %s setup %.1f hold %.1f tns %.1f" $corner $setup $hold $tns]
+}
+
+# WORST PATHS
+report_checks -path_delay max -corner WC -group_path_count 8 -endpoint_path_count 1 \
+  -unique_paths_to_endpoint -fields {fanout} -digits 1
+if {$stage ne "synth"} {
+  report_checks -path_delay min -corner BC -group_path_count 3 -digits 1
+}
