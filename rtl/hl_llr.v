@@ -18,9 +18,11 @@ module hl_llr (
   localparam LATENCY = 9;
   localparam AXIS_LATENCY = 6;
   localparam STREAMS = 4;
+  localparam AXES = 2 * STREAMS;
   localparam SLOTS = 6;
   localparam NB_W = 3;
   localparam OFF_W = 6;
+  localparam POS_W = `HL_U_W - `HL_U_F - 2;
   localparam CU = 2 * `HL_U_W;
   localparam MOD_FIELD_W = STREAMS * `HL_MOD_W;
   localparam CTL_W = STREAMS * (NB_W + 2 + OFF_W) + 1;
@@ -38,6 +40,9 @@ module hl_llr (
   reg [`HL_MOD_W-1:0] mod;
   reg [OFF_W-1:0] len;
   reg [OFF_W-1:0] off;
+  reg [POS_W-1:0] msb;
+  reg [POS_W-1:0] sign_bits;
+  reg [SLOTS-1:0] slots;
 
   reg [CU-1:0] u_reg[0:STREAMS-1];
   reg [CU-1:0] u_next[0:STREAMS-1];
@@ -56,6 +61,14 @@ module hl_llr (
   reg err_reg;
   reg err_next;
 
+  // The slicing controls are registered per axis to keep their fanout small.
+  reg [POS_W-1:0] msb_reg[0:AXES-1];
+  reg [POS_W-1:0] msb_next[0:AXES-1];
+  reg [POS_W-1:0] sign_bits_reg[0:AXES-1];
+  reg [POS_W-1:0] sign_bits_next[0:AXES-1];
+  reg [SLOTS-1:0] on_reg[0:AXES-1];
+  reg [SLOTS-1:0] on_next[0:AXES-1];
+
   always @(*) begin
     off = {OFF_W{1'b0}};
     for (s = 0; s < STREAMS; s = s + 1) begin
@@ -70,15 +83,51 @@ module hl_llr (
       mod          = mods[s*`HL_MOD_W+:`HL_MOD_W];
       used_next[s] = s[1:0] <= nss_m1;
       bpsk_next[s] = mod == `HL_MOD_BPSK;
+      // bits per axis, label MSB, sign bits of the slice inside, slots used
       case (mod)
-        `HL_MOD_BPSK:    nb_next[s*NB_W+:NB_W] = 3'd1;
-        `HL_MOD_QPSK:    nb_next[s*NB_W+:NB_W] = 3'd1;
-        `HL_MOD_QAM16:   nb_next[s*NB_W+:NB_W] = 3'd2;
-        `HL_MOD_QAM64:   nb_next[s*NB_W+:NB_W] = 3'd3;
-        `HL_MOD_QAM256:  nb_next[s*NB_W+:NB_W] = 3'd4;
-        `HL_MOD_QAM1024: nb_next[s*NB_W+:NB_W] = 3'd5;
-        default:         nb_next[s*NB_W+:NB_W] = 3'd6;
+        `HL_MOD_BPSK, `HL_MOD_QPSK: begin
+          nb_next[s*NB_W+:NB_W] = 3'd1;
+          msb                   = 6'b000001;
+          sign_bits             = 6'b111111;
+          slots                 = 6'b000001;
+        end
+        `HL_MOD_QAM16: begin
+          nb_next[s*NB_W+:NB_W] = 3'd2;
+          msb                   = 6'b000010;
+          sign_bits             = 6'b111110;
+          slots                 = 6'b000011;
+        end
+        `HL_MOD_QAM64: begin
+          nb_next[s*NB_W+:NB_W] = 3'd3;
+          msb                   = 6'b000100;
+          sign_bits             = 6'b111100;
+          slots                 = 6'b000111;
+        end
+        `HL_MOD_QAM256: begin
+          nb_next[s*NB_W+:NB_W] = 3'd4;
+          msb                   = 6'b001000;
+          sign_bits             = 6'b111000;
+          slots                 = 6'b001111;
+        end
+        `HL_MOD_QAM1024: begin
+          nb_next[s*NB_W+:NB_W] = 3'd5;
+          msb                   = 6'b010000;
+          sign_bits             = 6'b110000;
+          slots                 = 6'b011111;
+        end
+        default: begin
+          nb_next[s*NB_W+:NB_W] = 3'd6;
+          msb                   = 6'b100000;
+          sign_bits             = 6'b100000;
+          slots                 = 6'b111111;
+        end
       endcase
+      msb_next[2*s]   = msb;
+      msb_next[2*s+1] = msb;
+      sign_bits_next[2*s]   = sign_bits;
+      sign_bits_next[2*s+1] = sign_bits;
+      on_next[2*s]    = slots & {SLOTS{used_next[s]}};
+      on_next[2*s+1]  = slots & {SLOTS{used_next[s] & ~bpsk_next[s]}};
       if (!used_next[s]) begin
         len = {OFF_W{1'b0}};
       end else if (bpsk_next[s]) begin
@@ -98,6 +147,11 @@ module hl_llr (
       u_reg[s]  <= u_next[s];
       gl_reg[s] <= gl_next[s];
     end
+    for (i = 0; i < AXES; i = i + 1) begin
+      msb_reg[i] <= msb_next[i];
+      sign_bits_reg[i] <= sign_bits_next[i];
+      on_reg[i] <= on_next[i];
+    end
     nb_reg   <= nb_next;
     bpsk_reg <= bpsk_next;
     used_reg <= used_next;
@@ -108,21 +162,22 @@ module hl_llr (
 
   // AXES
   // Axis 2s is the I part of stream s and axis 2s+1 its Q part.
-  wire [2*STREAMS*SLOTS*`HL_LLR_W-1:0] llr_s7;
-  wire [                2*STREAMS-1:0] sat_s7;
+  wire [AXES*SLOTS*`HL_LLR_W-1:0] llr_s7;
+  wire [                AXES-1:0] sat_s7;
 
   genvar g;
   generate
-    for (g = 0; g < 2 * STREAMS; g = g + 1) begin : g_axis
+    for (g = 0; g < AXES; g = g + 1) begin : g_axis
       hl_llr_axis #(
           .SLOTS(SLOTS),
-          .NB_W (NB_W)
+          .POS_W(POS_W)
       ) u_axis (
           .clk   (clk),
           .u_i   (u_reg[g>>1][(g&1)*`HL_U_W+:`HL_U_W]),
           .gl_i  (gl_reg[g>>1]),
-          .nb_i  (nb_reg[(g>>1)*NB_W+:NB_W]),
-          .used_i(used_reg[g>>1] & (((g & 1) == 0) | ~bpsk_reg[g>>1])),
+          .msb_i (msb_reg[g]),
+          .sign_bits_i(sign_bits_reg[g]),
+          .on_i  (on_reg[g]),
           .clip_i(clip_reg),
           .llr_o (llr_s7[g*SLOTS*`HL_LLR_W+:SLOTS*`HL_LLR_W]),
           .sat_o (sat_s7[g])

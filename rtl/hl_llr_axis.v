@@ -3,13 +3,14 @@
 
 module hl_llr_axis #(
     parameter SLOTS = 6,
-    parameter NB_W  = 3
+    parameter POS_W = 6
 ) (
     input  wire                       clk,
     input  wire [        `HL_U_W-1:0] u_i,
     input  wire [       `HL_GL_W-1:0] gl_i,
-    input  wire [           NB_W-1:0] nb_i,
-    input  wire                       used_i,
+    input  wire [          POS_W-1:0] msb_i,
+    input  wire [          POS_W-1:0] sign_bits_i,
+    input  wire [          SLOTS-1:0] on_i,
     input  wire [     `HL_CLIP_W-1:0] clip_i,
     output wire [SLOTS*`HL_LLR_W-1:0] llr_o,
     output wire                       sat_o
@@ -17,9 +18,10 @@ module hl_llr_axis #(
 
   localparam UW = `HL_U_W;
   localparam LW = `HL_LLR_W;
-  localparam IDX_W = 9;
-  localparam LEV_W = IDX_W;
   localparam LEV_SHIFT = `HL_U_F;
+  localparam SLICE_W = POS_W + 1;
+  localparam HALF_W = SLICE_W + 1;
+  localparam LEV_W = HALF_W + 1;
   localparam W_W = UW + 2;
   localparam D_W = W_W + LEV_W;
   localparam GL_LO_W = `HL_GL_W / 2;
@@ -29,32 +31,34 @@ module hl_llr_axis #(
   localparam FRAC = 26;
   localparam V_W = SUM_W - FRAC;
   localparam signed [SUM_W-1:0] HALF = 1 <<< (FRAC - 1);
-  localparam signed [IDX_W-1:0] ONE = 1;
-  localparam signed [IDX_W-1:0] ZERO = 0;
-  localparam [NB_W-1:0] NB_ONE = 1;
+  localparam [HALF_W-1:0] ONE = 1;
 
   integer                     k;
 
   // NEAREST LEVELS
-  // The sliced index m is the nearest level. The nearest level of the other
-  // bit value lies just outside the Gray run that holds m, below or above;
-  // the closer one is picked by index distance, ties by the side of u.
-  reg signed [     IDX_W-1:0] half;
-  reg signed [     IDX_W-1:0] pam;
-  reg signed [     IDX_W-1:0] m_raw;
-  reg signed [     IDX_W-1:0] m;
-  reg        [ (1<<NB_W)-1:0] gray;
-  reg                         below;
-  reg        [      NB_W-1:0] pos          [0:SLOTS-1];
-  reg signed [     IDX_W-1:0] run          [0:SLOTS-1];
-  reg signed [     IDX_W-1:0] q_lo         [0:SLOTS-1];
-  reg signed [     IDX_W-1:0] q_hi         [0:SLOTS-1];
-  reg signed [     IDX_W-1:0] d_lo         [0:SLOTS-1];
-  reg signed [     IDX_W-1:0] d_hi         [0:SLOTS-1];
-  reg                         take_lo      [0:SLOTS-1];
-  reg signed [     IDX_W-1:0] m_other      [0:SLOTS-1];
-  reg signed [     IDX_W-1:0] m0           [0:SLOTS-1];
-  reg signed [     IDX_W-1:0] m1           [0:SLOTS-1];
+  // The slice t = floor(u / 2048), clamped to the constellation, gives the
+  // nearest level 2t + 1 and its index m = t + P/2. msb_i marks label bit
+  // nb - 1 and sign_bits_i the bits of t that copy its sign when t is inside.
+  // For label bit b the nearest index of the other bit value keeps the bits
+  // of m above b, flips bit b and sets the bits below to the old bit b. It
+  // differs from m by delta = -(m mod 2^b) - 1 when bit b of m is 1 and by
+  // 2^b - (m mod 2^b) when it is 0. Then |L0 - L1| = 2 |delta|, with L0 < L1
+  // when bit b + 1 of m is 0, and L0 + L1 = 2 (2t + 1 + delta).
+  reg        [   SLICE_W-1:0] slice;
+  reg                         outside;
+  reg signed [   SLICE_W-1:0] clamped;
+  reg        [     POS_W-1:0] index_mask;
+  reg        [     POS_W-1:0] m;
+  reg        [     POS_W-1:0] bit_mask;
+  reg        [       POS_W:0] upper_mask;
+  reg        [     POS_W-1:0] lower_mask;
+  reg                         m_bit;
+  reg                         m_upper;
+  reg        [    HALF_W-1:0] gap;
+  reg        [    HALF_W-1:0] distance;
+  reg signed [    HALF_W-1:0] delta;
+  reg signed [    HALF_W-1:0] dl_half;
+  reg signed [    HALF_W-1:0] sl_half;
 
   reg signed [     LEV_W-1:0] dl_s2_reg    [0:SLOTS-1];
   reg signed [     LEV_W-1:0] dl_s2_next   [0:SLOTS-1];
@@ -70,47 +74,41 @@ module hl_llr_axis #(
   reg        [`HL_CLIP_W-1:0] clip_s2_next;
 
   always @(*) begin
-    half  = ONE <<< (nb_i - NB_ONE);
-    pam   = half <<< 1;
-    m_raw = {{(IDX_W - UW + LEV_SHIFT + 1) {u_i[UW-1]}}, u_i[UW-1:LEV_SHIFT+1]} + half;
-    if (m_raw < ZERO) begin
-      m = ZERO;
-    end else if (m_raw > pam - ONE) begin
-      m = pam - ONE;
+    // clamp the slice
+    slice   = u_i[UW-1:LEV_SHIFT+1];
+    outside = |((slice[POS_W-1:0] ^{POS_W{slice[SLICE_W-1]}}) & sign_bits_i);
+    if (outside) begin
+      clamped = {slice[SLICE_W-1], sign_bits_i ^ {POS_W{~slice[SLICE_W-1]}}};
     end else begin
-      m = m_raw;
+      clamped = slice;
     end
-    gray  = m[(1<<NB_W)-1:0] ^ {1'b0, m[(1<<NB_W)-1:1]};
-    below = ~u_i[LEV_SHIFT];
+    index_mask = ~sign_bits_i | msb_i;
+    m          = (clamped[POS_W-1:0] ^ msb_i) & index_mask;
     for (k = 0; k < SLOTS; k = k + 1) begin
-      on_s2_next[k] = used_i && (k < nb_i);
-      if (k < nb_i) begin
-        pos[k] = nb_i - NB_ONE - k[NB_W-1:0];
+      // label bit b = nb - 1 - k
+      bit_mask   = msb_i >> k;
+      upper_mask = {msb_i, 1'b0} >> k;
+      lower_mask = ~sign_bits_i >> k;
+      m_bit      = |(m & bit_mask);
+      m_upper    = |({1'b0, m} & upper_mask);
+      // |delta| - 1 and |delta|
+      gap        = {{(HALF_W - POS_W) {1'b0}}, lower_mask & (m ^ {POS_W{~m_bit}})};
+      distance   = gap + ONE;
+      if (m_bit) begin
+        delta = ~gap;
       end else begin
-        pos[k] = {NB_W{1'b0}};
+        delta = distance;
       end
-      run[k] = ONE <<< pos[k];
-      q_lo[k] = ((m + run[k]) & ~((run[k] <<< 1) - ONE)) - run[k];
-      q_hi[k] = q_lo[k] + (run[k] <<< 1);
-      d_lo[k] = m - q_lo[k] + ONE;
-      d_hi[k] = q_hi[k] - m;
-      take_lo[k] = (q_hi[k] > pam - ONE)
-          || ((q_lo[k] >= ONE) && ((d_lo[k] < d_hi[k]) || ((d_lo[k] == d_hi[k]) && below)));
-      if (take_lo[k]) begin
-        m_other[k] = q_lo[k] - ONE;
+      if (m_upper) begin
+        dl_half = distance;
       end else begin
-        m_other[k] = q_hi[k];
+        dl_half = ~gap;
       end
-      if (gray[pos[k]]) begin
-        m0[k] = m_other[k];
-        m1[k] = m;
-      end else begin
-        m0[k] = m;
-        m1[k] = m_other[k];
-      end
-      dl_s2_next[k] = (m0[k] - m1[k]) <<< 1;
-      sl_s2_next[k] = ((m0[k] + m1[k] - pam) <<< 1) + (ONE <<< 1);
+      sl_half       = {clamped, 1'b1} + delta;
+      dl_s2_next[k] = {dl_half, 1'b0};
+      sl_s2_next[k] = {sl_half, 1'b0};
     end
+    on_s2_next   = on_i;
     u_s2_next    = u_i;
     gl_s2_next   = gl_i;
     clip_s2_next = clip_i;
@@ -217,13 +215,15 @@ module hl_llr_axis #(
   end
 
   // ROUNDED LLR
-  reg signed [     SUM_W-1:0] round        [0:SLOTS-1];
-  reg signed [       V_W-1:0] v_s6_reg     [0:SLOTS-1];
-  reg signed [       V_W-1:0] v_s6_next    [0:SLOTS-1];
+  reg signed [     SUM_W-1:0] round            [0:SLOTS-1];
+  reg signed [       V_W-1:0] v_s6_reg         [0:SLOTS-1];
+  reg signed [       V_W-1:0] v_s6_next        [0:SLOTS-1];
   reg        [     SLOTS-1:0] on_s6_reg;
   reg        [     SLOTS-1:0] on_s6_next;
   reg        [`HL_CLIP_W-1:0] clip_s6_reg;
   reg        [`HL_CLIP_W-1:0] clip_s6_next;
+  reg        [        LW-1:0] clip_neg_s6_reg;
+  reg        [        LW-1:0] clip_neg_s6_next;
 
   always @(*) begin
     for (k = 0; k < SLOTS; k = k + 1) begin
@@ -231,21 +231,24 @@ module hl_llr_axis #(
           + {{(SUM_W - PP_W) {pp_lo_s5_reg[k][PP_W-1]}}, pp_lo_s5_reg[k]} + HALF;
       v_s6_next[k] = round[k][SUM_W-1:FRAC];
     end
-    on_s6_next   = on_s5_reg;
-    clip_s6_next = clip_s5_reg;
+    on_s6_next       = on_s5_reg;
+    clip_s6_next     = clip_s5_reg;
+    clip_neg_s6_next = {LW{1'b0}} - {{(LW - `HL_CLIP_W) {1'b0}}, clip_s5_reg};
   end
 
   always @(posedge clk) begin
     for (k = 0; k < SLOTS; k = k + 1) begin
       v_s6_reg[k] <= v_s6_next[k];
     end
-    on_s6_reg   <= on_s6_next;
-    clip_s6_reg <= clip_s6_next;
+    on_s6_reg       <= on_s6_next;
+    clip_s6_reg     <= clip_s6_next;
+    clip_neg_s6_reg <= clip_neg_s6_next;
   end
 
   // CLIP
+  // v < -C is tested as ~v >= C, so no negation sits in front of the compare.
   wire signed [  V_W-1:0] clip_pos = {{(V_W - `HL_CLIP_W) {1'b0}}, clip_s6_reg};
-  wire signed [  V_W-1:0] clip_neg = -clip_pos;
+  reg signed  [  V_W-1:0] v_inv;
 
   reg         [   LW-1:0] llr_s7_reg                                            [0:SLOTS-1];
   reg         [   LW-1:0] llr_s7_next                                           [0:SLOTS-1];
@@ -256,10 +259,11 @@ module hl_llr_axis #(
   always @(*) begin
     for (k = 0; k < SLOTS; k = k + 1) begin
       over[k] = 1'b1;
+      v_inv   = ~v_s6_reg[k];
       if (v_s6_reg[k] > clip_pos) begin
         llr_s7_next[k] = clip_pos[LW-1:0];
-      end else if (v_s6_reg[k] < clip_neg) begin
-        llr_s7_next[k] = clip_neg[LW-1:0];
+      end else if (v_inv >= clip_pos) begin
+        llr_s7_next[k] = clip_neg_s6_reg;
       end else begin
         llr_s7_next[k] = v_s6_reg[k][LW-1:0];
         over[k] = 1'b0;
