@@ -95,7 +95,9 @@ it. Test names are those printed by ``make test``.
      - high
      - Partitions of about 40,000 cells, never over 50,000, chosen from
        ``make synth`` counts.
-     - ``make synth`` and ``make pnr``. Neither has run yet, see the
+     - ``make synth-unit`` gives cells and slack per unit. ``make pnr`` has
+       taken the ``hl_ctl`` partition through the whole flow. The full
+       ``make synth`` and the other partitions have not run, see the
        known-issues list.
    * - DR11
      - The QR needs 448 CORDIC operations per tone, not 320, and a
@@ -103,8 +105,10 @@ it. Test names are those printed by ``make test``.
      - medium
      - Skipping rotations of known zeros. Iteration count and widths fixed in
        the specification (18 iterations, 26-bit words).
-     - ``unit_qrd_core`` and the QR accuracy test. The cell count waits for
-       ``make synth``.
+     - ``unit_qrd_core`` and ``unit_qrd`` (error 3.4e-5 at condition numbers
+       up to 1,000). The core shares 78 CORDIC units over the four cycles of
+       a tone but does not skip known zeros, which is on the known-issues
+       list with its cell count from ``make synth-unit``.
    * - DR12
      - ``hl_kbest`` at K = 16 came to 0.8 to 1.0 million cells.
      - medium
