@@ -47,11 +47,27 @@ The interface, the register map and the arithmetic to the bit are in
 make lint test elab
 ```
 
-`.ci/run` installs what is missing and runs the same three targets. `make
-test` builds every unit testbench and the top-level testbench with Verilator
-5.052 from random initial state with assertions on, runs the test list
-`dv/tests.txt`, prints every measured figure and ends with a
-`N passed, N failed` line.
+`make test` builds every unit testbench and the top-level testbench with
+Verilator 5.052 from random initial state with assertions on, runs the test
+list `dv/tests.txt`, prints every measured figure and ends with a
+`N passed, N failed` line. `.ci/run` installs what is missing and runs
+`make lint elab formal mutants coverage` and then `make test`, and prints
+the combined count.
+
+| target | what it does |
+|---|---|
+| `make lint` | Verilator `-Wall` and slang on the 2,048-tone and 256-tone builds |
+| `make elab` | Yosys reads the whole design and fails on a latch, a combinational loop, an undriven or a multiply driven net |
+| `make test` | unit and top-level tests, measured figures |
+| `make formal` | SymbiYosys proofs of admission, bank ownership, output order and registers |
+| `make mutants` | the 30 planted test bugs of `dv/mutants.tsv`, each applied to a copy of the tree |
+| `make coverage` | line, branch and cover-point coverage of `rtl/` over every test |
+| `make synth-unit UNIT=<module>` | one unit through synthesis and timing on ASAP7 |
+| `make synth`, `make pnr` | the full design and the layout partitions, see below |
+| `make study` | float study of the K-best search, `doc/kbest_study.rst` |
+
+`make synth`, `make synth-unit` and `make pnr` need the OpenROAD flow scripts
+with `FLOW_HOME` set and are not part of CI.
 
 ## Measured results
 
@@ -62,14 +78,47 @@ test` builds every unit testbench and the top-level testbench with Verilator
 | QR element error | at most 2^-12 up to condition number 1,000 | 3.4e-5 | `make test` (`unit_qrd`) |
 | QR rate | one tone every four cycles | 4.00 cycles per tone | `make test` (`unit_qrd`) |
 | BER against exhaustive max-log at K = 16 | at most 1.3 | not measured, K-best not built | |
+| line and branch coverage of `rtl/` | 90 % | 100 % and 100 %, every cover point hit | `make coverage` |
+| planted faults | every one caught or proved equivalent | 29 caught, 1 equivalent and waived | `make mutants` |
+
+Synthesis of each unit alone on ASAP7 at 320 MHz, slow corner (WC), before
+placement (`make synth-unit`):
+
+| unit | cells | worst setup slack |
+|---|---|---|
+| `hl_csi` | 18,567 | +646.9 ps |
+| `hl_qrd_post` | 134,141 | +1,066.7 ps |
+| `hl_tbuf` (256 tones) | 6,495 | +384.8 ps |
+| `hl_rot` | 83,936 | +306.7 ps |
+| `hl_lin` | 104,433 | +407.3 ps |
+| `hl_llr` | 261,956 | +1,401.8 ps |
+| `hl_out` | 976 | +1,172.0 ps |
+| `hl_ctl` | 2,124 | +801.3 ps |
+
+`make pnr PARTS=hl_ctl` takes the `hl_ctl` partition at 256-tone banks
+through the whole flow: every net routed, no router DRC violation, setup
++568.0 ps and hold +4.6 ps at WC, setup +931.7 ps and hold +21.1 ps at BC.
 
 ## Known issues
 
 - The K-best detector (`hl_enum`, `hl_kbest`, list LLRs) is not built. MODE
   DET = 2 is refused with PSLVERR, so the tree latency, the accuracy target
-  and the tree-to-linear gap cannot be measured yet.
+  and the tree-to-linear gap are not measured.
 - The tree-to-linear gap: the first linear vector after a tree packet waits
-  82 cycles after the last tree admission, so one vector every two cycles is
-  not met across that mode change.
-- `make synth`, `make pnr`, `make coverage`, `make formal` and `make mutants`
-  results are not yet part of CI.
+  until 82 cycles after the last tree admission, so one vector every two
+  cycles is not met across that mode change.
+- `make synth` of the full design has not run, and `hl_qrd_core` has no
+  synthesis figure yet. `make pnr` has run only the `hl_ctl` partition. The
+  partition list splits `hl_rot`, `hl_lin`, `hl_llr` and `hl_qrd` into
+  submodules, which leaves their glue logic out of every partition.
+- No gate-level simulation of a synthesized netlist has run.
+- Several units are larger than the plan's budgets: `hl_rot` 83,936 cells
+  (45,000), `hl_lin` 104,433 (30,000), `hl_llr` 261,956 (50,000).
+- `hl_qrd_core` does not skip rotations of known zeros. It shares 78 CORDIC
+  units over the four cycles of a tone.
+- The normalized R (`rtil`, Q4.16) saturates at 8 for strongly coupled
+  columns. The QR test saw it on 6 parts out of 1,230 tones at condition
+  numbers of 30 and above, and none over 2,000 i.i.d. Rayleigh tones. The
+  linear estimates of such tones lose accuracy.
+- The bounded formal proofs (bank drain count to depth 60, output order to
+  depth 56) cover few drain transitions and never wrap the output buffer.
