@@ -32,14 +32,20 @@ once every four cycles, and ``tlast`` closes the set also when its beat is
 dropped.
 
 ``hl_qrd`` is two pipelines. ``hl_qrd_core`` runs the four column steps of
-the sorted CORDIC QR, one pipeline section per step. A vectoring unit hands
-its flip and direction bits to the rotation units of its row, so no angle is
-formed. The rotation units are shared over the four cycles of a tone.
+the sorted CORDIC QR, one pipeline section (``hl_qrd_step``) per step. A
+vectoring unit hands its flip and direction bits to the rotation units of its
+row, so no angle is formed. Each step has one vectoring unit for its phase
+steps and one for its Givens steps, whose four Givens operations are spaced
+13 cycles apart so that they fall on different cycles of the tone. Every
+rotation unit handles one real pair per cycle over the four cycles of a tone,
+which makes 78 CORDIC units in all. Columns stay in slots in index order, the
+pivot moves to slot 0 and R is reordered by column at the output. The core
+has a fixed latency of 328 cycles and the back end 37.
 ``hl_qrd_post`` forms the record values that the receive path needs without
 a divider: 1/r_ii, the normalized R, S = sigma R^-1, the SINR and unbias
 factors of both linear detectors and 1/sigma^2. Every reciprocal comes from
-``hl_recip``, a table seed, one Newton step and a remainder correction that
-makes the result exact.
+``hl_recip``: a seed interpolated from a 64-entry table, one Newton step and
+a remainder correction that makes the result exact, in ten pipeline stages.
 
 ``hl_tbuf`` keeps the two banks, their states, set ids, stream and chain
 counts, written maps and drain counts. Each bank stores the Q group and the
@@ -57,7 +63,9 @@ and rotated by eight complex multipliers over its two cycles, and reads its
 R group so that the record arrives together with y'.
 
 ``hl_lin`` scales y' by 1/r_ii and runs the back-substitution from the last
-sorted stream, one pipeline section per level. MMSE uses the unsliced
+sorted stream, one pipeline section per level. Every multiplier serves the
+real part in one cycle and the imaginary part in the next, and MMSE and
+MMSE-SIC share the level multipliers. MMSE uses the unsliced
 estimates. MMSE-SIC slices each level on the lattice of odd integers and
 cancels it through precomputed products of the normalized R and the
 constellation scale. Every mode and stream count takes the same number of
@@ -65,7 +73,13 @@ cycles.
 
 ``hl_llr`` computes the max-log LLR of every label bit per axis from the
 nearest levels with the bit at 0 and at 1, scales, rounds and clips it, and
-packs the lanes in original stream order.
+packs the lanes in original stream order. For a binary-reflected Gray code
+the nearest level with the other value of bit b keeps the index bits above b,
+flips bit b and sets the bits below it to the old bit b, so no search over
+levels is needed.
+
+The receive path takes 8 cycles in ``hl_rot``, 18 in ``hl_lin`` and 9 in
+``hl_llr``, so every vector is in the output buffer well before it is due.
 
 ``hl_out`` holds up to 64 vectors in a 1R1W memory. Its output timing comes
 from a one-bit delay line per class fed at admission, so a vector leaves
