@@ -239,8 +239,8 @@ package hl_test_pkg;
       if (env.clean_count != vectors)
         fail($sformatf("LATENCY %0d of %0d vectors left with m_llr_tready high throughout", env.clean_count,
                        vectors));
-      env.figure("latency_mmse", $sformatf("%0d", env.clean_max), "44 cycles");
-      env.figure("latency_mmse_min", $sformatf("%0d", env.clean_min), "44 cycles");
+      env.figure("latency_mmse", $sformatf("%0d", env.clean_max), "at most 48 cycles, specified 44");
+      env.figure("latency_mmse_min", $sformatf("%0d", env.clean_min), "equal to the maximum, specified 44");
       env.figure("throughput", $sformatf("%.4f", real'(env.meas_count - 1) / real'(env.meas_last - env.meas_first)),
                  "0.5 vectors per cycle");
       env.finish_test();
