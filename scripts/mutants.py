@@ -1,5 +1,4 @@
 #!/usr/bin/env python3
-# Planted RTL faults: draw them into dv/mutants.tsv, or run every row against its test.
 
 import argparse
 import concurrent.futures
