@@ -9,12 +9,12 @@ SYN_REPORT  = python3 syn/report.py --work $(SYN_DIR)
 # Laid out at BANK_TONES 256, one module per partition, under 50,000 cells.
 # Cells after synthesis at WC:
 #   hl_ctl 2,124   hl_out 976   hl_csi 18,567   hl_tbuf 6,495 (256 tones)
-#   hl_rot 83,936, hl_llr 249,862 and hl_lin 222,858 are split into their
+#   hl_rot 83,936, hl_llr 261,956 and hl_lin 104,433 are split into their
 #   submodules; hl_qrd has no size parameters and is split into its pipeline
 #   sections. The glue logic of a split unit is not in any partition.
 PARTS ?= hl_ctl hl_out hl_csi hl_tbuf \
          hl_rot_admit hl_rot_cmul hl_llr_axis hl_llr_pack \
-         hl_lin_bsub hl_lin_yt hl_lin_gain hl_lin_pmul \
+         hl_lin_bsub hl_lin_yt hl_lin_gain hl_lin_pair \
          hl_qrd_step0 hl_qrd_step1 hl_qrd_step2 hl_qrd_step3 \
          hl_qrd_post_solve hl_qrd_post_smat hl_qrd_post_snr
 
