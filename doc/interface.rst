@@ -21,7 +21,7 @@ The block has one clock ``clk`` and one synchronous, active-low reset
 ============== ======= ============================================================
 parameter      default meaning
 ============== ======= ============================================================
-``K_MAX``      16      largest K-best list (tree search, not built yet)
+``K_MAX``      16      largest K-best list, 4, 8, 12 or 16
 ``MAX_STREAMS`` 4      streams supported (the layouts below always have four)
 ``MAX_RX``     4       receive chains supported
 ``BANK_TONES`` 2048    tones per channel bank (2048 or 256)
@@ -268,6 +268,7 @@ field           format    value
 ``rinv[i]``     Q8.16     ``rcp(32, rdiag[i], 24)``
 ``rank[i]``     flag      ``rdiag[i] <= 256``
 ``rtil[i][j]``  Q4.16     ``sat(rnd(sat(rnd(R[i][j], 6), 20) * rinv[i], 16), 20)``, j > i, complex
+``roff[i][j]``  Q4.16     ``sat(rnd(R[i][j], 6), 20)``, j > i, complex
 ``isig2``       Q16.8     ``rcp(40, sigma * sigma, 24)``
 ``sigma``       Q1.16     sigma of the tone
 ``perm[i]``     2 bits    column of sorted stream i
@@ -316,6 +317,7 @@ R ``sigma``      824     17
 R ``perm``       841     4 x 2
 R ``rank``       849     4 x 1
 R ``clamp``      853     1
+R ``roff``       854     6 x 40, pairs as ``rtil``
 ================ ======= =======================================================
 
 The record is not visible at the ports. It is given because every LLR
@@ -401,6 +403,96 @@ streams 0 to ``nss - 1``. A stream gives its I bits and then its Q bits, each
 axis most significant bit first. BPSK gives one I bit. Lane 0 holds the first
 bit. Lanes after the last bit are zero. An error vector has every lane zero.
 
+K-best detection
+----------------
+
+A vector whose mode has DET = 2 is detected by a breadth-first tree search
+over its sorted streams, from stream ``nss - 1`` (the root level) down to
+stream 0. Every level keeps a list of at most K candidate paths, with
+K = 4(KSEL + 1). The search runs on the extended R, so its metric contains
+sigma^2 |x|^2, and that bias is removed before the LLRs are formed. Input,
+normalization, rotation and yt are as in the linear modes, and so are the
+``SAT_IN`` and ``SAT_ROT`` counts.
+
+**Symbols.** A point of sorted stream i is s = LI + j LQ on the lattice of
+odd integers, with levels L = 2m - P + 1 for level index m = 0 to P - 1 per
+axis and P the PAM size of the stream. The transmitted value is A_i s. A
+BPSK stream has the single Q level LQ = 0. The label of a point is that of
+the linear modes: the Gray label of the I level index, then that of the Q
+level index, most significant bit first.
+
+**Level constants.** For every sorted stream l below ``nss`` and every j
+with l < j < ``nss``:
+
+* ``g[l] = rnd(rdiag[l] * A_l, 20)``, unsigned Q5.12, half the point spacing
+  of stream l as it appears in the rotated vector,
+* ``pj[l][j] = rnd(roff[l][j] * A_j, 16)``, complex Q4.16.
+
+**Residual.** A parent at level l has a path of points s_j for j = l + 1 to
+``nss - 1`` (the root parent has an empty path). Its residual is
+
+``b = sat(rnd(yr[l] - sum over j = l+1 to nss-1 of pj[l][j] * s_j, 4), 20)``
+
+in Q8.12, per part. The sum is exact before the rounding.
+
+**Partial metric.** For a level L of one axis, with bp the part of b on that
+axis, ``d = |bp - g[l] * L|`` in Q.12 and
+``t = rnd(min(d, 2^15)^2, 8)`` in Q.16, at most 2^22. The partial metric of
+point s is ``t(LI) + t(LQ)``, where the I term uses Re b and the Q term uses
+Im b (for BPSK, the Q term is that of LQ = 0).
+
+**Preselection.** With PRESEL set, a point of sorted stream l is excluded
+when both its I sign and its Q sign are opposite to those of the MMSE
+estimate x[l] of the vector, computed by the MMSE formula of the linear
+modes. Signs are taken with zero as positive: a point is excluded when
+(LI < 0) differs from (Re x[l] < 0) and (LQ < 0) differs from
+(Im x[l] < 0). BPSK points are never excluded. With PRESEL clear no point
+is excluded. The rule applies at every level, so each stream keeps three of
+its four quadrants. Note that x[nss - 1] equals yt[nss - 1].
+
+**Children.** The children of a parent are the points of the level that are
+not excluded, in ascending order of the key (partial metric, LI, LQ). A
+parent at the root level gives its first min(K, n) children, where n is the
+number of points that are not excluded, and a parent at any other level its
+first min(4, n). The child rank of a child is its position in that order,
+starting at 0. An implementation need not compute the metric of every
+point, but it must produce exactly these children in this order.
+
+**Lists.** The accumulated metric of a child is the metric of its parent
+plus its partial metric, unsigned Q10.16 in 26 bits, which cannot overflow.
+The root parent has metric 0. The list of the root level is the root
+parent's children in order. The list of every later level holds the first
+min(K, c) children of all its parents, where c is the number of children,
+in ascending order of the key (accumulated metric, parent index, child
+rank). The parent index is the position of the parent in the list of the
+level above, starting at 0. The list of level 0 is the final list. A list
+has fewer than K entries only when its level has fewer than K children.
+
+**Bias removal.** For each sorted stream i below ``nss`` let
+``c[i] = rnd(sigma * sigma * A2_i, 32)`` in Q.24, with sigma of the record
+and A2_i the constant of stream i. Entry e of the final list, with metric
+M_e and points s_i, has the corrected metric
+
+``M'_e = M_e - rnd(sum over i < nss of c[i] * (LI_i^2 + LQ_i^2), 8)``
+
+in signed Q.16. The sum is exact before the rounding.
+
+**LLRs.** Let ``gt = usat(rnd(isig2 * scale, 4), 24)`` in Q16.8, with scale
+the ``SCALE`` field. For every label bit of every stream below ``nss``, let
+H0 be the entries whose point has that bit at 0 and H1 those with the bit at
+1.
+
+* When both are non-empty, ``D = min over H1 of M' - min over H0 of M'``,
+  ``v = rnd(D * gt, 24)`` and the LLR is ``min(C, max(-C, v))`` with C the
+  ``CLIP`` field.
+* When H1 is empty the LLR is C, and when H0 is empty it is -C.
+
+A positive LLR favours a 0 bit, as in the linear modes. The vector counts
+once in ``SAT_LLR`` if |v| > C for a bit with both sets non-empty. A bit
+set to the clip value because a set is empty is not counted. Lanes are
+packed as in the linear modes, and an error vector has every lane zero and
+counts in none of the saturation counters.
+
 Flow control and latency
 ------------------------
 
@@ -413,7 +505,7 @@ every earlier vector has left.
 class   detectors                 L
 ======= ========================= =======
 linear  MMSE, MMSE-SIC            44
-tree    K-best                    124
+tree    K-best                    128
 ======= ========================= =======
 
 ``s_rx_tready`` is high in a cycle exactly when all of these hold:
@@ -423,9 +515,9 @@ tree    K-best                    124
 * the outstanding count (vectors accepted and not yet sent on ``m_llr``) is
   below 32 for a linear beat and below 64 for a tree beat, which also keeps
   it within the 64 credits;
-* for a linear beat, at least 82 cycles (L_tree - L_lin + 2) have passed
+* for a linear beat, at least 86 cycles (L_tree - L_lin + 2) have passed
   since the last tree beat was accepted, that is, the tree beat was accepted
-  in cycle t0 and this cycle is t0 + 82 or later;
+  in cycle t0 and this cycle is t0 + 86 or later;
 * the bank rules do not hold the beat.
 
 The class of a beat is the class of the mode it will carry. For a ``sop``
@@ -531,10 +623,10 @@ COMMIT arms it. When a ``sop`` beat is admitted while the set is armed, the
 whole pending set becomes active for that vector and every later one, and the
 set disarms. A write to MODE, MODULATION or LLR while armed completes with
 ``PSLVERR`` and changes nothing, whatever its strobes. COMMIT and CANCEL
-written together leave the set disarmed. DET = 3, any modulation code 7 and CLIP = 0
-are illegal. DET = 2 is refused with ``PSLVERR`` in this build, because the
-tree search is not built. A modulation field of a stream at or above the
-vector's ``nss`` is not used.
+written together leave the set disarmed. DET = 3, any modulation code 7,
+CLIP = 0 and a KSEL whose K = 4(KSEL+1) is above ``K_MAX`` are illegal. KSEL
+and PRESEL are checked and kept whatever DET is. A modulation field of a
+stream at or above the vector's ``nss`` is not used.
 
 **Status bits.** Writing 1 clears a bit. An event in the same cycle as the
 clearing write leaves the bit set. ``irq`` is high while any bit is set
@@ -588,10 +680,3 @@ is reading. While ``rst_n`` is low and in the first cycle after it rises,
 low. The next cycle is the first that can accept a transfer. Memories are
 not reset, and no output depends on them until they are written. There is
 one reset domain.
-
-Tree search lanes
------------------
-
-The K-best detector is not built in this release. When it is, it uses the
-same ``m_llr`` packing and the record fields above, including ``isig2``, and
-its latency constant is the tree value in the table above.

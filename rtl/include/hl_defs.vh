@@ -45,8 +45,8 @@
 
 // LATENCY AND ADMISSION
 `define HL_LAT_LIN         44
-`define HL_LAT_TREE        124
-`define HL_GAP_TREE_LIN    82
+`define HL_LAT_TREE        128
+`define HL_GAP_TREE_LIN    86
 `define HL_CREDITS         64
 `define HL_LIMIT_LIN       32
 `define HL_LIMIT_TREE      64
@@ -123,7 +123,8 @@
 `define HL_RGRP_PERM_LSB   841
 `define HL_RGRP_RANK_LSB   849
 `define HL_RGRP_CLAMP_BIT  853
-`define HL_RGRP_W          854
+`define HL_RGRP_ROFF_LSB   854
+`define HL_RGRP_W          1094
 
 // VECTOR PIPE ARITHMETIC
 `define HL_Y_W             20
@@ -212,5 +213,30 @@
 `define HL_YR_W            160
 `define HL_EST_U_W         144
 `define HL_EST_GL_W        96
+
+// RECEIVE PIPE TIMING
+// Cycles after the s_rx handshake: hl_rot hands the vector on, hl_lin gives the
+// yt signs and its estimates, and both classes write hl_out two cycles before
+// their beat is due.
+`define HL_T_VEC           8
+`define HL_T_YT_SIGN       13
+`define HL_T_EST           26
+`define HL_T_WR_LIN        42
+`define HL_T_LIST          112
+`define HL_T_WR_TREE       126
+
+// TREE SEARCH
+`define HL_KSEL_W          2
+`define HL_CHILDREN        4
+`define HL_LVL_W           6     // level index m of one axis
+`define HL_SYM_W           12    // point of one stream: m of I low, m of Q high
+`define HL_PATH_W          48    // points of the four sorted streams
+`define HL_MET_W           26    // accumulated metric, Q10.16
+`define HL_PART_W          24    // partial metric, Q8.16
+`define HL_B_W             20    // residual, Q8.12
+`define HL_G_W             17    // half point spacing, Q5.12
+`define HL_D_CAP           15    // distance limit 2^15 before squaring
+`define HL_GT_W            24    // LLR gain, Q16.8
+`define HL_CM_W            27    // corrected metric, signed Q.16
 
 `endif
