@@ -4,7 +4,8 @@ Design review
 The plan was reviewed before design work by reviewers who had no part in it
 and got only the requirements and the plan. They worked concrete cases
 through it and recomputed its budgets. A second reading of the plan added the
-cases DR13 to DR16. Each row gives the failing case, its severity, the fix that
+cases DR13 to DR16. The tree search specification got the same review before
+its RTL was written, which added DR17 to DR24. Each row gives the failing case, its severity, the fix that
 went into the plan and the specification, and the test or run that covers
 it. Test names are those printed by ``make test``.
 
@@ -31,11 +32,11 @@ it. Test names are those printed by ``make test``.
        latency difference the last tree vector and the first linear vector
        reach the ``hl_out`` write port in one cycle and one is lost.
      - high
-     - Gap of L_tree - L_lin + 2 = 82 cycles after the last tree admission.
-       Checker on the ``hl_out`` write spacing.
-     - ``hl_out_checker`` in every test. The tree class is not built, so the
-       back-to-back tree and linear test is in the test plan only, and the
-       gap is on the known-issues list.
+     - Gap of L_tree - L_lin + 2 cycles after the last tree admission (85
+       with the tree latency of 127). Checker on the ``hl_out`` write
+       spacing.
+     - ``hl_out_checker`` in every test, the tree and linear mode-change
+       tests, and the gap on the known-issues list
    * - DR3
      - The linear and tree LLRs need 1/sigma^2, the unbias factor and the
        SINR per stream, which would need dividers in the receive path.
@@ -150,3 +151,73 @@ it. Test names are those printed by ``make test``.
        bank is freed only when every vector admitted against it has left on
        ``m_llr``.
      - ``top_drain_busy``
+   * - DR17
+     - Tree traffic at one beat every two cycles with ``m_llr_tready`` high
+       and a tree latency of 128. At cycle t the vectors of t - 2 to
+       t - 128 are outstanding, 64 of them, so the limit of 64 holds
+       ``s_rx_tready`` low for one slot every 129 cycles.
+     - high
+     - Tree latency 127, so at most 63 tree vectors are outstanding at full
+       rate. Gap 85.
+     - Throughput figure of the tree latency test
+   * - DR18
+     - Preselection at every level, each stream keeping three quadrants of
+       its MMSE estimate. A float model of the search gave a BER ratio of
+       2.05 against exhaustive max-log at the 4x4 16-QAM 1e-3 point and 1.46
+       at the 3x3 64-QAM 1e-3 point, against a limit of 1.3.
+     - high
+     - Preselection at the root level only, on the signs of yt of the root
+       stream, which equal its MMSE estimate. The float study had measured
+       this rule.
+     - Accuracy test with preselection on
+   * - DR19
+     - Children ordered by (partial metric, LI, LQ). When the distance cap or
+       the rounding of t makes two metrics equal, a far level with a lower
+       code comes before a near one (16-QAM with every I distance above the
+       cap, or 4096-QAM with g = 1 where many Q levels have t = 0), so an
+       enumerator that walks out from the sliced point disagrees with the
+       model.
+     - medium
+     - Levels of an axis are ranked by exact distance and then level, and
+       children are ordered by (partial metric, rectangle, I rank, Q rank).
+     - ``unit_enum`` directed cases at the cap and with g of 1
+   * - DR20
+     - Root at K = 16 with 4096-QAM and a residual 1.9 beyond the edge. The
+       16 nearest points reach eight levels either side of the slice on the
+       Q axis, so a fixed window around the slice is either huge or wrong.
+     - medium
+     - Enumeration by ranks per axis, taking the rank pairs with
+       (i + 1)(j + 1) at most the child count, 50 pairs at K = 16 and 8 at
+       four children.
+     - ``unit_enum`` residuals outside the constellation
+   * - DR21
+     - Preselection with the residual inside the excluded quadrant. The
+       nearest allowed points form two groups on either side of it, up to 62
+       levels apart in 4096-QAM.
+     - medium
+     - The allowed points are split into two rectangles, each enumerated by
+       ranks, and the two child lists are merged. With root-only
+       preselection the case is rare but still defined.
+     - ``unit_enum`` with every sign pair and residuals in every quadrant
+   * - DR22
+     - Zero column with zero noise variance. The column is pivoted first,
+       its g is 0, every point ties, the final list holds one I level only,
+       and both I bits got the clip value although exhaustive max-log gives
+       0.
+     - medium
+     - Every bit of a stream whose g is 0 gets LLR 0.
+     - Tree-mode corner test with a zero column and zero noise
+   * - DR23
+     - The raw R field of 6 x 40 bits made the R group 1,094 bits, two bits
+       past 28 macros of 39 bits.
+     - low
+     - ``roff`` in Q3.16 (19 bits per part), which holds every R entry of a
+       normalized channel. The R group is 1,082 bits in 28 macros.
+     - ``unit_qrd_post`` and ``make synth``
+   * - DR24
+     - A BPSK point decoded by L = 2m - P + 1 with its Q index 0 gives
+       LQ = -1, so the next residual is off by one column of R.
+     - low
+     - The BPSK Q level is 0 with level index 0, stated in the
+       specification.
+     - ``unit_kbest`` and the random tree tests with BPSK streams

@@ -268,7 +268,7 @@ field           format    value
 ``rinv[i]``     Q8.16     ``rcp(32, rdiag[i], 24)``
 ``rank[i]``     flag      ``rdiag[i] <= 256``
 ``rtil[i][j]``  Q4.16     ``sat(rnd(sat(rnd(R[i][j], 6), 20) * rinv[i], 16), 20)``, j > i, complex
-``roff[i][j]``  Q4.16     ``sat(rnd(R[i][j], 6), 20)``, j > i, complex
+``roff[i][j]``  Q3.16     ``sat(rnd(R[i][j], 6), 19)``, j > i, complex
 ``isig2``       Q16.8     ``rcp(40, sigma * sigma, 24)``
 ``sigma``       Q1.16     sigma of the tone
 ``perm[i]``     2 bits    column of sorted stream i
@@ -317,7 +317,7 @@ R ``sigma``      824     17
 R ``perm``       841     4 x 2
 R ``rank``       849     4 x 1
 R ``clamp``      853     1
-R ``roff``       854     6 x 40, pairs as ``rtil``
+R ``roff``       854     6 x 38, pairs as ``rtil``
 ================ ======= =======================================================
 
 The record is not visible at the ports. It is given because every LLR
@@ -417,7 +417,8 @@ normalization, rotation and yt are as in the linear modes, and so are the
 **Symbols.** A point of sorted stream i is s = LI + j LQ on the lattice of
 odd integers, with levels L = 2m - P + 1 for level index m = 0 to P - 1 per
 axis and P the PAM size of the stream. The transmitted value is A_i s. A
-BPSK stream has the single Q level LQ = 0. The label of a point is that of
+BPSK stream has the single Q level LQ = 0, whose level index is 0. The label
+of a point is that of
 the linear modes: the Gray label of the I level index, then that of the Q
 level index, most significant bit first.
 
@@ -426,7 +427,7 @@ with l < j < ``nss``:
 
 * ``g[l] = rnd(rdiag[l] * A_l, 20)``, unsigned Q5.12, half the point spacing
   of stream l as it appears in the rotated vector,
-* ``pj[l][j] = rnd(roff[l][j] * A_j, 16)``, complex Q4.16.
+* ``pj[l][j] = rnd(roff[l][j] * A_j, 16)``, complex Q3.16.
 
 **Residual.** A parent at level l has a path of points s_j for j = l + 1 to
 ``nss - 1`` (the root parent has an empty path). Its residual is
@@ -441,22 +442,30 @@ axis, ``d = |bp - g[l] * L|`` in Q.12 and
 point s is ``t(LI) + t(LQ)``, where the I term uses Re b and the Q term uses
 Im b (for BPSK, the Q term is that of LQ = 0).
 
-**Preselection.** With PRESEL set, a point of sorted stream l is excluded
-when both its I sign and its Q sign are opposite to those of the MMSE
-estimate x[l] of the vector, computed by the MMSE formula of the linear
-modes. Signs are taken with zero as positive: a point is excluded when
-(LI < 0) differs from (Re x[l] < 0) and (LQ < 0) differs from
-(Im x[l] < 0). BPSK points are never excluded. With PRESEL clear no point
-is excluded. The rule applies at every level, so each stream keeps three of
-its four quadrants. Note that x[nss - 1] equals yt[nss - 1].
+**Preselection.** Preselection acts at the root level only. With PRESEL
+set, a point of the root stream r = ``nss - 1`` is excluded when both its I
+sign and its Q sign are opposite to those of yt[r], which is also the MMSE
+estimate x[r] of that stream. Signs are taken with zero as positive: a point
+is excluded when (LI < 0) differs from (Re yt[r] < 0) and (LQ < 0) differs
+from (Im yt[r] < 0). BPSK points are never excluded. With PRESEL clear, and
+at every level below the root, no point is excluded.
 
-**Children.** The children of a parent are the points of the level that are
-not excluded, in ascending order of the key (partial metric, LI, LQ). A
-parent at the root level gives its first min(K, n) children, where n is the
-number of points that are not excluded, and a parent at any other level its
-first min(4, n). The child rank of a child is its position in that order,
-starting at 0. An implementation need not compute the metric of every
-point, but it must produce exactly these children in this order.
+**Children.** The levels of one axis are ranked in ascending order of
+(d, L), so the nearest level has rank 0 and of two levels at the same
+distance the lower comes first. The points that are not excluded form one
+rectangle, or with preselection at a root that is not BPSK two: rectangle A
+holds the points whose I sign is that of yt[r], and rectangle B the points
+whose I sign is the other one and whose Q sign is that of yt[r]. Without
+preselection rectangle A holds every point. The children of a parent are
+the points that are not excluded, in ascending order of the key (partial
+metric, rectangle, I rank, Q rank), with A before B. A parent at the root
+level gives its first min(K, n) children, where n is the number of points
+that are not excluded, and a parent at any other level its first min(4, n).
+The child rank of a child is its position in that order, starting at 0. An
+implementation need not compute the metric of every point, but it must
+produce exactly these children in this order. Note that t never decreases
+with the rank, so the first n children of a rectangle have ranks (i, j) with
+(i + 1)(j + 1) <= n.
 
 **Lists.** The accumulated metric of a child is the metric of its parent
 plus its partial metric, unsigned Q10.16 in 26 bits, which cannot overflow.
@@ -482,14 +491,17 @@ the ``SCALE`` field. For every label bit of every stream below ``nss``, let
 H0 be the entries whose point has that bit at 0 and H1 those with the bit at
 1.
 
-* When both are non-empty, ``D = min over H1 of M' - min over H0 of M'``,
+* When g of the bit's sorted stream is 0, the LLR is 0. The search cannot
+  tell the points of such a stream apart.
+* Otherwise, when both are non-empty, ``D = min over H1 of M' - min over H0 of M'``,
   ``v = rnd(D * gt, 24)`` and the LLR is ``min(C, max(-C, v))`` with C the
   ``CLIP`` field.
-* When H1 is empty the LLR is C, and when H0 is empty it is -C.
+* When g is not 0 and H1 is empty the LLR is C, and when H0 is empty it
+  is -C.
 
 A positive LLR favours a 0 bit, as in the linear modes. The vector counts
-once in ``SAT_LLR`` if |v| > C for a bit with both sets non-empty. A bit
-set to the clip value because a set is empty is not counted. Lanes are
+once in ``SAT_LLR`` if |v| > C for a bit with both sets non-empty and g not
+0. A bit set to the clip value because a set is empty is not counted. Lanes are
 packed as in the linear modes, and an error vector has every lane zero and
 counts in none of the saturation counters.
 
@@ -505,7 +517,7 @@ every earlier vector has left.
 class   detectors                 L
 ======= ========================= =======
 linear  MMSE, MMSE-SIC            44
-tree    K-best                    128
+tree    K-best                    127
 ======= ========================= =======
 
 ``s_rx_tready`` is high in a cycle exactly when all of these hold:
@@ -515,9 +527,9 @@ tree    K-best                    128
 * the outstanding count (vectors accepted and not yet sent on ``m_llr``) is
   below 32 for a linear beat and below 64 for a tree beat, which also keeps
   it within the 64 credits;
-* for a linear beat, at least 86 cycles (L_tree - L_lin + 2) have passed
+* for a linear beat, at least 85 cycles (L_tree - L_lin + 2) have passed
   since the last tree beat was accepted, that is, the tree beat was accepted
-  in cycle t0 and this cycle is t0 + 86 or later;
+  in cycle t0 and this cycle is t0 + 85 or later;
 * the bank rules do not hold the beat.
 
 The class of a beat is the class of the mode it will carry. For a ``sop``

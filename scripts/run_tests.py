@@ -40,6 +40,17 @@ def build(name, filelist, top, jobs, extra=()):
     return ok, log
 
 
+def hook(test, step):
+    """Script run before or after a test: pre.py or post.py of a unit, +PRE= or +POST= of a top-level test."""
+    for arg in test["args"]:
+        if arg.startswith("+%s=" % step.upper()):
+            return os.path.join(ROOT, arg.split("=", 1)[1])
+    unit_dir = test.get("unit_dir")
+    if unit_dir and os.path.exists(os.path.join(unit_dir, step + ".py")):
+        return os.path.join(unit_dir, step + ".py")
+    return None
+
+
 def run_one(test):
     name, mdir, args, unit_dir = test["name"], test["mdir"], test["args"], test.get("unit_dir")
     rundir = os.path.join(BUILD, "run", name)
@@ -47,9 +58,9 @@ def run_one(test):
     log = os.path.join(rundir, "run.log")
     open(log, "w").close()
     start = time.time()
-    if unit_dir and os.path.exists(os.path.join(unit_dir, "pre.py")):
-        if sh([sys.executable, os.path.join(unit_dir, "pre.py"), rundir], log, 900) != 0:
-            return name, False, "pre.py failed", [], time.time() - start
+    pre, post = hook(test, "pre"), hook(test, "post")
+    if pre and sh([sys.executable, pre, rundir] + args, log, 900) != 0:
+        return name, False, "%s failed" % os.path.basename(pre), [], time.time() - start
     seed = test.get("seed", 1)
     cmd = [os.path.join(mdir, "sim"), "+BUILD=" + rundir, "+verilator+rand+reset+2",
            "+verilator+seed+%d" % seed] + args
@@ -57,15 +68,18 @@ def run_one(test):
     text = open(log, errors="replace").read()
     results = re.findall(r"^RESULT: (PASS|FAIL.*)$", text, re.M)
     figures = re.findall(r"^FIGURE .*$", text, re.M)
+    # A top-level post step also runs after a failed run, so that its figures are printed.
+    post_ok = True
+    if post and code == 0 and (results == ["PASS"] or not unit_dir):
+        post_ok = sh([sys.executable, post, rundir] + args, log, 900) == 0
+        figures = re.findall(r"^FIGURE .*$", open(log, errors="replace").read(), re.M)
     if code != 0:
         return name, False, "exit code %d" % code, figures, time.time() - start
     if len(results) != 1 or results[0] != "PASS":
         reason = results[0] if results else "no RESULT line"
         return name, False, reason, figures, time.time() - start
-    if unit_dir and os.path.exists(os.path.join(unit_dir, "post.py")):
-        if sh([sys.executable, os.path.join(unit_dir, "post.py"), rundir], log, 900) != 0:
-            return name, False, "post.py failed", figures, time.time() - start
-        figures += re.findall(r"^FIGURE .*$", open(log, errors="replace").read(), re.M)
+    if not post_ok:
+        return name, False, "%s failed" % os.path.basename(post), figures, time.time() - start
     return name, True, "", figures, time.time() - start
 
 

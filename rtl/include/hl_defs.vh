@@ -45,8 +45,8 @@
 
 // LATENCY AND ADMISSION
 `define HL_LAT_LIN         44
-`define HL_LAT_TREE        128
-`define HL_GAP_TREE_LIN    86
+`define HL_LAT_TREE        127
+`define HL_GAP_TREE_LIN    85
 `define HL_CREDITS         64
 `define HL_LIMIT_LIN       32
 `define HL_LIMIT_TREE      64
@@ -97,6 +97,7 @@
 // RECORD FIELD WIDTHS
 `define HL_QH_W            18
 `define HL_R_W             20
+`define HL_ROFF_W          19
 `define HL_RINV_W          24
 `define HL_SINR_W          24
 `define HL_UNB_W           24
@@ -124,7 +125,7 @@
 `define HL_RGRP_RANK_LSB   849
 `define HL_RGRP_CLAMP_BIT  853
 `define HL_RGRP_ROFF_LSB   854
-`define HL_RGRP_W          1094
+`define HL_RGRP_W          1082
 
 // VECTOR PIPE ARITHMETIC
 `define HL_Y_W             20
@@ -222,8 +223,8 @@
 `define HL_T_YT_SIGN       13
 `define HL_T_EST           26
 `define HL_T_WR_LIN        42
-`define HL_T_LIST          112
-`define HL_T_WR_TREE       126
+`define HL_T_LIST          111
+`define HL_T_WR_TREE       125
 
 // TREE SEARCH
 `define HL_KSEL_W          2
