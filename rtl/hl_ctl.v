@@ -60,6 +60,7 @@ module hl_ctl #(
   localparam KSEL_W = 2;
 
   localparam [1:0] DET_ILLEGAL = 2'd3;
+  localparam [3:0] KSEL_OK = {K_MAX >= 16, K_MAX >= 12, K_MAX >= 8, K_MAX >= 4};  // K = 4(KSEL+1)
   localparam [`HL_MOD_W-1:0] MOD_ILLEGAL = 3'd7;
 
   localparam [2:0] CFG_STREAMS = MAX_STREAMS[2:0];
@@ -273,7 +274,8 @@ module hl_ctl #(
   end
 
   wire [`HL_DET_W-1:0] merged_det = mode_merged[MODE_DET_LSB+:`HL_DET_W];
-  wire mode_legal = (merged_det != DET_ILLEGAL) & (merged_det != `HL_DET_KBEST);
+  wire [KSEL_W-1:0] merged_ksel = mode_merged[MODE_KSEL_LSB+:KSEL_W];
+  wire mode_legal = (merged_det != DET_ILLEGAL) & KSEL_OK[merged_ksel];
   wire llr_legal = (llr_merged[LLR_CLIP_LSB+:`HL_CLIP_W] != {`HL_CLIP_W{1'b0}});
 
   wire write_error = sel_read_only

@@ -8,6 +8,7 @@ module hl_lin (
     input  wire [   `HL_CTX_W-1:0] vec_ctx_i,
     input  wire [    `HL_YR_W-1:0] vec_yr_i,
     input  wire [  `HL_RGRP_W-1:0] vec_rgrp_i,
+    output wire [             7:0] yt_sign_o,    // 5 cycles after vec_valid_i
     output wire                    est_valid_o,
     output wire [   `HL_CTX_W-1:0] est_ctx_o,
     output wire [ `HL_EST_U_W-1:0] est_u_o,
@@ -185,6 +186,34 @@ module hl_lin (
       .d_i(sat_c5_reg),
       .q_o(sat_c18)
   );
+
+  // YT SIGNS
+  // Held until the next vector, so the tree search may sample them late.
+  reg [STREAMS-1:0] yt_re_sign_reg;
+  reg [STREAMS-1:0] yt_re_sign_next;
+  reg [2*STREAMS-1:0] yt_sign_reg;
+  reg [2*STREAMS-1:0] yt_sign_next;
+
+  always @(*) begin
+    yt_re_sign_next = yt_re_sign_reg;
+    yt_sign_next = yt_sign_reg;
+    for (i = 0; i < STREAMS; i = i + 1) begin
+      if (vld[3]) begin
+        yt_re_sign_next[i] = yt_lane[i*YW+YW-1];
+      end
+      if (vld[4]) begin
+        yt_sign_next[2*i] = yt_re_sign_reg[i];
+        yt_sign_next[2*i+1] = yt_lane[i*YW+YW-1];
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    yt_re_sign_reg <= yt_re_sign_next;
+    yt_sign_reg <= yt_sign_next;
+  end
+
+  assign yt_sign_o = yt_sign_reg;
 
   // LATTICE GAINS
   // Unit a takes stream 3 at cycle 1 and stream 2 at cycle 2, unit b streams 1 and 0.

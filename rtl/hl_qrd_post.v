@@ -35,6 +35,8 @@ module hl_qrd_post (
   localparam INV_AT = 15;
   localparam TIL_AT = 17;
   localparam QH_BITS = 16 * 2 * QHW;
+  localparam OW = `HL_ROFF_W;
+  localparam OFF_BITS = 6 * 2 * OW;
   localparam INV_BITS = 4 * VW + `HL_ISIG2_W;
 
   // SIDE WORD FIELDS
@@ -86,6 +88,19 @@ module hl_qrd_post (
     end
   endfunction
 
+  function [OW-1:0] sat_off;
+    input [QRW-6:0] value;
+    begin
+      if ($signed(value) > $signed({{(QRW - 4 - OW) {1'b0}}, {(OW - 1) {1'b1}}})) begin
+        sat_off = {1'b0, {(OW - 1) {1'b1}}};
+      end else if ($signed(value) < -$signed({{(QRW - 4 - OW) {1'b0}}, {(OW - 1) {1'b1}}})) begin
+        sat_off = {1'b1, {(OW - 2) {1'b0}}, 1'b1};
+      end else begin
+        sat_off = value[OW-1:0];
+      end
+    end
+  endfunction
+
   // usat(v, 19) in a 20-bit field
   function [RW-1:0] usat_diag;
     input [QRW-6:0] value;
@@ -121,6 +136,7 @@ module hl_qrd_post (
   reg [4*RW-1:0] rdiag;
   reg [3:0] rank;
   reg [239:0] rr;
+  reg [OFF_BITS-1:0] roff;
   integer i;
   integer j;
   integer pair;
@@ -137,9 +153,11 @@ module hl_qrd_post (
     pair = 0;
     for (i = 0; i < 3; i = i + 1) begin
       for (j = i + 1; j < 4; j = j + 1) begin
-        rr[pair*2*RW+:RW]    = sat_r(round6(in_r_i[(4*i+j)*EW+5+:QRW-5]));
-        rr[pair*2*RW+RW+:RW] = sat_r(round6(in_r_i[(4*i+j)*EW+QRW+5+:QRW-5]));
-        pair                 = pair + 1;
+        rr[pair*2*RW+:RW]      = sat_r(round6(in_r_i[(4*i+j)*EW+5+:QRW-5]));
+        rr[pair*2*RW+RW+:RW]   = sat_r(round6(in_r_i[(4*i+j)*EW+QRW+5+:QRW-5]));
+        roff[pair*2*OW+:OW]    = sat_off(round6(in_r_i[(4*i+j)*EW+5+:QRW-5]));
+        roff[pair*2*OW+OW+:OW] = sat_off(round6(in_r_i[(4*i+j)*EW+QRW+5+:QRW-5]));
+        pair                   = pair + 1;
       end
     end
   end
@@ -287,19 +305,21 @@ module hl_qrd_post (
     end
   end
 
+  // roff waits for the record in the register file of qh rather than in flops.
   wire [QH_BITS-1:0] qh_read;
+  wire [OFF_BITS-1:0] roff_read;
 
   hl_ram_1r1w #(
-      .WIDTH(QH_BITS),
+      .WIDTH(QH_BITS + OFF_BITS),
       .DEPTH(16)
   ) u_qh_ram (
       .clk    (clk),
       .we_i   (in_valid_i),
       .waddr_i(side_wr_reg),
-      .wdata_i(qh),
+      .wdata_i({roff, qh}),
       .re_i   (at_reg[LATENCY-1]),
       .raddr_i(qh_rd_reg),
-      .rdata_o(qh_read)
+      .rdata_o({roff_read, qh_read})
   );
 
   reg [SIDE_BITS-1:0] side_mem[0:15];
@@ -379,6 +399,7 @@ module hl_qrd_post (
     rgrp[`HL_RGRP_PERM_LSB+:`HL_PERM_W]    = side_read[SD_PERM+:`HL_PERM_W];
     rgrp[`HL_RGRP_RANK_LSB+:4]             = rank_read;
     rgrp[`HL_RGRP_CLAMP_BIT]               = side_read[SD_CLAMP];
+    rgrp[`HL_RGRP_ROFF_LSB+:OFF_BITS]      = roff_read;
   end
 
   assign out_qgrp_o = qgrp;

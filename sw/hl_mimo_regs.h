@@ -54,6 +54,9 @@
 #define HL_MIMO_DET_MMSE_SIC        1u
 #define HL_MIMO_DET_KBEST           2u
 
+/* KSEL for a list of k entries, k = 4, 8, 12 or 16 and at most CONFIG K_MAX */
+#define HL_MIMO_KSEL(k)             ((k) / 4u - 1u)
+
 /* MODULATION AND ACT_MODULATION */
 #define HL_MIMO_MODULATION_SHIFT(s) (3 * (s))
 #define HL_MIMO_MODULATION_MASK(s)  (0x7u << (3 * (s)))

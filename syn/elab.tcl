@@ -22,14 +22,19 @@ foreach line [split [read $handle] "\n"] {
 }
 close $handle
 
-yosys read_slang -Irtl/include --top hl_mimo {*}$files
-yosys hierarchy -check -top hl_mimo
-yosys proc
-yosys flatten
-yosys opt_clean
+# Both shipped builds: full size and the 256-tone layout build.
+foreach tones {2048 256} {
+  yosys log "ELABORATION BANK_TONES=$tones"
+  yosys design -reset
+  yosys read_slang -Irtl/include --top hl_mimo -G BANK_TONES=$tones {*}$files
+  yosys hierarchy -check -top hl_mimo
+  yosys proc
+  yosys flatten
+  yosys opt_clean
 
-# LATCHES
-yosys select -assert-none t:\$dlatch t:\$adlatch t:\$dlatchsr t:\$sr
+  # LATCHES
+  yosys select -assert-none t:\$dlatch t:\$adlatch t:\$dlatchsr t:\$sr
 
-# LOOPS, UNDRIVEN AND MULTIPLE DRIVERS
-yosys check -assert -noinit
+  # LOOPS, UNDRIVEN AND MULTIPLE DRIVERS
+  yosys check -assert -noinit
+}

@@ -5,6 +5,7 @@ module tb_ctl;
   localparam int Seed = 4711;
   localparam longint Watchdog = 60000;
   localparam int Counters = 6;
+  localparam int Lists = 4;
 
   // REGISTER MAP FROM THE SPECIFICATION
   localparam logic [11:0] AddrId = 12'h000;
@@ -23,7 +24,15 @@ module tb_ctl;
   localparam logic [11:0] AddrCount0 = 12'h040;
 
   localparam logic [31:0] IdValue = 32'h484C4D01;
-  localparam logic [31:0] ConfigValue = 32'd4 | (32'd4 << 3) | (32'd16 << 6) | (32'd11 << 11);
+  // One DUT per list size. Every check looks at the DUT of the current lane,
+  // which is the first one except in the KSEL checks.
+  localparam int KMaxList[Lists] = '{16, 12, 8, 4};
+  int lane = 0;
+  int k_max = 16;
+
+  function automatic logic [31:0] config_value();
+    return 32'd4 | (32'd4 << 3) | (32'(k_max) << 6) | (32'd11 << 11);
+  endfunction
 
   logic [11:0] mapped_list[19] = '{
       12'h000,
@@ -60,47 +69,69 @@ module tb_ctl;
   logic [        31:0] pwdata = '0;
   logic [         3:0] pstrb = '0;
   logic [         2:0] pprot = '0;
-  wire  [        31:0] prdata;
-  wire                 pready;
-  wire                 pslverr;
-  wire  [        31:0] mode_next;
-  wire  [        31:0] mode_active;
+  logic [        31:0] prdata;
+  logic                pready;
+  logic                pslverr;
+  logic [        31:0] mode_next;
+  logic [        31:0] mode_active;
   logic                sop_admit;
-  wire  [        15:0] swap_wait;
+  logic [        15:0] swap_wait;
   logic [        10:0] events;
   logic [Counters-1:0] incs;
   logic [         5:0] bank_state = '0;
   logic [         7:0] bank_set = '0;
-  wire                 irq;
+  logic                irq;
 
-  hl_ctl u_dut (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .s_apb_psel   (psel),
-      .s_apb_penable(penable),
-      .s_apb_pwrite (pwrite),
-      .s_apb_paddr  (paddr),
-      .s_apb_pwdata (pwdata),
-      .s_apb_pstrb  (pstrb),
-      .s_apb_pprot  (pprot),
-      .s_apb_prdata (prdata),
-      .s_apb_pready (pready),
-      .s_apb_pslverr(pslverr),
-      .mode_next_o  (mode_next),
-      .mode_active_o(mode_active),
-      .sop_admit_i  (sop_admit),
-      .swap_wait_o  (swap_wait),
-      .event_i      (events),
-      .inc_sat_in_i (incs[0]),
-      .inc_sat_rot_i(incs[1]),
-      .inc_sat_llr_i(incs[2]),
-      .inc_clamp_i  (incs[3]),
-      .inc_rank_i   (incs[4]),
-      .inc_err_vec_i(incs[5]),
-      .bank_state_i (bank_state),
-      .bank_set_i   (bank_set),
-      .irq          (irq)
-  );
+  wire  [        31:0] dut_prdata     [Lists];
+  wire                 dut_pready     [Lists];
+  wire                 dut_pslverr    [Lists];
+  wire  [        31:0] dut_mode_next  [Lists];
+  wire  [        31:0] dut_mode_active[Lists];
+  wire  [        15:0] dut_swap_wait  [Lists];
+  wire                 dut_irq        [Lists];
+
+  for (genvar d = 0; d < Lists; d++) begin : g_dut
+    hl_ctl #(
+        .K_MAX(KMaxList[d])
+    ) u_dut (
+        .clk          (clk),
+        .rst_n        (rst_n),
+        .s_apb_psel   (psel),
+        .s_apb_penable(penable),
+        .s_apb_pwrite (pwrite),
+        .s_apb_paddr  (paddr),
+        .s_apb_pwdata (pwdata),
+        .s_apb_pstrb  (pstrb),
+        .s_apb_pprot  (pprot),
+        .s_apb_prdata (dut_prdata[d]),
+        .s_apb_pready (dut_pready[d]),
+        .s_apb_pslverr(dut_pslverr[d]),
+        .mode_next_o  (dut_mode_next[d]),
+        .mode_active_o(dut_mode_active[d]),
+        .sop_admit_i  (sop_admit),
+        .swap_wait_o  (dut_swap_wait[d]),
+        .event_i      (events),
+        .inc_sat_in_i (incs[0]),
+        .inc_sat_rot_i(incs[1]),
+        .inc_sat_llr_i(incs[2]),
+        .inc_clamp_i  (incs[3]),
+        .inc_rank_i   (incs[4]),
+        .inc_err_vec_i(incs[5]),
+        .bank_state_i (bank_state),
+        .bank_set_i   (bank_set),
+        .irq          (dut_irq[d])
+    );
+  end
+
+  always_comb begin
+    prdata      = dut_prdata[lane];
+    pready      = dut_pready[lane];
+    pslverr     = dut_pslverr[lane];
+    mode_next   = dut_mode_next[lane];
+    mode_active = dut_mode_active[lane];
+    swap_wait   = dut_swap_wait[lane];
+    irq         = dut_irq[lane];
+  end
 
   // REFERENCE MODEL
   logic [31:0] r_mode, r_modul, r_llr;  // pending set, register views
@@ -146,7 +177,7 @@ module tb_ctl;
   function automatic logic [31:0] model_read(logic [11:0] addr);
     case (addr)
       AddrId: return IdValue;
-      AddrConfig: return ConfigValue;
+      AddrConfig: return config_value();
       AddrCtrl: return {31'd0, r_armed};
       AddrMode: return r_mode;
       AddrModul: return r_modul;
@@ -181,7 +212,7 @@ module tb_ctl;
     if (addr inside {AddrMode, AddrModul, AddrLlr}) begin
       if (r_armed) return 1;
       merged = (model_read(addr) & ~byte_mask(strb)) | (data & byte_mask(strb));
-      if (addr == AddrMode && merged[1:0] >= 2) return 1;
+      if (addr == AddrMode && (merged[1:0] == 3 || 4 * (int'(merged[3:2]) + 1) > k_max)) return 1;
       if (addr == AddrModul) for (int s = 0; s < 4; s++) if (merged[3*s+:3] == 3'd7) return 1;
       if (addr == AddrLlr && merged[14:8] == 0) return 1;
     end
@@ -263,7 +294,7 @@ module tb_ctl;
 
   task automatic fail(string text);
     errors++;
-    $display("ERROR cycle %0d: %s", cycle, text);
+    $display("ERROR K_MAX %0d cycle %0d: %s", k_max, cycle, text);
   endtask
 
   task automatic expect_eq(string what, logic [31:0] got, logic [31:0] want);
@@ -287,7 +318,7 @@ module tb_ctl;
     pstrb = req_pstrb;
     pprot = req_pprot;
     if (release_counts) begin
-      release u_dut.count_reg;
+      release g_dut[0].u_dut.count_reg;
       release_counts = 0;
     end
     sop_admit = next_sop;
@@ -458,7 +489,7 @@ module tb_ctl;
 
     // RESET VALUES
     read(AddrId, IdValue);
-    read(AddrConfig, ConfigValue);
+    read(AddrConfig, config_value());
     read(AddrCtrl, 0);
     read(AddrMode, 0);
     read(AddrModul, 32'h249);
@@ -515,8 +546,27 @@ module tb_ctl;
 
     // ILLEGAL FIELD VALUES
     write(AddrMode, 32'h3, 4'hF, 1);
-    write(AddrMode, 32'h2, 4'hF, 1);
-    write(AddrMode, 32'h1E, 4'hF, 1);
+    write(AddrMode, 32'h1F, 4'hF, 1);
+
+    // KSEL AGAINST K_MAX
+    // Every DUT holds MODE 0 between the writes, so the lane can change. KSEL is
+    // judged whatever DET is.
+    for (int d = 0; d < Lists; d++) begin
+      lane  = d;
+      k_max = KMaxList[d];
+      read(AddrConfig, config_value());
+      for (int det = 0; det < 3; det++) begin
+        for (int ksel = 0; ksel < 4; ksel++) begin
+          bit over;
+          over = 4 * (ksel + 1) > k_max;
+          write(AddrMode, 32'(det) | 32'(ksel) << 2 | 32'h10, 4'hF, over);
+          read(AddrMode, over ? 32'h0 : 32'(det) | 32'(ksel) << 2 | 32'h10);
+          write(AddrMode, 32'h0);
+        end
+      end
+    end
+    lane  = 0;
+    k_max = KMaxList[0];
     for (int s = 0; s < 4; s++) write(AddrModul, 32'h7 << (3 * s), 4'hF, 1);
     write(AddrLlr, 32'h0010, 4'hF, 1);
     write(AddrLlr, 32'h0000, 4'h2, 1);
@@ -593,6 +643,19 @@ module tb_ctl;
     read(AddrActModul, 32'h123);
     read(AddrActLlr, 32'h4020);
     expect_eq("mode_active_o", mode_active, word_of(32'h1, 32'h123, 32'h4020));
+
+    // K-BEST MODE THROUGH COMMIT
+    write(AddrMode, 32'h1E);
+    write(AddrCtrl, 32'h1);
+    next_sop = 1;
+    idle(1);
+    read(AddrActMode, 32'h1E);
+    expect_eq("mode_active_o with DET 2", mode_active, word_of(32'h1E, 32'h123, 32'h4020));
+    write(AddrMode, 32'h1);
+    write(AddrCtrl, 32'h1);
+    next_sop = 1;
+    idle(1);
+    read(AddrActMode, 32'h1);
 
     // COMMIT AND SOP IN ONE CYCLE
     write(AddrMode, 32'h0);
@@ -697,7 +760,7 @@ module tb_ctl;
 
     // COUNTER SATURATION
     // The counters are preset by a force because 2^32 counts cannot be simulated.
-    force u_dut.count_reg = {Counters{32'hFFFF_FFFD}};
+    force g_dut[0].u_dut.count_reg = {Counters{32'hFFFF_FFFD}};
     foreach (r_count[k]) r_count[k] = 32'hFFFF_FFFD;
     release_counts = 1;
     for (int k = 0; k < 5; k++) begin

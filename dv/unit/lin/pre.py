@@ -14,7 +14,7 @@ CTX_SATR = 60
 MW_MOD = 5
 MW_SCALE = 17
 MW_CLIP = 25
-RGRP_W = 854
+RGRP_W = 1082
 RDIAG = 0
 RTIL = 80
 RINV = 320
@@ -27,6 +27,7 @@ SIGMA = 824
 PERM = 841
 RANK = 849
 CLAMP = 853
+ROFF = 854
 PAIRS = [(0, 1), (0, 2), (0, 3), (1, 2), (1, 3), (2, 3)]
 
 # modulation: A (Q1.16), IA (Q7.10), A2 (Q1.24), PAM size
@@ -111,7 +112,15 @@ def detect(vec):
             dec[1] = 0
         s[i] = tuple(dec)
     flag = (vec["satr"] or yt_sat) and not vec["err"]
-    return u, gl, flag
+    return u, gl, flag, yt
+
+
+def signs(values, nss):
+    """Bit 2i for Re and 2i + 1 for Im of stream i, 1 when negative."""
+    word = 0
+    for i in range(nss):
+        word |= int(values[i][0] < 0) << (2 * i) | int(values[i][1] < 0) << (2 * i + 1)
+    return word
 
 
 # STIMULUS
@@ -126,7 +135,7 @@ def spread(rng, width, signed):
 def random_vector(rng, index):
     vec = {}
     vec["nss"] = rng.randint(1, 4)
-    vec["det"] = rng.randint(0, 1)
+    vec["det"] = rng.randint(0, 2)
     style = rng.random()
     if style < 0.3:
         mod = rng.randint(0, 6)
@@ -164,6 +173,7 @@ def random_vector(rng, index):
     vec["other"] = rng.getrandbits(CTX_W)
     vec["rdiag"] = [rng.getrandbits(20) for _ in range(4)]
     vec["tail"] = rng.getrandbits(24 + 17 + 5)
+    vec["roff"] = rng.getrandbits(6 * 38)
     return vec
 
 
@@ -229,6 +239,7 @@ def pack_rgrp(vec):
     word |= ((tail >> 24) & ((1 << 17) - 1)) << SIGMA
     word |= ((tail >> 41) & 15) << RANK
     word |= ((tail >> 45) & 1) << CLAMP
+    word |= vec["roff"] << ROFF
     return word
 
 
@@ -247,9 +258,9 @@ def main():
     expect = []
     for index in range(COUNT):
         vec = random_vector(rng, index)
-        u, gl, flag = detect(vec)
+        u, gl, flag, yt = detect(vec)
         word = pack_ctx(vec) | pack_yr(vec) << CTX_W | pack_rgrp(vec) << (CTX_W + 160)
-        stim.append("%0269x" % word)
+        stim.append("%0*x" % ((CTX_W + 160 + RGRP_W + 3) // 4, word))
         uword = 0
         glword = 0
         for i in range(4):
@@ -258,7 +269,8 @@ def main():
         permword = sum(p << (2 * i) for i, p in enumerate(vec["perm"]))
         mask = (1 << vec["nss"]) - 1
         exp = uword | glword << 144 | permword << 240 | mask << 248 | int(flag) << 252
-        expect.append("%064x" % exp)
+        exp |= signs(yt, vec["nss"]) << 253
+        expect.append("%066x" % exp)
     with open(os.path.join(out, "lin_stim.hex"), "w") as handle:
         handle.write("\n".join(stim) + "\n")
     with open(os.path.join(out, "lin_expect.hex"), "w") as handle:

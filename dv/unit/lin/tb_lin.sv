@@ -6,7 +6,9 @@ module tb_lin;
   localparam int MaxVectors = 20000;
   localparam int MaxLatency = 20;
   localparam int StimW = `HL_RGRP_W + `HL_YR_W + `HL_CTX_W;
-  localparam int ExpW = 253;
+  localparam int ExpW = 261;
+  localparam int YtSignAt = `HL_T_YT_SIGN - `HL_T_VEC;
+  localparam int EstAt = `HL_T_EST - `HL_T_VEC;
   localparam int ResetAt = 5000;
 
   // CLOCK AND DUT
@@ -25,6 +27,7 @@ module tb_lin;
   wire  [`HL_EST_GL_W-1:0] est_gl;
   wire  [  `HL_PERM_W-1:0] est_perm;
   wire                     ev_sat_rot;
+  wire  [             7:0] yt_sign;
 
   hl_lin u_dut (
       .clk         (clk),
@@ -38,6 +41,7 @@ module tb_lin;
       .est_u_o     (est_u),
       .est_gl_o    (est_gl),
       .est_perm_o  (est_perm),
+      .yt_sign_o   (yt_sign),
       .ev_sat_rot_o(ev_sat_rot)
   );
 
@@ -53,6 +57,16 @@ module tb_lin;
   int                 dropped = 0;
   longint             latency = -1;
   int                 sat_events = 0;
+  longint             sign_at        [         $];
+  int                 sign_index     [         $];
+  int                 sign_checked = 0;
+  int                 negative_seen = 0;
+
+  function automatic logic [7:0] sign_mask(logic [3:0] streams);
+    logic [7:0] mask;
+    for (int i = 0; i < 4; i++) mask[2*i+:2] = {2{streams[i]}};
+    return mask;
+  endfunction
 
   task automatic fail(string msg);
     fail_count++;
@@ -60,6 +74,21 @@ module tb_lin;
   endtask
 
   always @(posedge clk) cycle <= cycle + 1;
+
+  // YT SIGNS
+  always @(posedge clk) begin
+    if (rst_n && sign_at.size() != 0 && cycle - sign_at[0] == YtSignAt) begin
+      automatic int index = sign_index.pop_front();
+      automatic logic [ExpW-1:0] exp = expected[index];
+      automatic logic [7:0] mask = sign_mask(exp[251:248]);
+      void'(sign_at.pop_front());
+      if ((yt_sign & mask) !== exp[260:253])
+        fail($sformatf("vector %0d yt_sign_o %b expected %b under mask %b", index, yt_sign,
+                       exp[260:253], mask));
+      if ((yt_sign & mask) != 8'd0) negative_seen++;
+      sign_checked++;
+    end
+  end
 
   // OUTPUT CHECK
   always @(posedge clk) begin
@@ -129,6 +158,8 @@ module tb_lin;
         dropped += sent_index.size();
         sent_index.delete();
         sent_at.delete();
+        sign_index.delete();
+        sign_at.delete();
         rst_n <= 1'b1;
         @(posedge clk);
       end
@@ -136,6 +167,8 @@ module tb_lin;
       {vec_rgrp, vec_yr, vec_ctx} <= stim[n];
       sent_at.push_back(cycle + 1);
       sent_index.push_back(n);
+      sign_at.push_back(cycle + 1);
+      sign_index.push_back(n);
       @(posedge clk);
       vec_valid <= 1'b0;
       vec_ctx   <= `HL_CTX_W'({$urandom, $urandom});
@@ -146,11 +179,17 @@ module tb_lin;
     repeat (MaxLatency + 4) @(posedge clk);
 
     if (sent_index.size() != 0) fail($sformatf("%0d vectors never left", sent_index.size()));
+    if (latency != longint'(EstAt))
+      fail($sformatf("latency %0d, est_valid_o is due %0d cycles after vec_valid_i", latency, EstAt));
+    if (sign_checked + dropped < count || negative_seen == 0)
+      fail($sformatf("%0d yt sign words checked, %0d with a negative sign", sign_checked,
+                     negative_seen));
     if (latency > longint'(MaxLatency))
       fail($sformatf("latency %0d above %0d", latency, MaxLatency));
     $display("FIGURE lin_latency_cycles %0d target %0d", latency, MaxLatency);
     $display("checked %0d vectors, %0d dropped by reset, %0d SAT_ROT events", checked, dropped,
              sat_events);
+    $display("checked %0d yt sign words", sign_checked);
     if (fail_count == 0 && checked + dropped == count) $display("RESULT: PASS");
     else
       $display("RESULT: FAIL %0d errors, %0d of %0d vectors checked", fail_count, checked, count);

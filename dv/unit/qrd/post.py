@@ -19,6 +19,9 @@ RANK_MARGIN = 64
 RTIL_MARGIN = 0.05
 SPACING = 4
 SINGULAR_KINDS = ("rank", "duplicate")
+RGRP_ROFF = 854
+ROFF_W = 19
+ROFF_MAX = (1 << (ROFF_W - 1)) - 1
 
 failures = []
 
@@ -116,6 +119,48 @@ def check_fields(n, tone, record):
     return True
 
 
+# RAW R
+def rnd(x, s):
+    return (x + (1 << (s - 1))) >> s
+
+
+def sat(x, w):
+    top = (1 << (w - 1)) - 1
+    return max(-top, min(top, x))
+
+
+def decode_roff(rgrp):
+    roff = {}
+    for k, pair in enumerate(cases.PAIRS):
+        entry = (rgrp >> (RGRP_ROFF + 2 * ROFF_W * k)) & ((1 << (2 * ROFF_W)) - 1)
+        parts = (entry & ((1 << ROFF_W) - 1), entry >> ROFF_W)
+        roff[pair] = tuple(cases.signed(part, ROFF_W) for part in parts)
+    return roff
+
+
+def check_roff(n, tone, record, roff):
+    """rtil must be roff scaled by rinv, bit for bit, where roff did not clip."""
+    for (i, j), parts in roff.items():
+        for part in range(2):
+            if abs(parts[part]) == ROFF_MAX:
+                continue
+            want = sat(rnd(parts[part] * record["rinv"][i], 16), 20)
+            if record["rtil"][(i, j)][part] != want:
+                fail("%s: rtil[%d][%d] part %d is %d, roff %d and rinv %d give %d" % (
+                    describe(n, tone), i, j, part, record["rtil"][(i, j)][part], parts[part],
+                    record["rinv"][i], want))
+                return
+
+
+def roff_r(record, roff):
+    r = np.zeros((4, 4), dtype=complex)
+    for i in range(4):
+        r[i, i] = record["rdiag"][i] / 65536.0
+    for (i, j), (re, im) in roff.items():
+        r[i, j] = (re + 1j * im) / 65536.0
+    return r
+
+
 # PIVOT ORDER
 def check_pivots(n, tone, record):
     """Returns the number of leading steps whose pivot the float model determines."""
@@ -160,12 +205,15 @@ def main():
     check_flow(tones, inputs, writes, dones)
 
     error_all, error_high, rabs_all, rabs_singular = 0.0, 0.0, 0.0, 0.0
+    error_roff, roff_all, roff_clipped = 0.0, 0.0, 0
     worst = None
     over_limit = 0
     lost_columns, undetermined, high_tones, rank_tones, clipped = 0, 0, 0, 0, 0
     for n, (tone, write) in enumerate(zip(tones, writes)):
         record = cases.decode(write[3], write[4])
+        roff = decode_roff(write[4])
         nss, nrx = tone["nss"], tone["nrx"]
+        check_roff(n, tone, record, roff)
         if not check_fields(n, tone, record):
             continue
         perm = record["perm"][:nss]
@@ -195,6 +243,19 @@ def main():
                 error_high = max(error_high, error)
         high_tones += int(tone["condition"] >= 300)
 
+        # Q1 R FROM THE RAW R
+        # roff does not depend on rinv, so no column is lost unless a part clips.
+        product = q1[:, :nss] @ roff_r(record, roff)[:nss, :nss]
+        for j in range(nss):
+            parts = [abs(p) for i in range(j) for p in roff[(i, j)]]
+            if ROFF_MAX in parts:
+                roff_clipped += 1
+                continue
+            error = float(np.max(np.abs(product[:, j] - target[:, j])))
+            error_roff = max(error_roff, error)
+            if error > ERROR_LIMIT:
+                fail("%s: column %d of Q1 R from roff is %.3g from H P" % (describe(n, tone), j, error))
+
         # |R| AGAINST NUMPY
         # A singular H leaves the rows past its rank to the regularization alone, where the 22-bit
         # working precision cannot reach the limit, so those tones are measured but not judged.
@@ -204,6 +265,9 @@ def main():
                 if (i, j) in lost:
                     continue
                 deviation = abs(abs(r[i, j]) - abs(reference[i, j]))
+                if j > i and tone["kind"] not in SINGULAR_KINDS:
+                    raw = roff[(i, j)]
+                    roff_all = max(roff_all, abs(abs(raw[0] + 1j * raw[1]) / 65536.0 - abs(reference[i, j])))
                 if tone["kind"] in SINGULAR_KINDS:
                     rabs_singular = max(rabs_singular, deviation)
                     continue
@@ -249,6 +313,11 @@ def main():
     print("FIGURE qr_error_max_cond300 %.3g target <=2^-12 (%d tones)" % (error_high, high_tones))
     print("FIGURE qr_rabs_error_max %.3g target <=2^-11" % rabs_all)
     print("FIGURE qr_rabs_error_max_singular_h %.3g target none, reported" % rabs_singular)
+    if roff_all > RABS_LIMIT:
+        fail("|roff| is %.3g from the float |R|" % roff_all)
+    print("FIGURE qr_error_max_roff %.3g target <=2^-12" % error_roff)
+    print("FIGURE qr_roff_abs_error_max %.3g target <=2^-11" % roff_all)
+    print("FIGURE qr_roff_clipped_columns %d target none, reported" % roff_clipped)
     print("FIGURE qr_columns_skipped %d target none, reported (clipped rtil or rank-flagged row)" % lost_columns)
     print("FIGURE qr_rtil_clipped_parts %d target none, reported" % clipped)
     print("FIGURE qr_pivots_unchecked %d target none, reported (after a pivot under the rank threshold)" % undetermined)

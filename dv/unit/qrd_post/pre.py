@@ -28,8 +28,8 @@ IN_BITS = 1718
 # expected word: Q group, R group, rank event
 EX_Q = 0
 EX_R = 580
-EX_RANK = 1434
-EX_BITS = 1435
+EX_RANK = 1662
+EX_BITS = 1663
 
 
 def rnd(x, s):
@@ -63,10 +63,12 @@ def record(r, b, sigma, nss):
     rinv = [rcp(32, rdiag[i], 24) for i in range(4)]
     rank = [rdiag[i] <= 256 for i in range(4)]
     rtil = {}
+    roff = {}
     for i in range(4):
         for j in range(i + 1, 4):
-            rtil[i, j] = tuple(sat(rnd(sat(rnd(r[i][j][part], 6), 20) * rinv[i], 16), 20)
-                               for part in range(2))
+            raw = [sat(rnd(r[i][j][part], 6), 20) for part in range(2)]
+            rtil[i, j] = tuple(sat(rnd(raw[part] * rinv[i], 16), 20) for part in range(2))
+            roff[i, j] = tuple(sat(rnd(r[i][j][part], 6), 19) for part in range(2))
     isig2 = rcp(40, sigma * sigma, 24)
     s = {}
     for i in range(3, -1, -1):
@@ -94,7 +96,8 @@ def record(r, b, sigma, nss):
         return rcp(40, (1 << 24) - w, 24)
 
     return {
-        "qh": qh, "rdiag": rdiag, "rinv": rinv, "rank": rank, "rtil": rtil, "isig2": isig2,
+        "qh": qh, "rdiag": rdiag, "rinv": rinv, "rank": rank, "rtil": rtil, "roff": roff,
+        "isig2": isig2,
         "sinr_m": [sinr(w) for w in wm], "unb_m": [unb(w) for w in wm],
         "sinr_s": [sinr(w) for w in ws], "unb_s": [unb(w) for w in ws],
     }
@@ -120,6 +123,8 @@ def pack_groups(rec, sigma, perm, exp, clamp):
     for n, (i, j) in enumerate(pairs):
         re, im = rec["rtil"][i, j]
         g |= (field(re, 20) | field(im, 20) << 20) << (80 + 40 * n)
+        re, im = rec["roff"][i, j]
+        g |= (field(re, 19) | field(im, 19) << 19) << (854 + 38 * n)
     g |= rec["isig2"] << 800
     g |= sigma << 824
     g |= perm << 841
@@ -172,7 +177,9 @@ def random_tone(rng, kind):
                 re = int(rng.integers(lo, hi + 1))
                 im = int(rng.integers(lo, hi + 1))
             elif kind == "edge":
-                choices = [lo, lo + 1, hi, hi - 1, 0, 1, -1, 31, 32, -32, -33]
+                # includes the 19-bit limit of roff after rnd(., 6)
+                choices = [lo, lo + 1, hi, hi - 1, 0, 1, -1, 31, 32, -32, -33,
+                           16777183, 16777184, -16777184, -16777185]
                 re = int(rng.choice(choices))
                 im = int(rng.choice(choices))
             else:

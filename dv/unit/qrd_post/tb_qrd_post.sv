@@ -4,7 +4,8 @@ module tb_qrd_post;
 
   localparam int TONES = 3000;
   localparam int IN_BITS = 1718;
-  localparam int EX_BITS = 1435;
+  localparam int EX_BITS = 1663;
+  localparam int EX_RANK = 1662;
   localparam int RESET_AT = 1500;
   localparam int WATCHDOG = TONES * 16 + 2000;
   localparam int BURST = 400;
@@ -119,6 +120,9 @@ module tb_qrd_post;
       names.push_back($sformatf("rtil_pair%0d", p));
       lsb.push_back(580 + `HL_RGRP_RTIL_LSB + 40 * p);
       width.push_back(40);
+      names.push_back($sformatf("roff_pair%0d", p));
+      lsb.push_back(580 + `HL_RGRP_ROFF_LSB + 2 * `HL_ROFF_W * p);
+      width.push_back(2 * `HL_ROFF_W);
     end
     names.push_back("isig2");
     lsb.push_back(580 + `HL_RGRP_ISIG2_LSB);
@@ -136,7 +140,7 @@ module tb_qrd_post;
     lsb.push_back(580 + `HL_RGRP_CLAMP_BIT);
     width.push_back(1);
     names.push_back("rank_event");
-    lsb.push_back(1434);
+    lsb.push_back(EX_RANK);
     width.push_back(1);
     for (int f = 0; f < names.size(); f++) begin
       logic [63:0] a;

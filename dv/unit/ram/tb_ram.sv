@@ -22,7 +22,7 @@ module tb_ram;
   );
 
   tb_ram_sp_lane #(
-      .WIDTH(854),
+      .WIDTH(1082),
       .DEPTH(256),
       .SEED (2)
   ) u_r_small (

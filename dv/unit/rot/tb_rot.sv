@@ -398,7 +398,7 @@ module tb_rot;
     if (!(live && s_rx_tvalid && e_rule == 3)) e_free = 2'b00;
 
     if (e_tree) room = m_count < 64;
-    else room = m_count < 32 && (cyc - m_last_tree >= 82);
+    else room = m_count < 32 && (cyc - m_last_tree >= `HL_LAT_TREE - `HL_LAT_LIN + 2);
     e_ready = live && !m_prev_acc && room && !(e_rule == 3 && !e_giveup);
     e_acc   = e_ready && s_rx_tvalid;
     e_sop   = sop;

@@ -27,8 +27,8 @@ module tb_tbuf_lane #(
   logic         wr_en;
   logic         wr_bank;
   logic [ 10:0] wr_tone;
-  logic [579:0] wr_qgrp;
-  logic [853:0] wr_rgrp;
+  logic [`HL_QGRP_W-1:0] wr_qgrp;
+  logic [`HL_RGRP_W-1:0] wr_rgrp;
   logic         set_done;
   logic         set_done_bank;
   logic [  5:0] bank_state;
@@ -43,12 +43,12 @@ module tb_tbuf_lane #(
   logic         q_rd;
   logic         q_bank;
   logic [ 10:0] q_tone;
-  logic [579:0] q_data;
+  logic [`HL_QGRP_W-1:0] q_data;
   logic         q_written;
   logic         r_rd;
   logic         r_bank;
   logic [ 10:0] r_tone;
-  logic [853:0] r_data;
+  logic [`HL_RGRP_W-1:0] r_data;
   logic         sent;
   logic         sent_bank;
   logic         ev_discard;
@@ -109,16 +109,16 @@ module tb_tbuf_lane #(
     return int'(rnd() % n);
   endfunction
 
-  function automatic logic [579:0] random_q();
+  function automatic logic [`HL_QGRP_W-1:0] random_q();
     logic [607:0] v;
     for (int k = 0; k < 19; k++) v[32*k+:32] = rnd();
-    return v[579:0];
+    return v[`HL_QGRP_W-1:0];
   endfunction
 
-  function automatic logic [853:0] random_r();
+  function automatic logic [`HL_RGRP_W-1:0] random_r();
     logic [863:0] v;
     for (int k = 0; k < 27; k++) v[32*k+:32] = rnd();
-    return v[853:0];
+    return v[`HL_RGRP_W-1:0];
   endfunction
 
   // MODEL
@@ -129,16 +129,16 @@ module tb_tbuf_lane #(
   int m_count[2];
   bit m_map[2][4096];
   bit m_discard_event;
-  logic [579:0] q_shadow[int];  // keyed by bank * 4096 + tone
-  logic [853:0] r_shadow[int];
+  logic [`HL_QGRP_W-1:0] q_shadow[int];  // keyed by bank * 4096 + tone
+  logic [`HL_RGRP_W-1:0] r_shadow[int];
 
   bit q_pending = 0;
   bit q_known;
-  logic [579:0] q_expected;
+  logic [`HL_QGRP_W-1:0] q_expected;
   bit q_written_expected;
   bit r_pending = 0;
   bit r_known;
-  logic [853:0] r_expected;
+  logic [`HL_RGRP_W-1:0] r_expected;
 
   int transitions[5][5];
 
@@ -503,6 +503,19 @@ module tb_tbuf_lane #(
     if (transitions[READING][FREE] == 0 || transitions[DRAINING][FREE] == 0 ||
         transitions[READY][FREE] == 0 || transitions[READING][DRAINING] == 0 || discard_events == 0)
       fail("coverage too thin");
+
+    // macro tiling of one bank, from the macro widths of the two builds
+    begin
+      int macro_w;
+      int q_macros;
+      int r_macros;
+      macro_w  = BANK_TONES <= 256 ? 34 : 39;
+      q_macros = $bits(dut.g_bank[0].u_qram.rdata_pad) / macro_w;
+      r_macros = $bits(dut.g_bank[0].u_rram.rdata_pad) / macro_w;
+      $display("FIGURE tbuf_macros_%0d q %0d r %0d per bank", BANK_TONES, q_macros, r_macros);
+      if (q_macros != (BANK_TONES <= 256 ? 18 : 15) || r_macros != (BANK_TONES <= 256 ? 32 : 28))
+        fail($sformatf("macro tiling q %0d r %0d", q_macros, r_macros));
+    end
     done = 1;
   end
 
