@@ -1,0 +1,67 @@
+`include "hl_defs.vh"
+
+module tb_kbest;
+
+  localparam int Watchdog = 200000;
+  localparam int Lanes = 2;
+
+  logic clk = 1'b0;
+  logic [Lanes-1:0] done;
+  int errors[Lanes];
+  int checked[Lanes];
+  int latency[Lanes];
+  int cycles = 0;
+  int total;
+
+  always #5 clk = ~clk;
+
+  tb_kbest_lane #(
+      .K_MAX  (16),
+      .SEED   (11),
+      .VECTORS(3000)
+  ) u_k16 (
+      .clk    (clk),
+      .done   (done[0]),
+      .errors (errors[0]),
+      .checked(checked[0]),
+      .latency(latency[0])
+  );
+
+  tb_kbest_lane #(
+      .K_MAX  (4),
+      .SEED   (12),
+      .VECTORS(3000)
+  ) u_k4 (
+      .clk    (clk),
+      .done   (done[1]),
+      .errors (errors[1]),
+      .checked(checked[1]),
+      .latency(latency[1])
+  );
+
+  bind hl_kbest hl_kbest_checker #(.K_MAX(K_MAX)) u_kbest_checker (.*);
+
+  always @(posedge clk) begin
+    cycles <= cycles + 1;
+    if (cycles > Watchdog) begin
+      $display("RESULT: FAIL watchdog after %0d cycles", cycles);
+      $finish;
+    end
+  end
+
+  initial begin
+    repeat (2) @(posedge clk);
+    wait (&done === 1'b1);
+    total = 0;
+    foreach (errors[k]) total += errors[k];
+    $display("FIGURE kbest K_MAX=16 lists checked %0d, latency %0d cycles", checked[0], latency[0]);
+    $display("FIGURE kbest K_MAX=4 lists checked %0d, latency %0d cycles", checked[1], latency[1]);
+    if (checked[0] == 0 || checked[1] == 0) $display("RESULT: FAIL no list checked");
+    else if (hl_model_pkg::range_errors != 0)
+      $display("RESULT: FAIL %0d model range errors", hl_model_pkg::range_errors);
+    else if (total == 0) $display("RESULT: PASS");
+    else $display("RESULT: FAIL %0d errors", total);
+    $finish;
+  end
+
+endmodule

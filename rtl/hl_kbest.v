@@ -1,0 +1,407 @@
+// K-best tree search over the sorted streams of a tree vector, one level per pipeline slot.
+`include "hl_defs.vh"
+`include "hl_enum.vh"
+
+module hl_kbest #(
+    parameter K_MAX = 16
+) (
+    input  wire                          clk,
+    input  wire                          rst_n,
+    input  wire                          vec_valid_i,
+    input  wire [         `HL_CTX_W-1:0] vec_ctx_i,
+    input  wire [          `HL_YR_W-1:0] vec_yr_i,
+    input  wire [        `HL_RGRP_W-1:0] vec_rgrp_i,
+    input  wire [                   7:0] yt_sign_i,
+    output wire                          list_valid_o,
+    output wire [         `HL_CTX_W-1:0] list_ctx_o,
+    output wire [             K_MAX-1:0] list_live_o,
+    output wire [   K_MAX*`HL_MET_W-1:0] list_metric_o,
+    output wire [  K_MAX*`HL_PATH_W-1:0] list_path_o,
+    output wire [       `HL_SIGMA_W-1:0] list_sigma_o,
+    output wire [       `HL_ISIG2_W-1:0] list_isig2_o,
+    output wire [        `HL_PERM_W-1:0] list_perm_o,
+    output wire [                   3:0] list_gzero_o   // bit i: g of sorted stream i is 0
+);
+
+  // Cycles count from vec_valid_i. The root list is registered at ROOT_OUT and
+  // every later slot takes LEVEL_LAT, so all stream counts share one latency.
+  localparam LATENCY = `HL_T_LIST - `HL_T_VEC;
+  localparam LEVEL_LAT = 25;
+  localparam ROOT_OUT = LATENCY - 3 * LEVEL_LAT - 1;
+  localparam ROOT_LAT = (K_MAX == `HL_CHILDREN) ? `HL_ENUM_LAT : `HL_ENUM_ROOT_LAT;
+  localparam ROOT_IN = ROOT_OUT - ROOT_LAT;
+  localparam CONST_AT = 3;
+  localparam ROOT_SIGN_AT = `HL_T_YT_SIGN - `HL_T_VEC;
+  localparam ROOT_WAIT = ROOT_IN - ROOT_SIGN_AT;
+  localparam ROOT_LEVEL_WAIT = ROOT_IN - `HL_ENUM_LEVEL_LAT - CONST_AT;
+  localparam SIDE_LAT = ROOT_OUT + LEVEL_LAT;
+  localparam RAM_DELAY_MAX = 64;
+
+  localparam MW = `HL_MET_W;
+  localparam SW = `HL_SYM_W;
+  localparam RW = `HL_R_W;
+  localparam OW = `HL_ROFF_W;
+  localparam YW = `HL_Y_W;
+  localparam GW = `HL_G_W;
+  localparam MODW = `HL_MOD_W;
+  localparam KW = `HL_KSEL_W;
+  localparam SIDE_W = `HL_CTX_W + `HL_SIGMA_W + `HL_ISIG2_W + `HL_PERM_W;
+
+  integer e;
+  genvar s;
+
+  function integer const_width;
+    input integer slot;
+    begin
+      const_width = 2 * YW + slot * 2 * OW + GW + (slot + 1) * MODW + KW + 3 + ((slot == 2) ? 4 : 0);
+    end
+  endfunction
+
+  // TREE VECTORS
+  wire [`HL_MW_W-1:0] mode_word = vec_ctx_i[`HL_CTX_MW_LSB+:`HL_MW_W];
+  wire tree_valid = vec_valid_i && mode_word[`HL_MW_DET_LSB+:`HL_DET_W] == `HL_DET_KBEST;
+
+  reg  [ROOT_OUT:1] valid_reg;
+  reg  [ROOT_OUT:1] valid_next;
+  wire [ROOT_OUT:0] vld = {valid_reg, tree_valid};
+
+  always @(*) begin
+    valid_next = vld[ROOT_OUT-1:0];
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      valid_reg <= {ROOT_OUT{1'b0}};
+    end else begin
+      valid_reg <= valid_next;
+    end
+  end
+
+  // LEVEL CONSTANTS
+  wire [4*GW-1:0] g_all;
+  wire [4*MODW-1:0] mod_slot;
+  wire [4*2*YW-1:0] yr_slot;
+  wire [6*2*OW-1:0] coef;
+  wire [2*`HL_B_W-1:0] root_b;
+  wire presel;
+  wire [KW-1:0] ksel;
+  wire [1:0] nss_m1;
+
+  hl_kbest_const u_const (
+      .clk     (clk),
+      .mods_i  (mode_word[`HL_MW_MOD_LSB+:4*MODW]),
+      .presel_i(mode_word[`HL_MW_PRESEL_BIT]),
+      .ksel_i  (mode_word[`HL_MW_KSEL_LSB+:KW]),
+      .nss_m1_i(vec_ctx_i[`HL_CTX_NSS_LSB+:2]),
+      .perm_i  (vec_rgrp_i[`HL_RGRP_PERM_LSB+:`HL_PERM_W]),
+      .rdiag_i (vec_rgrp_i[`HL_RGRP_RDIAG_LSB+:4*RW]),
+      .roff_i  (vec_rgrp_i[`HL_RGRP_ROFF_LSB+:6*2*OW]),
+      .yr_i    (vec_yr_i),
+      .g_o     (g_all),
+      .mod_o   (mod_slot),
+      .yr_o    (yr_slot),
+      .coef_o  (coef),
+      .root_b_o(root_b),
+      .presel_o(presel),
+      .ksel_o  (ksel),
+      .nss_m1_o(nss_m1)
+  );
+
+  // The root takes slot 0 from root_b, and the record fields of the linear
+  // detectors pass by.
+  wire unused_inputs = ^{vec_rgrp_i[`HL_RGRP_CLAMP_BIT:`HL_RGRP_RANK_LSB],
+      vec_rgrp_i[`HL_RGRP_ISIG2_LSB-1:`HL_RGRP_RTIL_LSB], mode_word[`HL_MW_W-1:`HL_MW_SCALE_LSB],
+      yr_slot[0+:2*YW]};
+
+  // ROOT LEVEL
+  // The root signs are the yt signs of slot 0. A smaller root enumerator is
+  // faster, so its inputs wait until the root list lines up with the slots.
+  wire [2*`HL_B_W-1:0] root_b_sign;
+  wire [2:0] root_flags_early;
+
+  hl_lin_delay #(
+      .WIDTH(2 * `HL_B_W),
+      .DEPTH(ROOT_SIGN_AT - CONST_AT)
+  ) u_root_b_delay (
+      .clk(clk),
+      .d_i(root_b),
+      .q_o(root_b_sign)
+  );
+
+  hl_lin_delay #(
+      .WIDTH(3),
+      .DEPTH(ROOT_SIGN_AT - CONST_AT)
+  ) u_root_flag_delay (
+      .clk(clk),
+      .d_i({presel, nss_m1}),
+      .q_o(root_flags_early)
+  );
+
+  wire [1:0] root_q = yt_sign_i[2*root_flags_early[1:0]+:2];
+  wire [2*`HL_B_W-1:0] root_b_in;
+  wire [`HL_G_W+MODW-1:0] root_level_in;
+  wire [2:0] root_select;
+
+  generate
+    if (ROOT_WAIT > 0) begin : g_root_wait
+      hl_lin_delay #(
+          .WIDTH(2 * `HL_B_W + 3),
+          .DEPTH(ROOT_WAIT)
+      ) u_root_wait (
+          .clk(clk),
+          .d_i({root_b_sign, root_flags_early[2], root_q}),
+          .q_o({root_b_in, root_select})
+      );
+    end else begin : g_root_now
+      assign root_b_in = root_b_sign;
+      assign root_select = {root_flags_early[2], root_q};
+    end
+
+    if (ROOT_LEVEL_WAIT > 0) begin : g_level_wait
+      hl_lin_delay #(
+          .WIDTH(`HL_G_W + MODW),
+          .DEPTH(ROOT_LEVEL_WAIT)
+      ) u_root_level_wait (
+          .clk(clk),
+          .d_i({mod_slot[0+:MODW], g_all[0+:GW]}),
+          .q_o(root_level_in)
+      );
+    end else begin : g_level_now
+      assign root_level_in = {mod_slot[0+:MODW], g_all[0+:GW]};
+    end
+  endgenerate
+
+  wire [`HL_ELV_W-1:0] root_level_bus;
+
+  hl_enum_level u_root_level (
+      .clk    (clk),
+      .g_i    (root_level_in[0+:GW]),
+      .mod_i  (root_level_in[GW+:MODW]),
+      .level_o(root_level_bus)
+  );
+
+  wire [K_MAX-1:0] root_live;
+  wire [K_MAX*`HL_PART_W-1:0] root_part;
+  wire [K_MAX*SW-1:0] root_sym;
+
+  hl_enum #(
+      .CHILDREN(K_MAX)
+  ) u_root_enum (
+      .clk     (clk),
+      .b_re_i  (root_b_in[0+:`HL_B_W]),
+      .b_im_i  (root_b_in[`HL_B_W+:`HL_B_W]),
+      .level_i (root_level_bus),
+      .presel_i(root_select[2]),
+      .q_re_i  (root_select[0]),
+      .q_im_i  (root_select[1]),
+      .live_o  (root_live),
+      .part_o  (root_part),
+      .sym_o   (root_sym)
+  );
+
+  // STREAMS WITH A ZERO SPACING
+  reg [3:0] gzero;
+  reg [1:0] gzero_slot;
+
+  always @(*) begin
+    for (e = 0; e < 4; e = e + 1) begin
+      gzero_slot = nss_m1 - e[1:0];
+      gzero[e] = e <= nss_m1 && g_all[gzero_slot*GW+:GW] == {GW{1'b0}};
+    end
+  end
+
+  // LEVELS
+  // Each slot keeps its constants in a delay line until one cycle before its
+  // level starts. Slot 2 also carries the zero-spacing flags to the side path.
+  reg [K_MAX-1:0] root_live_reg;
+  reg [K_MAX-1:0] root_live_next;
+  reg [K_MAX*MW-1:0] root_metric_reg;
+  reg [K_MAX*MW-1:0] root_metric_next;
+  reg [K_MAX*SW-1:0] root_path_reg;
+  reg [K_MAX*SW-1:0] root_path_next;
+
+  generate
+    for (s = 1; s < 4; s = s + 1) begin : g_level
+      localparam EXTRA_W = (s == 2) ? 4 : 0;
+      localparam CW = const_width(s);
+      localparam START = ROOT_OUT + (s - 1) * LEVEL_LAT;
+      localparam WAIT = START - CONST_AT;
+      localparam IN_W = s * SW;
+      localparam OUT_SYMS = (s == 3) ? 4 : s + 1;
+      wire [CW-1:0] cline_in;
+      wire [CW-1:0] cline;
+      wire [2*YW-1:0] yr;
+      wire [s*2*OW-1:0] lcoef;
+      wire [GW-1:0] g;
+      wire [(s+1)*MODW-1:0] mods;
+      wire [KW-1:0] lksel;
+      wire active;
+      wire [1:0] lnss;
+
+      if (s == 2) begin : g_flags
+        assign cline_in = {gzero, yr_slot[s*2*YW+:2*YW], coef[(s*(s-1)/2)*2*OW+:s*2*OW],
+            g_all[s*GW+:GW], mod_slot[0+:(s+1)*MODW], ksel, s[1:0] <= nss_m1, nss_m1};
+      end else begin : g_plain
+        assign cline_in = {yr_slot[s*2*YW+:2*YW], coef[(s*(s-1)/2)*2*OW+:s*2*OW],
+            g_all[s*GW+:GW], mod_slot[0+:(s+1)*MODW], ksel, s[1:0] <= nss_m1, nss_m1};
+      end
+
+      if (WAIT > RAM_DELAY_MAX) begin : g_two
+        wire [CW-1:0] cline_mid;
+
+        hl_lin_rdelay #(
+            .WIDTH(CW),
+            .DEPTH(WAIT / 2)
+        ) u_const_rdelay_a (
+            .clk  (clk),
+            .rst_n(rst_n),
+            .d_i  (cline_in),
+            .q_o  (cline_mid)
+        );
+
+        hl_lin_rdelay #(
+            .WIDTH(CW),
+            .DEPTH(WAIT - WAIT / 2)
+        ) u_const_rdelay_b (
+            .clk  (clk),
+            .rst_n(rst_n),
+            .d_i  (cline_mid),
+            .q_o  (cline)
+        );
+      end else begin : g_one
+        hl_lin_rdelay #(
+            .WIDTH(CW),
+            .DEPTH(WAIT)
+        ) u_const_rdelay (
+            .clk  (clk),
+            .rst_n(rst_n),
+            .d_i  (cline_in),
+            .q_o  (cline)
+        );
+      end
+
+      assign {yr, lcoef, g, mods, lksel, active, lnss} = cline[CW-EXTRA_W-1:0];
+
+      wire valid_in;
+      wire valid_out;
+      wire [K_MAX-1:0] parent_live;
+      wire [K_MAX*MW-1:0] parent_metric;
+      wire [K_MAX*IN_W-1:0] parent_path;
+      wire [K_MAX-1:0] list_live;
+      wire [K_MAX*MW-1:0] list_metric;
+      wire [K_MAX*OUT_SYMS*SW-1:0] list_path;
+
+      if (s == 1) begin : g_from_root
+        assign valid_in = vld[ROOT_OUT];
+        assign parent_live = root_live_reg;
+        assign parent_metric = root_metric_reg;
+        assign parent_path = root_path_reg;
+      end else begin : g_from_level
+        assign valid_in = g_level[s-1].valid_out;
+        assign parent_live = g_level[s-1].list_live;
+        assign parent_metric = g_level[s-1].list_metric;
+        assign parent_path = g_level[s-1].list_path;
+      end
+
+      hl_kbest_level #(
+          .K_MAX(K_MAX),
+          .SLOT (s),
+          .LAST (s == 3)
+      ) u_level (
+          .clk            (clk),
+          .rst_n          (rst_n),
+          .valid_i        (valid_in),
+          .yr_i           (yr),
+          .coef_i         (lcoef),
+          .g_i            (g),
+          .mod_i          (mods),
+          .ksel_i         (lksel),
+          .active_i       (active),
+          .nss_m1_i       (lnss),
+          .parent_live_i  (parent_live),
+          .parent_metric_i(parent_metric),
+          .parent_path_i  (parent_path),
+          .valid_o        (valid_out),
+          .list_live_o    (list_live),
+          .list_metric_o  (list_metric),
+          .list_path_o    (list_path)
+      );
+    end
+  endgenerate
+
+  // ROOT LIST
+  // Entries at or above K are dropped here and again at every level.
+  wire [KW-1:0] root_ksel = g_level[1].lksel;
+
+  always @(*) begin
+    root_live_next = root_live_reg;
+    root_metric_next = root_metric_reg;
+    root_path_next = root_path_reg;
+    if (vld[ROOT_OUT]) begin
+      for (e = 0; e < K_MAX; e = e + 1) begin
+        root_live_next[e] = root_live[e] && (e >> 2) <= root_ksel;
+        root_metric_next[e*MW+:MW] = root_live_next[e]
+            ? {{(MW - `HL_PART_W) {1'b0}}, root_part[e*`HL_PART_W+:`HL_PART_W]} : {MW{1'b0}};
+        root_path_next[e*SW+:SW] = root_live_next[e] ? root_sym[e*SW+:SW] : {SW{1'b0}};
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    root_live_reg   <= root_live_next;
+    root_metric_reg <= root_metric_next;
+    root_path_reg   <= root_path_next;
+  end
+
+
+  // OUTPUTS
+  reg list_valid_reg;
+  reg list_valid_next;
+
+  always @(*) begin
+    list_valid_next = g_level[3].valid_out;
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      list_valid_reg <= 1'b0;
+    end else begin
+      list_valid_reg <= list_valid_next;
+    end
+  end
+
+  assign list_valid_o = list_valid_reg;
+  assign list_live_o = g_level[3].list_live;
+  assign list_metric_o = g_level[3].list_metric;
+  assign list_path_o = g_level[3].list_path;
+
+  // SIDE FIELDS
+  // The zero-spacing flags join the record fields halfway, where the
+  // constants of slot 2 leave their delay line.
+  wire [SIDE_W-1:0] side_mid;
+
+  hl_lin_rdelay #(
+      .WIDTH(SIDE_W),
+      .DEPTH(SIDE_LAT)
+  ) u_side_rdelay_a (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .d_i  ({vec_ctx_i, vec_rgrp_i[`HL_RGRP_SIGMA_LSB+:`HL_SIGMA_W],
+              vec_rgrp_i[`HL_RGRP_ISIG2_LSB+:`HL_ISIG2_W],
+              vec_rgrp_i[`HL_RGRP_PERM_LSB+:`HL_PERM_W]}),
+      .q_o  (side_mid)
+  );
+
+  wire [3:0] gzero_mid = g_level[2].cline[const_width(2)-1-:4];
+
+  hl_lin_rdelay #(
+      .WIDTH(SIDE_W + 4),
+      .DEPTH(LATENCY - SIDE_LAT)
+  ) u_side_rdelay_b (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .d_i  ({side_mid, gzero_mid}),
+      .q_o  ({list_ctx_o, list_sigma_o, list_isig2_o, list_perm_o, list_gzero_o})
+  );
+
+endmodule

@@ -1,0 +1,237 @@
+// Level constants of the tree search in slot order, three cycles after the vector.
+`include "hl_defs.vh"
+
+module hl_kbest_const (
+    input  wire                  clk,
+    input  wire [       4*3-1:0] mods_i,
+    input  wire                  presel_i,
+    input  wire [`HL_KSEL_W-1:0] ksel_i,
+    input  wire [           1:0] nss_m1_i,
+    input  wire [`HL_PERM_W-1:0] perm_i,
+    input  wire [      4*20-1:0] rdiag_i,
+    input  wire [6*2*`HL_ROFF_W-1:0] roff_i,
+    input  wire [  `HL_YR_W-1:0] yr_i,
+    output wire [       4*17-1:0] g_o,         // slot j at 17j, Q5.12
+    output wire [       4*3-1:0] mod_o,       // slot j at 3j
+    output wire [      4*40-1:0] yr_o,        // slot j at 40j, real part low
+    output wire [6*2*`HL_ROFF_W-1:0] coef_o,  // pair (j, k), k < j, at 38(j(j-1)/2 + k)
+    output wire [      2*20-1:0] root_b_o,    // rnd(yr, 4) of slot 0
+    output wire                  presel_o,
+    output wire [ `HL_KSEL_W-1:0] ksel_o,
+    output wire [           1:0] nss_m1_o
+);
+
+  localparam SLOTS = 4;
+  localparam PAIRS = 6;
+  localparam RW = `HL_R_W;
+  localparam OW = `HL_ROFF_W;
+  localparam YW = `HL_Y_W;
+  localparam AW = `HL_A_W;
+  localparam GW = `HL_G_W;
+  localparam GP_W = RW + AW;
+  localparam CP_W = OW + AW + 1;
+
+  integer j;
+  integer k;
+  integer p;
+
+  // SLOT ORDER
+  // Slot j holds sorted stream nss - 1 - j. Slots at or above nss wrap around
+  // and carry values that the levels never use.
+  reg [       1:0] stream    [0:SLOTS-1];
+  reg [       2:0] pair_index[0:PAIRS-1];
+  reg [SLOTS*3-1:0] mod_c1_next;
+  reg [SLOTS*3-1:0] mod_c1_reg;
+  reg [SLOTS*RW-1:0] rdiag_c1_next;
+  reg [SLOTS*RW-1:0] rdiag_c1_reg;
+  reg [SLOTS*2*YW-1:0] yr_c1_next;
+  reg [SLOTS*2*YW-1:0] yr_c1_reg;
+  reg [PAIRS*2*OW-1:0] roff_c1_next;
+  reg [PAIRS*2*OW-1:0] roff_c1_reg;
+  reg                  presel_c1_next;
+  reg                  presel_c1_reg;
+  reg [`HL_KSEL_W-1:0] ksel_c1_next;
+  reg [`HL_KSEL_W-1:0] ksel_c1_reg;
+  reg [           1:0] nss_c1_next;
+  reg [           1:0] nss_c1_reg;
+
+  function automatic [2:0] pair_of;
+    input [1:0] upper;
+    input [1:0] lower;
+    begin
+      case ({lower, upper})
+        4'b00_01: pair_of = 3'd0;
+        4'b00_10: pair_of = 3'd1;
+        4'b00_11: pair_of = 3'd2;
+        4'b01_10: pair_of = 3'd3;
+        4'b01_11: pair_of = 3'd4;
+        default:  pair_of = 3'd5;
+      endcase
+    end
+  endfunction
+
+  always @(*) begin
+    for (j = 0; j < SLOTS; j = j + 1) begin
+      stream[j] = nss_m1_i - j[1:0];
+      mod_c1_next[3*j+:3] = mods_i[perm_i[2*stream[j]+:2]*`HL_MOD_W+:`HL_MOD_W];
+      rdiag_c1_next[j*RW+:RW] = rdiag_i[stream[j]*RW+:RW];
+      yr_c1_next[j*2*YW+:2*YW] = yr_i[stream[j]*2*YW+:2*YW];
+    end
+    p = 0;
+    for (j = 1; j < SLOTS; j = j + 1) begin
+      for (k = 0; k < j; k = k + 1) begin
+        pair_index[p] = pair_of(stream[k], stream[j]);
+        roff_c1_next[p*2*OW+:2*OW] = roff_i[pair_index[p]*2*OW+:2*OW];
+        p = p + 1;
+      end
+    end
+    presel_c1_next = presel_i;
+    ksel_c1_next = ksel_i;
+    nss_c1_next = nss_m1_i;
+  end
+
+  always @(posedge clk) begin
+    mod_c1_reg    <= mod_c1_next;
+    rdiag_c1_reg  <= rdiag_c1_next;
+    yr_c1_reg     <= yr_c1_next;
+    roff_c1_reg   <= roff_c1_next;
+    presel_c1_reg <= presel_c1_next;
+    ksel_c1_reg   <= ksel_c1_next;
+    nss_c1_reg    <= nss_c1_next;
+  end
+
+  // MODULATION SCALE
+  wire [SLOTS*AW-1:0] a_slot;
+  genvar s;
+
+  generate
+    for (s = 0; s < SLOTS; s = s + 1) begin : g_const
+      wire [`HL_INVA_W-2:0] ia_unused;
+      wire [19:0] a2m_unused;
+      wire [2:0] a2e_unused;
+      wire [5:0] half_unused;
+      wire bpsk_unused;
+
+      hl_lin_const #(
+          .HALF_W(6)
+      ) u_const (
+          .mod_i (mod_c1_reg[3*s+:3]),
+          .a_o   (a_slot[s*AW+:AW]),
+          .ia_o  (ia_unused),
+          .a2m_o (a2m_unused),
+          .a2e_o (a2e_unused),
+          .half_o(half_unused),
+          .bpsk_o(bpsk_unused)
+      );
+
+      wire unused_const = ^{ia_unused, a2m_unused, a2e_unused, half_unused, bpsk_unused};
+    end
+  endgenerate
+
+  // PRODUCTS
+  reg        [SLOTS*GP_W-1:0] gprod_c2_next;
+  reg        [SLOTS*GP_W-1:0] gprod_c2_reg;
+  reg        [PAIRS*2*CP_W-1:0] cprod_c2_next;
+  reg        [PAIRS*2*CP_W-1:0] cprod_c2_reg;
+  reg        [SLOTS*3-1:0] mod_c2_next;
+  reg        [SLOTS*3-1:0] mod_c2_reg;
+  reg        [SLOTS*2*YW-1:0] yr_c2_next;
+  reg        [SLOTS*2*YW-1:0] yr_c2_reg;
+  reg        [2:0] flags_c2_next;
+  reg        [2:0] flags_c2_reg;
+  reg        [1:0] nss_c2_next;
+  reg        [1:0] nss_c2_reg;
+  reg signed [CP_W-1:0] scale_signed;
+
+  always @(*) begin
+    for (j = 0; j < SLOTS; j = j + 1) begin
+      gprod_c2_next[j*GP_W+:GP_W] = rdiag_c1_reg[j*RW+:RW] * a_slot[j*AW+:AW];
+    end
+    p = 0;
+    for (j = 1; j < SLOTS; j = j + 1) begin
+      for (k = 0; k < j; k = k + 1) begin
+        scale_signed = {{(CP_W - AW) {1'b0}}, a_slot[k*AW+:AW]};
+        cprod_c2_next[2*p*CP_W+:CP_W] = $signed(roff_c1_reg[2*p*OW+:OW]) * scale_signed;
+        cprod_c2_next[(2*p+1)*CP_W+:CP_W] = $signed(roff_c1_reg[(2*p+1)*OW+:OW]) * scale_signed;
+        p = p + 1;
+      end
+    end
+    mod_c2_next = mod_c1_reg;
+    yr_c2_next = yr_c1_reg;
+    flags_c2_next = {presel_c1_reg, ksel_c1_reg};
+    nss_c2_next = nss_c1_reg;
+  end
+
+  always @(posedge clk) begin
+    gprod_c2_reg <= gprod_c2_next;
+    cprod_c2_reg <= cprod_c2_next;
+    mod_c2_reg   <= mod_c2_next;
+    yr_c2_reg    <= yr_c2_next;
+    flags_c2_reg <= flags_c2_next;
+    nss_c2_reg   <= nss_c2_next;
+  end
+
+  // ROUNDING
+  // The products are within range by construction: rdiag below 2^19 times A
+  // at most 2^16 gives g below 2^16, and |roff| A / 2^16 stays below 2^18.
+  reg [SLOTS*GW-1:0] g_c3_next;
+  reg [SLOTS*GW-1:0] g_c3_reg;
+  reg [PAIRS*2*OW-1:0] coef_c3_next;
+  reg [PAIRS*2*OW-1:0] coef_c3_reg;
+  reg [SLOTS*3-1:0] mod_c3_next;
+  reg [SLOTS*3-1:0] mod_c3_reg;
+  reg [SLOTS*2*YW-1:0] yr_c3_next;
+  reg [SLOTS*2*YW-1:0] yr_c3_reg;
+  reg [2*20-1:0] root_b_c3_next;
+  reg [2*20-1:0] root_b_c3_reg;
+  reg [2:0] flags_c3_next;
+  reg [2:0] flags_c3_reg;
+  reg [1:0] nss_c3_next;
+  reg [1:0] nss_c3_reg;
+  reg [GP_W-1:0] gsum;
+  reg [CP_W-1:0] csum;
+  reg [YW:0] ypart;
+
+  always @(*) begin
+    for (j = 0; j < SLOTS; j = j + 1) begin
+      gsum = gprod_c2_reg[j*GP_W+:GP_W] + (1 << 19);
+      g_c3_next[j*GW+:GW] = gsum[20+:GW];
+    end
+    for (p = 0; p < 2 * PAIRS; p = p + 1) begin
+      csum = cprod_c2_reg[p*CP_W+:CP_W] + (1 << 15);
+      coef_c3_next[p*OW+:OW] = csum[16+:OW];
+    end
+    for (p = 0; p < 2; p = p + 1) begin
+      ypart = {yr_c2_reg[p*YW+YW-1], yr_c2_reg[p*YW+:YW]} + 21'd8;
+      root_b_c3_next[p*20+:20] = {{3{ypart[YW]}}, ypart[YW:4]};
+    end
+    mod_c3_next = mod_c2_reg;
+    yr_c3_next = yr_c2_reg;
+    flags_c3_next = flags_c2_reg;
+    nss_c3_next = nss_c2_reg;
+  end
+
+  always @(posedge clk) begin
+    g_c3_reg      <= g_c3_next;
+    coef_c3_reg   <= coef_c3_next;
+    mod_c3_reg    <= mod_c3_next;
+    yr_c3_reg     <= yr_c3_next;
+    root_b_c3_reg <= root_b_c3_next;
+    flags_c3_reg  <= flags_c3_next;
+    nss_c3_reg    <= nss_c3_next;
+  end
+
+  wire unused_gsum = ^gsum[19:0];
+  wire unused_csum = ^{csum[15:0], csum[CP_W-1:CP_W-2]};
+  wire unused_ypart = ^ypart[3:0];
+
+  assign g_o = g_c3_reg;
+  assign mod_o = mod_c3_reg;
+  assign yr_o = yr_c3_reg;
+  assign coef_o = coef_c3_reg;
+  assign root_b_o = root_b_c3_reg;
+  assign presel_o = flags_c3_reg[2];
+  assign ksel_o = flags_c3_reg[1:0];
+  assign nss_m1_o = nss_c3_reg;
+
+endmodule
