@@ -1,22 +1,39 @@
-// Soft output: max-log LLRs per axis, clip and lane packing in original stream order.
+// Soft output of both detector classes: linear max-log LLRs, list LLRs and lane packing.
 `include "hl_defs.vh"
 
-module hl_llr (
-    input  wire                      clk,
-    input  wire                      rst_n,
-    input  wire                      est_valid_i,
-    input  wire [     `HL_CTX_W-1:0] est_ctx_i,
-    input  wire [   `HL_EST_U_W-1:0] est_u_i,
-    input  wire [  `HL_EST_GL_W-1:0] est_gl_i,
-    input  wire [    `HL_PERM_W-1:0] est_perm_i,
-    output wire                      llr_valid_o,
-    output wire [     `HL_CTX_W-1:0] llr_ctx_o,
-    output wire [`HL_LLR_DATA_W-1:0] llr_data_o,
-    output wire                      ev_sat_llr_o
+module hl_llr #(
+    parameter K_MAX = 16
+) (
+    input  wire                          clk,
+    input  wire                          rst_n,
+    input  wire                          est_valid_i,
+    input  wire [         `HL_CTX_W-1:0] est_ctx_i,
+    input  wire [       `HL_EST_U_W-1:0] est_u_i,
+    input  wire [      `HL_EST_GL_W-1:0] est_gl_i,
+    input  wire [        `HL_PERM_W-1:0] est_perm_i,
+    input  wire                          list_valid_i,
+    input  wire [         `HL_CTX_W-1:0] list_ctx_i,
+    input  wire [             K_MAX-1:0] list_live_i,
+    input  wire [  K_MAX*`HL_MET_W-1:0]  list_metric_i,
+    input  wire [ K_MAX*`HL_PATH_W-1:0]  list_path_i,
+    input  wire [       `HL_SIGMA_W-1:0] list_sigma_i,
+    input  wire [       `HL_ISIG2_W-1:0] list_isig2_i,
+    input  wire [        `HL_PERM_W-1:0] list_perm_i,
+    input  wire [                   3:0] list_gzero_i,
+    output wire                          llr_valid_o,
+    output wire [         `HL_CTX_W-1:0] llr_ctx_o,
+    output wire [    `HL_LLR_DATA_W-1:0] llr_data_o,
+    output wire                          ev_sat_llr_o
 );
 
-  localparam LATENCY = 9;
   localparam AXIS_LATENCY = 6;
+  localparam LIN_LATENCY = `HL_T_WR_LIN - `HL_T_EST;
+  localparam TREE_LATENCY = `HL_T_WR_TREE - `HL_T_LIST;
+  localparam PACK_LATENCY = 2;
+  localparam LIN_TO_PACK = LIN_LATENCY - PACK_LATENCY;
+  localparam TREE_TO_PACK = TREE_LATENCY - PACK_LATENCY;
+  // Axis inputs are registered once and the Q half runs one cycle after the I half.
+  localparam LIN_DELAY = LIN_TO_PACK - AXIS_LATENCY - 2;
   localparam STREAMS = 4;
   localparam AXES = 2 * STREAMS;
   localparam SLOTS = 6;
@@ -24,191 +41,281 @@ module hl_llr (
   localparam OFF_W = 6;
   localparam POS_W = `HL_U_W - `HL_U_F - 2;
   localparam CU = 2 * `HL_U_W;
+  localparam LW = `HL_LLR_W;
+  localparam AXIS_W = SLOTS * LW;
+  localparam HALF_W = STREAMS * AXIS_W;
   localparam MOD_FIELD_W = STREAMS * `HL_MOD_W;
-  localparam CTL_W = STREAMS * (NB_W + 2 + OFF_W) + 1;
 
   integer s;
   integer i;
 
-  // CONTEXT FIELDS
-  wire [MOD_FIELD_W-1:0] mods = est_ctx_i[`HL_CTX_MW_LSB+`HL_MW_MOD_LSB+:MOD_FIELD_W];
-  wire [`HL_CLIP_W-1:0] clip = est_ctx_i[`HL_CTX_MW_LSB+`HL_MW_CLIP_LSB+:`HL_CLIP_W];
-  wire [1:0] nss_m1 = est_ctx_i[`HL_CTX_NSS_LSB+:2];
-  wire err = est_ctx_i[`HL_CTX_ERR_BIT];
+  // LABEL GEOMETRY
+  function automatic [NB_W-1:0] bits_of;
+    input [`HL_MOD_W-1:0] code;
+    begin
+      if (code == `HL_MOD_BPSK) begin
+        bits_of = 3'd1;
+      end else begin
+        bits_of = code;
+      end
+    end
+  endfunction
 
-  // ORIGINAL ORDER AND LANE OFFSETS
+  // LINEAR INPUT
+  // Streams are taken in original order here, so the axis units work on stream s.
+  wire [MOD_FIELD_W-1:0] est_mods = est_ctx_i[`HL_CTX_MW_LSB+`HL_MW_MOD_LSB+:MOD_FIELD_W];
+  wire [1:0] est_nss_m1 = est_ctx_i[`HL_CTX_NSS_LSB+:2];
+  wire [`HL_DET_W-1:0] est_det = est_ctx_i[`HL_CTX_MW_LSB+`HL_MW_DET_LSB+:`HL_DET_W];
+  wire lin_valid = est_valid_i & (est_det != `HL_DET_KBEST);
+
   reg [`HL_MOD_W-1:0] mod;
-  reg [OFF_W-1:0] len;
-  reg [OFF_W-1:0] off;
-  reg [POS_W-1:0] msb;
-  reg [POS_W-1:0] sign_bits;
-  reg [SLOTS-1:0] slots;
+  reg [NB_W-1:0] nb;
+  reg used;
 
   reg [CU-1:0] u_reg[0:STREAMS-1];
   reg [CU-1:0] u_next[0:STREAMS-1];
   reg [`HL_GL_W-1:0] gl_reg[0:STREAMS-1];
   reg [`HL_GL_W-1:0] gl_next[0:STREAMS-1];
-  reg [STREAMS*NB_W-1:0] nb_reg;
-  reg [STREAMS*NB_W-1:0] nb_next;
-  reg [STREAMS-1:0] bpsk_reg;
-  reg [STREAMS-1:0] bpsk_next;
-  reg [STREAMS-1:0] used_reg;
-  reg [STREAMS-1:0] used_next;
-  reg [STREAMS*OFF_W-1:0] off_reg;
-  reg [STREAMS*OFF_W-1:0] off_next;
+  reg [POS_W-1:0] msb_reg[0:STREAMS-1];
+  reg [POS_W-1:0] msb_next[0:STREAMS-1];
+  reg [POS_W-1:0] sign_bits_reg[0:STREAMS-1];
+  reg [POS_W-1:0] sign_bits_next[0:STREAMS-1];
+  reg [SLOTS-1:0] on_i_reg[0:STREAMS-1];
+  reg [SLOTS-1:0] on_i_next[0:STREAMS-1];
+  reg [SLOTS-1:0] on_q_reg[0:STREAMS-1];
+  reg [SLOTS-1:0] on_q_next[0:STREAMS-1];
   reg [`HL_CLIP_W-1:0] clip_reg;
   reg [`HL_CLIP_W-1:0] clip_next;
-  reg err_reg;
-  reg err_next;
-
-  // The slicing controls are registered per axis to keep their fanout small.
-  reg [POS_W-1:0] msb_reg[0:AXES-1];
-  reg [POS_W-1:0] msb_next[0:AXES-1];
-  reg [POS_W-1:0] sign_bits_reg[0:AXES-1];
-  reg [POS_W-1:0] sign_bits_next[0:AXES-1];
-  reg [SLOTS-1:0] on_reg[0:AXES-1];
-  reg [SLOTS-1:0] on_next[0:AXES-1];
+  reg first_half_reg;
+  reg first_half_next;
 
   always @(*) begin
-    off = {OFF_W{1'b0}};
     for (s = 0; s < STREAMS; s = s + 1) begin
-      u_next[s]  = est_u_i[0+:CU];
-      gl_next[s] = est_gl_i[0+:`HL_GL_W];
-      for (i = 1; i < STREAMS; i = i + 1) begin
-        if (est_perm_i[2*i+:2] == s[1:0]) begin
-          u_next[s]  = est_u_i[i*CU+:CU];
-          gl_next[s] = est_gl_i[i*`HL_GL_W+:`HL_GL_W];
+      mod = est_mods[s*`HL_MOD_W+:`HL_MOD_W];
+      nb = bits_of(mod);
+      used = s[1:0] <= est_nss_m1;
+      u_next[s] = u_reg[s];
+      gl_next[s] = gl_reg[s];
+      msb_next[s] = msb_reg[s];
+      sign_bits_next[s] = sign_bits_reg[s];
+      on_i_next[s] = on_i_reg[s];
+      on_q_next[s] = on_q_reg[s];
+      if (est_valid_i) begin
+        u_next[s]  = est_u_i[0+:CU];
+        gl_next[s] = est_gl_i[0+:`HL_GL_W];
+        for (i = 1; i < STREAMS; i = i + 1) begin
+          if (est_perm_i[2*i+:2] == s[1:0]) begin
+            u_next[s]  = est_u_i[i*CU+:CU];
+            gl_next[s] = est_gl_i[i*`HL_GL_W+:`HL_GL_W];
+          end
         end
+        // label MSB, bits of the slice that copy its sign, slots in use
+        msb_next[s] = 6'd1 << (nb - 3'd1);
+        sign_bits_next[s] = ~((6'd1 << (nb - 3'd1)) - 6'd1);
+        on_i_next[s] = ((6'd1 << nb) - 6'd1) & {SLOTS{used}};
+        on_q_next[s] = ((6'd1 << nb) - 6'd1) & {SLOTS{used && (mod != `HL_MOD_BPSK)}};
       end
-      mod          = mods[s*`HL_MOD_W+:`HL_MOD_W];
-      used_next[s] = s[1:0] <= nss_m1;
-      bpsk_next[s] = mod == `HL_MOD_BPSK;
-      // bits per axis, label MSB, sign bits of the slice inside, slots used
-      case (mod)
-        `HL_MOD_BPSK, `HL_MOD_QPSK: begin
-          nb_next[s*NB_W+:NB_W] = 3'd1;
-          msb                   = 6'b000001;
-          sign_bits             = 6'b111111;
-          slots                 = 6'b000001;
-        end
-        `HL_MOD_QAM16: begin
-          nb_next[s*NB_W+:NB_W] = 3'd2;
-          msb                   = 6'b000010;
-          sign_bits             = 6'b111110;
-          slots                 = 6'b000011;
-        end
-        `HL_MOD_QAM64: begin
-          nb_next[s*NB_W+:NB_W] = 3'd3;
-          msb                   = 6'b000100;
-          sign_bits             = 6'b111100;
-          slots                 = 6'b000111;
-        end
-        `HL_MOD_QAM256: begin
-          nb_next[s*NB_W+:NB_W] = 3'd4;
-          msb                   = 6'b001000;
-          sign_bits             = 6'b111000;
-          slots                 = 6'b001111;
-        end
-        `HL_MOD_QAM1024: begin
-          nb_next[s*NB_W+:NB_W] = 3'd5;
-          msb                   = 6'b010000;
-          sign_bits             = 6'b110000;
-          slots                 = 6'b011111;
-        end
-        default: begin
-          nb_next[s*NB_W+:NB_W] = 3'd6;
-          msb                   = 6'b100000;
-          sign_bits             = 6'b100000;
-          slots                 = 6'b111111;
-        end
-      endcase
-      msb_next[2*s]   = msb;
-      msb_next[2*s+1] = msb;
-      sign_bits_next[2*s]   = sign_bits;
-      sign_bits_next[2*s+1] = sign_bits;
-      on_next[2*s]    = slots & {SLOTS{used_next[s]}};
-      on_next[2*s+1]  = slots & {SLOTS{used_next[s] & ~bpsk_next[s]}};
-      if (!used_next[s]) begin
-        len = {OFF_W{1'b0}};
-      end else if (bpsk_next[s]) begin
-        len = {{(OFF_W - 1) {1'b0}}, 1'b1};
-      end else begin
-        len = {{(OFF_W - NB_W - 1) {1'b0}}, nb_next[s*NB_W+:NB_W], 1'b0};
-      end
-      off_next[s*OFF_W+:OFF_W] = off;
-      off = off + len;
     end
-    clip_next = clip;
-    err_next  = err;
+    clip_next = est_valid_i ? est_ctx_i[`HL_CTX_MW_LSB+`HL_MW_CLIP_LSB+:`HL_CLIP_W] : clip_reg;
+    first_half_next = est_valid_i;
   end
 
   always @(posedge clk) begin
     for (s = 0; s < STREAMS; s = s + 1) begin
-      u_reg[s]  <= u_next[s];
+      u_reg[s] <= u_next[s];
       gl_reg[s] <= gl_next[s];
+      msb_reg[s] <= msb_next[s];
+      sign_bits_reg[s] <= sign_bits_next[s];
+      on_i_reg[s] <= on_i_next[s];
+      on_q_reg[s] <= on_q_next[s];
     end
-    for (i = 0; i < AXES; i = i + 1) begin
-      msb_reg[i] <= msb_next[i];
-      sign_bits_reg[i] <= sign_bits_next[i];
-      on_reg[i] <= on_next[i];
-    end
-    nb_reg   <= nb_next;
-    bpsk_reg <= bpsk_next;
-    used_reg <= used_next;
-    off_reg  <= off_next;
     clip_reg <= clip_next;
-    err_reg  <= err_next;
   end
 
-  // AXES
-  // Axis 2s is the I part of stream s and axis 2s+1 its Q part.
-  wire [AXES*SLOTS*`HL_LLR_W-1:0] llr_s7;
-  wire [                AXES-1:0] sat_s7;
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      first_half_reg <= 1'b0;
+    end else begin
+      first_half_reg <= first_half_next;
+    end
+  end
+
+  // LINEAR AXES
+  // One unit per stream takes the I axis in the cycle after est_valid and the Q
+  // axis in the next, which is free because vectors come every other cycle.
+  wire [HALF_W-1:0] half_llr;
+  wire [STREAMS-1:0] half_sat;
 
   genvar g;
   generate
-    for (g = 0; g < AXES; g = g + 1) begin : g_axis
+    for (g = 0; g < STREAMS; g = g + 1) begin : g_axis
       hl_llr_axis #(
           .SLOTS(SLOTS),
           .POS_W(POS_W)
       ) u_axis (
-          .clk   (clk),
-          .u_i   (u_reg[g>>1][(g&1)*`HL_U_W+:`HL_U_W]),
-          .gl_i  (gl_reg[g>>1]),
-          .msb_i (msb_reg[g]),
+          .clk        (clk),
+          .u_i        (first_half_reg ? u_reg[g][0+:`HL_U_W] : u_reg[g][`HL_U_W+:`HL_U_W]),
+          .gl_i       (gl_reg[g]),
+          .msb_i      (msb_reg[g]),
           .sign_bits_i(sign_bits_reg[g]),
-          .on_i  (on_reg[g]),
-          .clip_i(clip_reg),
-          .llr_o (llr_s7[g*SLOTS*`HL_LLR_W+:SLOTS*`HL_LLR_W]),
-          .sat_o (sat_s7[g])
+          .on_i       (first_half_reg ? on_i_reg[g] : on_q_reg[g]),
+          .clip_i     (clip_reg),
+          .llr_o      (half_llr[g*AXIS_W+:AXIS_W]),
+          .sat_o      (half_sat[g])
       );
     end
   endgenerate
 
-  // CONTROL ALIGNMENT
-  reg [CTL_W-1:0] ctl_reg [0:AXIS_LATENCY-1];
-  reg [CTL_W-1:0] ctl_next[0:AXIS_LATENCY-1];
+  // LINEAR ALIGNMENT
+  wire [HALF_W-1:0] half_llr_late;
+
+  hl_lin_rdelay #(
+      .WIDTH(HALF_W),
+      .DEPTH(LIN_DELAY)
+  ) u_lin_delay (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .d_i  (half_llr),
+      .q_o  (half_llr_late)
+  );
+
+  reg [LIN_DELAY-1:0] half_sat_reg;
+  reg [LIN_DELAY-1:0] half_sat_next;
+  reg [HALF_W-1:0] i_llr_reg;
+  reg [HALF_W-1:0] i_llr_next;
+  reg i_sat_reg;
+  reg i_sat_next;
 
   always @(*) begin
-    ctl_next[0] = {nb_reg, bpsk_reg, used_reg, off_reg, err_reg};
-    for (i = 1; i < AXIS_LATENCY; i = i + 1) begin
-      ctl_next[i] = ctl_reg[i-1];
-    end
+    half_sat_next = {half_sat_reg[LIN_DELAY-2:0], |half_sat};
+    i_llr_next = half_llr_late;
+    i_sat_next = half_sat_reg[LIN_DELAY-1];
   end
 
   always @(posedge clk) begin
-    for (i = 0; i < AXIS_LATENCY; i = i + 1) begin
-      ctl_reg[i] <= ctl_next[i];
+    half_sat_reg <= half_sat_next;
+    i_llr_reg <= i_llr_next;
+    i_sat_reg <= i_sat_next;
+  end
+
+  reg [AXES*AXIS_W-1:0] lin_llr;
+
+  always @(*) begin
+    for (s = 0; s < STREAMS; s = s + 1) begin
+      lin_llr[(2*s)*AXIS_W+:AXIS_W] = i_llr_reg[s*AXIS_W+:AXIS_W];
+      lin_llr[(2*s+1)*AXIS_W+:AXIS_W] = half_llr_late[s*AXIS_W+:AXIS_W];
     end
   end
 
-  wire [ STREAMS*NB_W-1:0] nb_s7;
-  wire [      STREAMS-1:0] bpsk_s7;
-  wire [      STREAMS-1:0] used_s7;
-  wire [STREAMS*OFF_W-1:0] off_s7;
-  wire                     err_s7;
+  wire lin_sat = i_sat_reg | half_sat_reg[LIN_DELAY-1];
 
-  assign {nb_s7, bpsk_s7, used_s7, off_s7, err_s7} = ctl_reg[AXIS_LATENCY-1];
+  wire [`HL_CTX_W-1:0] lin_ctx;
+
+  hl_lin_rdelay #(
+      .WIDTH(`HL_CTX_W),
+      .DEPTH(LIN_TO_PACK)
+  ) u_lin_ctx_delay (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .d_i  (est_ctx_i),
+      .q_o  (lin_ctx)
+  );
+
+  // LIST PATH
+  wire [AXES*AXIS_W-1:0] tree_llr;
+  wire tree_sat;
+
+  hl_llr_tree #(
+      .K_MAX(K_MAX)
+  ) u_tree (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .valid_i (list_valid_i),
+      .mod_i   (list_ctx_i[`HL_CTX_MW_LSB+`HL_MW_MOD_LSB+:MOD_FIELD_W]),
+      .nss_m1_i(list_ctx_i[`HL_CTX_NSS_LSB+:2]),
+      .clip_i  (list_ctx_i[`HL_CTX_MW_LSB+`HL_MW_CLIP_LSB+:`HL_CLIP_W]),
+      .scale_i (list_ctx_i[`HL_CTX_MW_LSB+`HL_MW_SCALE_LSB+:`HL_SCALE_W]),
+      .live_i  (list_live_i),
+      .metric_i(list_metric_i),
+      .path_i  (list_path_i),
+      .sigma_i (list_sigma_i),
+      .isig2_i (list_isig2_i),
+      .perm_i  (list_perm_i),
+      .gzero_i (list_gzero_i),
+      .llr_o   (tree_llr),
+      .sat_o   (tree_sat)
+  );
+
+  wire [`HL_CTX_W-1:0] tree_ctx;
+
+  hl_lin_rdelay #(
+      .WIDTH(`HL_CTX_W),
+      .DEPTH(TREE_TO_PACK)
+  ) u_tree_ctx_delay (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .d_i  (list_ctx_i),
+      .q_o  (tree_ctx)
+  );
+
+  // VALID PIPES
+  reg [LIN_TO_PACK-1:0] lin_line_reg;
+  reg [LIN_TO_PACK-1:0] lin_line_next;
+  reg [TREE_TO_PACK-1:0] tree_line_reg;
+  reg [TREE_TO_PACK-1:0] tree_line_next;
+
+  always @(*) begin
+    lin_line_next = {lin_line_reg[LIN_TO_PACK-2:0], lin_valid};
+    tree_line_next = {tree_line_reg[TREE_TO_PACK-2:0], list_valid_i};
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      lin_line_reg <= {LIN_TO_PACK{1'b0}};
+      tree_line_reg <= {TREE_TO_PACK{1'b0}};
+    end else begin
+      lin_line_reg <= lin_line_next;
+      tree_line_reg <= tree_line_next;
+    end
+  end
+
+  // The admission gap keeps the two classes out of the packer in the same cycle.
+  wire lin_write = lin_line_reg[LIN_TO_PACK-1];
+  wire tree_write = tree_line_reg[TREE_TO_PACK-1];
+
+  // PACKER INPUT
+  wire [`HL_CTX_W-1:0] ctx_p = tree_write ? tree_ctx : lin_ctx;
+  wire [AXES*AXIS_W-1:0] llr_p = tree_write ? tree_llr : lin_llr;
+  wire [MOD_FIELD_W-1:0] mods_p = ctx_p[`HL_CTX_MW_LSB+`HL_MW_MOD_LSB+:MOD_FIELD_W];
+  wire [1:0] nss_m1_p = ctx_p[`HL_CTX_NSS_LSB+:2];
+  wire err_p = ctx_p[`HL_CTX_ERR_BIT];
+
+  reg [`HL_MOD_W-1:0] code;
+  reg [OFF_W-1:0] len;
+  reg [OFF_W-1:0] off;
+  reg [STREAMS*NB_W-1:0] nb_p;
+  reg [STREAMS-1:0] bpsk_p;
+  reg [STREAMS-1:0] used_p;
+  reg [STREAMS*OFF_W-1:0] off_p;
+
+  always @(*) begin
+    off = {OFF_W{1'b0}};
+    for (s = 0; s < STREAMS; s = s + 1) begin
+      code = mods_p[s*`HL_MOD_W+:`HL_MOD_W];
+      nb_p[s*NB_W+:NB_W] = bits_of(code);
+      bpsk_p[s] = code == `HL_MOD_BPSK;
+      used_p[s] = s[1:0] <= nss_m1_p;
+      if (!used_p[s]) begin
+        len = {OFF_W{1'b0}};
+      end else if (bpsk_p[s]) begin
+        len = {{(OFF_W - 1) {1'b0}}, 1'b1};
+      end else begin
+        len = {{(OFF_W - NB_W - 1) {1'b0}}, nb_p[s*NB_W+:NB_W], 1'b0};
+      end
+      off_p[s*OFF_W+:OFF_W] = off;
+      off = off + len;
+    end
+  end
 
   // PACKING
   hl_llr_pack #(
@@ -217,66 +324,51 @@ module hl_llr (
       .OFF_W(OFF_W)
   ) u_pack (
       .clk   (clk),
-      .llr_i (llr_s7),
-      .nb_i  (nb_s7),
-      .bpsk_i(bpsk_s7),
-      .used_i(used_s7),
-      .off_i (off_s7),
-      .err_i (err_s7),
+      .llr_i (llr_p),
+      .nb_i  (nb_p),
+      .bpsk_i(bpsk_p),
+      .used_i(used_p),
+      .off_i (off_p),
+      .err_i (err_p),
       .data_o(llr_data_o)
   );
 
-  // SATURATION EVENT
-  reg sat_s8_reg;
-  reg sat_s8_next;
-  reg sat_s9_reg;
-  reg sat_s9_next;
+  // OUTPUT ALIGNMENT
+  reg [`HL_CTX_W-1:0] ctx_reg[0:PACK_LATENCY-1];
+  reg [`HL_CTX_W-1:0] ctx_next[0:PACK_LATENCY-1];
+  reg [PACK_LATENCY-1:0] sat_reg;
+  reg [PACK_LATENCY-1:0] sat_next;
+  reg [PACK_LATENCY-1:0] valid_reg;
+  reg [PACK_LATENCY-1:0] valid_next;
 
   always @(*) begin
-    sat_s8_next = (|sat_s7) & ~err_s7;
-    sat_s9_next = sat_s8_reg;
-  end
-
-  always @(posedge clk) begin
-    sat_s8_reg <= sat_s8_next;
-    sat_s9_reg <= sat_s9_next;
-  end
-
-  // CONTEXT
-  reg [`HL_CTX_W-1:0] ctx_reg [0:LATENCY-1];
-  reg [`HL_CTX_W-1:0] ctx_next[0:LATENCY-1];
-
-  always @(*) begin
-    ctx_next[0] = est_ctx_i;
-    for (i = 1; i < LATENCY; i = i + 1) begin
+    ctx_next[0] = ctx_p;
+    sat_next[0] = (tree_write ? tree_sat : lin_sat) & ~err_p;
+    valid_next[0] = lin_write | tree_write;
+    for (i = 1; i < PACK_LATENCY; i = i + 1) begin
       ctx_next[i] = ctx_reg[i-1];
+      sat_next[i] = sat_reg[i-1];
+      valid_next[i] = valid_reg[i-1];
     end
   end
 
   always @(posedge clk) begin
-    for (i = 0; i < LATENCY; i = i + 1) begin
+    for (i = 0; i < PACK_LATENCY; i = i + 1) begin
       ctx_reg[i] <= ctx_next[i];
     end
-  end
-
-  // VALID PIPE
-  reg [LATENCY-1:0] valid_reg;
-  reg [LATENCY-1:0] valid_next;
-
-  always @(*) begin
-    valid_next = {valid_reg[LATENCY-2:0], est_valid_i};
+    sat_reg <= sat_next;
   end
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      valid_reg <= {LATENCY{1'b0}};
+      valid_reg <= {PACK_LATENCY{1'b0}};
     end else begin
       valid_reg <= valid_next;
     end
   end
 
-  assign llr_valid_o  = valid_reg[LATENCY-1];
-  assign llr_ctx_o    = ctx_reg[LATENCY-1];
-  assign ev_sat_llr_o = valid_reg[LATENCY-1] & sat_s9_reg;
+  assign llr_valid_o  = valid_reg[PACK_LATENCY-1];
+  assign llr_ctx_o    = ctx_reg[PACK_LATENCY-1];
+  assign ev_sat_llr_o = valid_reg[PACK_LATENCY-1] & sat_reg[PACK_LATENCY-1];
 
 endmodule

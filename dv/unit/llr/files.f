@@ -1,5 +1,14 @@
 +incdir+rtl/include
++incdir+dv/model
+dv/model/hl_model_pkg.sv
+rtl/mem/hl_ram_1r1w.v
+rtl/sim/fakeregfile_64x64.v
+rtl/hl_lin_rdelay.v
 rtl/hl_llr_axis.v
 rtl/hl_llr_pack.v
+rtl/hl_llr_bias.v
+rtl/hl_llr_tree.v
 rtl/hl_llr.v
+dv/checkers/hl_llr_checker.sv
+dv/unit/llr/tb_llr_lane.sv
 dv/unit/llr/tb_llr.sv

@@ -3,17 +3,29 @@ import random
 import sys
 
 SEED = 3307
-COUNT = 12000
+K_MAX_LIST = [4, 8, 12, 16]
+LINEAR_COUNT = {4: 2500, 8: 2500, 12: 2500, 16: 6000}
+TREE_COUNT = {4: 2000, 8: 2000, 12: 2000, 16: 4000}
 
 CTX_W = 61
 CTX_ERR = 13
 CTX_MW = 16
 CTX_NSS = 48
+MW_DET = 0
+MW_KSEL = 2
 MW_MOD = 5
 MW_SCALE = 17
 MW_CLIP = 25
+DET_KBEST = 2
 PAM = [2, 2, 4, 8, 16, 32, 64]
+A2 = [16777216, 8388608, 1677722, 399458, 98690, 24600, 6146]
 U_MAX = (1 << 17) - 1
+MET_W = 26
+PATH_W = 48
+SIGMA_MAX = (1 << 17) - 1
+
+T_EST = 26
+GAP_TREE_LIN = 85
 
 
 def rnd(x, s):
@@ -24,7 +36,15 @@ def to_bits(x, w):
     return x & ((1 << w) - 1)
 
 
-# REFERENCE MODEL
+def bits_per_axis(mod):
+    return PAM[mod].bit_length() - 1
+
+
+def gray_bit(m, b):
+    return ((m ^ (m >> 1)) >> b) & 1
+
+
+# LINEAR REFERENCE
 def axis_llrs(u, pam, gl, clip):
     bits = pam.bit_length() - 1
     levels = [2 * m - pam + 1 for m in range(pam)]
@@ -46,7 +66,7 @@ def axis_llrs(u, pam, gl, clip):
     return out, over
 
 
-def pack(vec):
+def linear_lanes(vec):
     lanes = []
     over = False
     for s in range(vec["nss"]):
@@ -59,6 +79,64 @@ def pack(vec):
             over = over or sat
     if vec["err"]:
         return [0] * 48, False
+    return lanes + [0] * (48 - len(lanes)), over
+
+
+# LIST REFERENCE
+# Bias removal and list LLRs as written in the specification, with the minima of
+# both bit values taken directly over the live entries.
+def corrected_metrics(vec):
+    nss = vec["nss"]
+    sigma = vec["sigma"]
+    out = {}
+    c = []
+    for i in range(nss):
+        c.append(rnd(sigma * sigma * A2[vec["mods"][vec["perm"][i]]], 32))
+    for e, path in enumerate(vec["paths"]):
+        if not vec["live"][e]:
+            continue
+        total = 0
+        for i in range(nss):
+            mod = vec["mods"][vec["perm"][i]]
+            pam = PAM[mod]
+            li = 2 * path[i][0] - pam + 1
+            lq = 0 if mod == 0 else 2 * path[i][1] - pam + 1
+            total += c[i] * (li * li + lq * lq)
+        out[e] = vec["metric"][e] - rnd(total, 8)
+    return out
+
+
+def tree_lanes(vec):
+    if vec["err"]:
+        return [0] * 48, False
+    cm = corrected_metrics(vec)
+    gt = min((1 << 24) - 1, max(0, rnd(vec["isig2"] * vec["scale"], 4)))
+    clip = vec["clip"]
+    lanes = []
+    over = False
+    for s in range(vec["nss"]):
+        i = vec["perm"].index(s)
+        mod = vec["mods"][s]
+        nb = bits_per_axis(mod)
+        for a in ([0] if mod == 0 else [0, 1]):
+            for b in range(nb - 1, -1, -1):
+                if vec["gzero"][i]:
+                    lanes.append(0)
+                    continue
+                best = {}
+                for e, metric in cm.items():
+                    value = gray_bit(vec["paths"][e][i][a], b)
+                    if value not in best or metric < best[value]:
+                        best[value] = metric
+                if 1 not in best:
+                    lanes.append(clip)
+                elif 0 not in best:
+                    lanes.append(-clip)
+                else:
+                    v = rnd((best[1] - best[0]) * gt, 24)
+                    if abs(v) > clip:
+                        over = True
+                    lanes.append(min(clip, max(-clip, v)))
     return lanes + [0] * (48 - len(lanes)), over
 
 
@@ -87,17 +165,27 @@ def pick_gl(rng):
     return rng.randint(1 << 12, 1 << 19)
 
 
-def random_vector(rng):
-    vec = {}
-    vec["nss"] = rng.randint(1, 4)
+def pick_mods(rng):
     if rng.random() < 0.3:
-        vec["mods"] = [rng.randint(0, 6)] * 4
-    else:
-        vec["mods"] = [rng.randint(0, 6) for _ in range(4)]
+        return [rng.randint(0, 6)] * 4
+    return [rng.randint(0, 6) for _ in range(4)]
+
+
+def pick_clip(rng):
+    return rng.choice([1, 127, 127, rng.randint(1, 127), rng.randint(1, 127)])
+
+
+def random_linear(rng):
+    vec = {"tree": False}
+    vec["nss"] = rng.randint(1, 4)
+    vec["mods"] = pick_mods(rng)
     perm = list(range(4))
     rng.shuffle(perm)
     vec["perm"] = perm
-    vec["clip"] = rng.choice([1, 127, 127, rng.randint(1, 127), rng.randint(1, 127)])
+    vec["clip"] = pick_clip(rng)
+    vec["scale"] = rng.getrandbits(8)
+    vec["ksel"] = rng.getrandbits(2)
+    vec["det"] = rng.randint(0, 1)
     vec["err"] = rng.random() < 0.08
     vec["u"] = []
     vec["gl"] = []
@@ -109,45 +197,241 @@ def random_vector(rng):
     return vec
 
 
+def pick_gain(rng):
+    style = rng.random()
+    if style < 0.25:
+        isig2 = rng.choice([0, 1, 255, 256, 1 << 16, 1 << 23, (1 << 24) - 1])
+    elif style < 0.6:
+        isig2 = rng.randint(1 << 8, 1 << 18)
+    else:
+        isig2 = rng.getrandbits(rng.randint(1, 24))
+    scale = rng.choice([0, 1, 16, 255, 16, rng.getrandbits(8), rng.getrandbits(8)])
+    return isig2, scale
+
+
+def pick_sigma(rng):
+    style = rng.random()
+    if style < 0.15:
+        return 0
+    if style < 0.3:
+        return SIGMA_MAX
+    if style < 0.6:
+        return rng.randint(0, 1 << 14)
+    return rng.getrandbits(17)
+
+
+def random_tree(rng, k_max):
+    vec = {"tree": True, "det": DET_KBEST}
+    vec["nss"] = rng.randint(1, 4)
+    vec["mods"] = pick_mods(rng)
+    # present columns are sorted first, the others follow in index order
+    perm = list(range(vec["nss"]))
+    rng.shuffle(perm)
+    perm += list(range(vec["nss"], 4))
+    vec["perm"] = perm
+    vec["clip"] = pick_clip(rng)
+    vec["ksel"] = rng.randint(0, k_max // 4 - 1)
+    k = 4 * (vec["ksel"] + 1)
+    vec["isig2"], vec["scale"] = pick_gain(rng)
+    vec["sigma"] = pick_sigma(rng)
+    vec["err"] = rng.random() < 0.05
+    vec["gzero"] = [int(rng.random() < 0.3) for _ in range(4)] if rng.random() < 0.1 else [0] * 4
+
+    # live entries: a prefix of the list, or holes anywhere below K
+    live = [0] * k_max
+    style = rng.random()
+    if style < 0.6:
+        count = k if rng.random() < 0.7 else rng.randint(1, k)
+        for e in range(count):
+            live[e] = 1
+    else:
+        while not any(live):
+            for e in range(k):
+                live[e] = int(rng.random() < 0.6)
+    vec["live"] = live
+
+    # points, with streams that keep one point over the whole list now and then
+    fixed = [rng.random() < 0.15 for _ in range(4)]
+    base = []
+    paths = []
+    for i in range(4):
+        mod = vec["mods"][perm[i]]
+        base.append((rng.randrange(PAM[mod]), 0 if mod == 0 else rng.randrange(PAM[mod])))
+    for e in range(k_max):
+        path = []
+        for i in range(4):
+            mod = vec["mods"][perm[i]]
+            pam = PAM[mod]
+            if i >= vec["nss"]:
+                path.append((rng.randrange(64), rng.randrange(64)) if rng.random() < 0.3 else (0, 0))
+            elif fixed[i] or rng.random() < 0.2:
+                path.append(base[i])
+            else:
+                path.append((rng.randrange(pam), 0 if mod == 0 else rng.randrange(pam)))
+        paths.append(path)
+    vec["paths"] = paths
+
+    # metrics spread around the range where the LLRs do not all clip
+    gt = min((1 << 24) - 1, rnd(vec["isig2"] * vec["scale"], 4))
+    style = rng.random()
+    if style < 0.4 and gt > 0:
+        spread = max(1, min((1 << 25), int((1 << 32) / gt * rng.random())))
+    elif style < 0.55:
+        spread = rng.choice([0, 1, 2, 3])
+    else:
+        spread = 1 << rng.randint(0, 25)
+    start = rng.randrange((1 << MET_W) - spread) if rng.random() < 0.8 else 0
+    if rng.random() < 0.2:
+        values = [start + rng.randint(0, spread) for _ in range(3)]
+        metric = [rng.choice(values) for _ in range(k_max)]
+    else:
+        metric = [start + rng.randint(0, spread) for _ in range(k_max)]
+    if rng.random() < 0.5:
+        metric.sort()
+    if rng.random() < 0.03:
+        metric = [(1 << MET_W) - 1 - rng.randint(0, 3) for _ in range(k_max)]
+    vec["metric"] = metric
+    vec["other"] = rng.getrandbits(CTX_W)
+    return vec
+
+
 def pack_ctx(vec):
     ctx = vec["other"]
     ctx &= ~(1 << CTX_ERR) & ~(3 << CTX_NSS)
-    ctx &= ~(((1 << 12) - 1) << (CTX_MW + MW_MOD)) & ~(127 << (CTX_MW + MW_CLIP))
+    ctx &= ~(3 << (CTX_MW + MW_DET)) & ~(3 << (CTX_MW + MW_KSEL))
+    ctx &= ~(((1 << 12) - 1) << (CTX_MW + MW_MOD)) & ~(0xFF << (CTX_MW + MW_SCALE))
+    ctx &= ~(127 << (CTX_MW + MW_CLIP))
     for s, mod in enumerate(vec["mods"]):
         ctx |= mod << (CTX_MW + MW_MOD + 3 * s)
+    ctx |= vec["det"] << (CTX_MW + MW_DET)
+    ctx |= vec["ksel"] << (CTX_MW + MW_KSEL)
+    ctx |= vec["scale"] << (CTX_MW + MW_SCALE)
     ctx |= vec["clip"] << (CTX_MW + MW_CLIP)
     ctx |= (vec["nss"] - 1) << CTX_NSS
     ctx |= int(vec["err"]) << CTX_ERR
     return ctx
 
 
+def est_word(rng, vec, ctx):
+    uword = 0
+    glword = 0
+    for i in range(4):
+        if vec["tree"]:
+            u = [rng.randint(-(1 << 17), U_MAX), rng.randint(-(1 << 17), U_MAX)]
+            gl = rng.getrandbits(24)
+        else:
+            u = vec["u"][i]
+            gl = vec["gl"][i]
+        uword |= (to_bits(u[0], 18) | to_bits(u[1], 18) << 18) << (36 * i)
+        glword |= gl << (24 * i)
+    permword = sum(p << (2 * i) for i, p in enumerate(vec["perm"]))
+    return ctx | uword << CTX_W | glword << (CTX_W + 144) | permword << (CTX_W + 240)
+
+
+def list_word(vec, ctx, k_max):
+    word = ctx
+    pos = CTX_W
+    for e in range(k_max):
+        word |= vec["live"][e] << (pos + e)
+    pos += k_max
+    for e in range(k_max):
+        word |= vec["metric"][e] << (pos + MET_W * e)
+    pos += MET_W * k_max
+    for e in range(k_max):
+        for i in range(4):
+            m_i, m_q = vec["paths"][e][i]
+            word |= (m_i | m_q << 6) << (pos + PATH_W * e + 12 * i)
+    pos += PATH_W * k_max
+    word |= vec["sigma"] << pos
+    pos += 17
+    word |= vec["isig2"] << pos
+    pos += 24
+    word |= sum(p << (2 * i) for i, p in enumerate(vec["perm"])) << pos
+    pos += 8
+    word |= sum(z << i for i, z in enumerate(vec["gzero"])) << pos
+    return word
+
+
+# SCHEDULE
+# Admission cycles follow the rules of s_rx: two cycles apart at least, and a
+# linear vector no earlier than GAP_TREE_LIN cycles after the last tree vector.
+def schedule(rng, k_max):
+    # runs of one class keep the gap waits from dominating the run time
+    order = []
+    lin_left = LINEAR_COUNT[k_max]
+    tree_left = TREE_COUNT[k_max]
+    while lin_left or tree_left:
+        kind = "tree" if (tree_left and (not lin_left or rng.random() < tree_left / (lin_left + tree_left))) else "lin"
+        run = rng.choice([1, 1, 2, 3, 8, 20])
+        for _ in range(run):
+            if kind == "tree" and tree_left:
+                order.append("tree")
+                tree_left -= 1
+            elif kind == "lin" and lin_left:
+                order.append("lin")
+                lin_left -= 1
+    t = 10
+    last_tree = -1000
+    times = []
+    for kind in order:
+        gap = 2 if rng.random() < 0.7 else rng.randint(3, 9)
+        t += gap
+        if kind == "lin" and t < last_tree + GAP_TREE_LIN:
+            t = last_tree + GAP_TREE_LIN + (0 if rng.random() < 0.6 else rng.randint(1, 4))
+        if kind == "tree":
+            last_tree = t
+        times.append(t)
+    return order, times
+
+
+def write_bench(out, rng, k_max):
+    order, times = schedule(rng, k_max)
+    # a reset in the middle drops every vector in flight; later vectors wait for it
+    reset_index = len(order) // 2
+    reset_at = times[reset_index] + 30
+    sched_lines = []
+    est_lines = []
+    list_lines = []
+    expect_lines = []
+    shift = 0
+    count_tree = 0
+    for n, kind in enumerate(order):
+        if n == reset_index + 1:
+            shift = max(reset_at + 4 - T_EST - times[n], 0)
+        adm = times[n] + shift if n > reset_index else times[n]
+        phase = 1 if n > reset_index else 0
+        vec = random_tree(rng, k_max) if kind == "tree" else random_linear(rng)
+        ctx = pack_ctx(vec)
+        if vec["tree"]:
+            lanes, over = tree_lanes(vec)
+            list_lines.append("%x" % list_word(vec, ctx, k_max))
+            count_tree += 1
+        else:
+            lanes, over = linear_lanes(vec)
+        est_lines.append("%x" % est_word(rng, vec, ctx))
+        data = 0
+        for lane, value in enumerate(lanes):
+            data |= to_bits(value, 8) << (8 * lane)
+        expect_lines.append("%x" % (data | int(over) << 384))
+        sched_lines.append("%d %d %d" % (adm, int(vec["tree"]), phase))
+    name = os.path.join(out, "llr_k%d" % k_max)
+    with open(name + "_sched.txt", "w") as handle:
+        handle.write("%d %d %d\n" % (len(order), count_tree, reset_at))
+        handle.write("\n".join(sched_lines) + "\n")
+    with open(name + "_est.hex", "w") as handle:
+        handle.write("\n".join(est_lines) + "\n")
+    with open(name + "_list.hex", "w") as handle:
+        handle.write("\n".join(list_lines) + "\n")
+    with open(name + "_expect.hex", "w") as handle:
+        handle.write("\n".join(expect_lines) + "\n")
+
+
 def main():
     out = sys.argv[1]
     os.makedirs(out, exist_ok=True)
     rng = random.Random(SEED)
-    stim = []
-    expect = []
-    for _ in range(COUNT):
-        vec = random_vector(rng)
-        lanes, over = pack(vec)
-        uword = 0
-        glword = 0
-        for i in range(4):
-            uword |= (to_bits(vec["u"][i][0], 18) | to_bits(vec["u"][i][1], 18) << 18) << (36 * i)
-            glword |= vec["gl"][i] << (24 * i)
-        permword = sum(p << (2 * i) for i, p in enumerate(vec["perm"]))
-        word = pack_ctx(vec) | uword << CTX_W | glword << (CTX_W + 144) | permword << (CTX_W + 240)
-        stim.append("%078x" % word)
-        data = 0
-        for lane, value in enumerate(lanes):
-            data |= to_bits(value, 8) << (8 * lane)
-        expect.append("%097x" % (data | int(over) << 384))
-    with open(os.path.join(out, "llr_stim.hex"), "w") as handle:
-        handle.write("\n".join(stim) + "\n")
-    with open(os.path.join(out, "llr_expect.hex"), "w") as handle:
-        handle.write("\n".join(expect) + "\n")
-    with open(os.path.join(out, "llr_count.txt"), "w") as handle:
-        handle.write("%d\n" % COUNT)
+    for k_max in K_MAX_LIST:
+        write_bench(out, rng, k_max)
 
 
 if __name__ == "__main__":

@@ -1,0 +1,274 @@
+// Corrected metrics of a K-best list: the sigma^2 |x|^2 bias is taken off every entry.
+`include "hl_defs.vh"
+
+module hl_llr_bias #(
+    parameter K_MAX = 16
+) (
+    input  wire                         clk,
+    input  wire                         rst_n,
+    input  wire                         valid_i,
+    input  wire [K_MAX*`HL_MET_W-1:0]   metric_i,
+    input  wire [K_MAX*`HL_PATH_W-1:0]  path_i,
+    input  wire [      `HL_SIGMA_W-1:0] sigma_i,
+    input  wire [      4*`HL_MOD_W-1:0] mod_i,     // modulation of sorted stream i
+    input  wire [                  3:0] used_i,    // sorted stream below nss
+    output wire [ K_MAX*`HL_CM_W-1:0]   cm_o       // six cycles later
+);
+
+  localparam STREAMS = 4;
+  localparam MW = `HL_MET_W;
+  localparam CW = `HL_CM_W;
+  localparam LV = `HL_LVL_W;
+  localparam SIG2_W = 2 * `HL_SIGMA_W;
+  localparam A2_LO_W = 12;
+  localparam A2_HI_W = `HL_A2_W - A2_LO_W;
+  localparam PP_W = SIG2_W + A2_HI_W;
+  localparam C_FRAC = 32;
+  localparam C_W = 27;  // c[i] is at most (2^17 - 1)^2 * 2^24 / 2^32
+  localparam SQ_W = 2 * LV;
+  localparam Q_W = SQ_W + 1;
+  localparam P_W = 28;  // c[i] * q stays below 2^28 for every modulation
+  localparam SUM_W = MW + 9;
+  localparam MODS = 7;
+  localparam HALF = K_MAX / 2;
+
+  integer e;
+  integer i;
+  integer k;
+
+  // A2 TABLE
+  function automatic [`HL_A2_W-1:0] a2_of;
+    input integer code;
+    begin
+      case (code)
+        0: a2_of = 25'd16777216;
+        1: a2_of = 25'd8388608;
+        2: a2_of = 25'd1677722;
+        3: a2_of = 25'd399458;
+        4: a2_of = 25'd98690;
+        5: a2_of = 25'd24600;
+        default: a2_of = 25'd6146;
+      endcase
+    end
+  endfunction
+
+  // LEVEL SQUARES
+  // |L| = |2m - P + 1| for the level index m, masked to the axis of the stream.
+  reg [`HL_MOD_W-1:0] mod;
+  reg [LV-1:0] top;
+  reg [LV-1:0] m_i;
+  reg [LV-1:0] m_q;
+  reg [LV:0] diff_i;
+  reg [LV:0] diff_q;
+  reg [LV-1:0] mag_i;
+  reg [LV-1:0] mag_q;
+  reg [SQ_W-1:0] sq_i;
+  reg [SQ_W-1:0] sq_q;
+  reg [Q_W-1:0] q_reg[0:K_MAX-1][0:STREAMS-1];
+  reg [Q_W-1:0] q_next[0:K_MAX-1][0:STREAMS-1];
+  reg [K_MAX*MW-1:0] metric_line_reg[0:3];
+  reg [K_MAX*MW-1:0] metric_line_next[0:3];
+  reg [SIG2_W-1:0] sig2_reg;
+  reg [SIG2_W-1:0] sig2_next;
+  reg [`HL_MOD_W-1:0] mod_reg[0:1][0:STREAMS-1];
+  reg [`HL_MOD_W-1:0] mod_next[0:1][0:STREAMS-1];
+
+  always @(*) begin
+    for (i = 0; i < STREAMS; i = i + 1) begin
+      mod = mod_i[i*`HL_MOD_W+:`HL_MOD_W];
+      top = (mod == `HL_MOD_BPSK) ? 6'd1 : ((6'd1 << mod) - 6'd1);
+      for (e = 0; e < K_MAX; e = e + 1) begin
+        m_i = path_i[e*`HL_PATH_W+i*`HL_SYM_W+:LV] & top;
+        m_q = path_i[e*`HL_PATH_W+i*`HL_SYM_W+LV+:LV] & top;
+        diff_i = {m_i, 1'b0} - {1'b0, top};
+        diff_q = {m_q, 1'b0} - {1'b0, top};
+        mag_i = diff_i[LV] ? (~diff_i[LV-1:0] + 1'b1) : diff_i[LV-1:0];
+        mag_q = diff_q[LV] ? (~diff_q[LV-1:0] + 1'b1) : diff_q[LV-1:0];
+        if (mod == `HL_MOD_BPSK) begin
+          mag_q = {LV{1'b0}};
+        end
+        sq_i = {{LV{1'b0}}, mag_i} * {{LV{1'b0}}, mag_i};
+        sq_q = {{LV{1'b0}}, mag_q} * {{LV{1'b0}}, mag_q};
+        q_next[e][i] = {1'b0, sq_i} + {1'b0, sq_q};
+        if (!used_i[i]) begin
+          q_next[e][i] = {Q_W{1'b0}};
+        end
+      end
+      mod_next[0][i] = mod;
+      mod_next[1][i] = mod_reg[0][i];
+    end
+    sig2_next = sigma_i * sigma_i;
+    metric_line_next[0] = metric_i;
+    for (k = 1; k < 4; k = k + 1) begin
+      metric_line_next[k] = metric_line_reg[k-1];
+    end
+  end
+
+  always @(posedge clk) begin
+    for (e = 0; e < K_MAX; e = e + 1) begin
+      for (i = 0; i < STREAMS; i = i + 1) begin
+        q_reg[e][i] <= q_next[e][i];
+      end
+    end
+    for (k = 0; k < 2; k = k + 1) begin
+      for (i = 0; i < STREAMS; i = i + 1) begin
+        mod_reg[k][i] <= mod_next[k][i];
+      end
+    end
+    for (k = 0; k < 4; k = k + 1) begin
+      metric_line_reg[k] <= metric_line_next[k];
+    end
+    sig2_reg <= sig2_next;
+  end
+
+  // NOISE CONSTANTS
+  // sigma^2 times the A2 of every modulation, in two halves of the constant.
+  reg [PP_W-1:0] pp_lo_reg[0:MODS-1];
+  reg [PP_W-1:0] pp_lo_next[0:MODS-1];
+  reg [PP_W-1:0] pp_hi_reg[0:MODS-1];
+  reg [PP_W-1:0] pp_hi_next[0:MODS-1];
+  reg [`HL_A2_W-1:0] a2;
+
+  always @(*) begin
+    for (k = 0; k < MODS; k = k + 1) begin
+      a2 = a2_of(k);
+      pp_lo_next[k] = sig2_reg * a2[A2_LO_W-1:0];
+      pp_hi_next[k] = sig2_reg * a2[`HL_A2_W-1:A2_LO_W];
+    end
+  end
+
+  always @(posedge clk) begin
+    for (k = 0; k < MODS; k = k + 1) begin
+      pp_lo_reg[k] <= pp_lo_next[k];
+      pp_hi_reg[k] <= pp_hi_next[k];
+    end
+  end
+
+  // c[i] = rnd(sigma^2 A2, 32)
+  // c is held for the second half of the list, while the stages in front already
+  // carry whatever the idle inputs hold.
+  reg [3:0] valid_reg;
+  reg [3:0] valid_next;
+
+  localparam CP_W = PP_W + A2_LO_W;
+  localparam [CP_W-1:0] C_HALF = {{(CP_W - C_FRAC) {1'b0}}, 1'b1, {(C_FRAC - 1) {1'b0}}};
+
+  reg [CP_W-1:0] c_full;
+  reg [C_W-1:0] c_reg[0:STREAMS-1];
+  reg [C_W-1:0] c_next[0:STREAMS-1];
+  reg [Q_W-1:0] q2_reg[0:1][0:K_MAX-1][0:STREAMS-1];
+  reg [Q_W-1:0] q2_next[0:1][0:K_MAX-1][0:STREAMS-1];
+  reg [C_FRAC-1:0] unused_c_bits;
+
+  always @(*) begin
+    unused_c_bits = {C_FRAC{1'b0}};
+    for (i = 0; i < STREAMS; i = i + 1) begin
+      c_full = ({{(CP_W - PP_W) {1'b0}}, pp_hi_reg[mod_reg[1][i]]} << A2_LO_W)
+             + {{(CP_W - PP_W) {1'b0}}, pp_lo_reg[mod_reg[1][i]]} + C_HALF;
+      c_next[i] = valid_reg[1] ? c_full[C_FRAC+:C_W] : c_reg[i];
+      unused_c_bits = unused_c_bits ^ c_full[C_FRAC-1:0];
+    end
+    for (e = 0; e < K_MAX; e = e + 1) begin
+      for (i = 0; i < STREAMS; i = i + 1) begin
+        q2_next[0][e][i] = q_reg[e][i];
+        q2_next[1][e][i] = q2_reg[0][e][i];
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    for (i = 0; i < STREAMS; i = i + 1) begin
+      c_reg[i] <= c_next[i];
+    end
+    for (k = 0; k < 2; k = k + 1) begin
+      for (e = 0; e < K_MAX; e = e + 1) begin
+        for (i = 0; i < STREAMS; i = i + 1) begin
+          q2_reg[k][e][i] <= q2_next[k][e][i];
+        end
+      end
+    end
+  end
+
+  // BIAS PRODUCTS
+  // The multipliers take the first half of the list in the cycle after c is ready
+  // and the second half in the next, which is free because lists come every other
+  // cycle. The corrected metrics of the two halves follow one cycle apart.
+  reg [Q_W-1:0] q_late_reg[0:HALF-1][0:STREAMS-1];
+  reg [Q_W-1:0] q_late_next[0:HALF-1][0:STREAMS-1];
+  reg [MW-1:0] metric_late_reg[0:HALF-1];
+  reg [MW-1:0] metric_late_next[0:HALF-1];
+  reg [Q_W-1:0] q_mul;
+  reg [P_W-1:0] p_reg[0:HALF-1][0:STREAMS-1];
+  reg [P_W-1:0] p_next[0:HALF-1][0:STREAMS-1];
+
+  always @(*) begin
+    valid_next = {valid_reg[2:0], valid_i};
+    for (e = 0; e < HALF; e = e + 1) begin
+      for (i = 0; i < STREAMS; i = i + 1) begin
+        q_late_next[e][i] = q2_reg[1][HALF+e][i];
+        q_mul = valid_reg[2] ? q2_reg[1][e][i] : q_late_reg[e][i];
+        p_next[e][i] = c_reg[i] * q_mul;
+      end
+      metric_late_next[e] = metric_line_reg[3][(HALF+e)*MW+:MW];
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      valid_reg <= 4'd0;
+    end else begin
+      valid_reg <= valid_next;
+    end
+  end
+
+  always @(posedge clk) begin
+    for (e = 0; e < HALF; e = e + 1) begin
+      for (i = 0; i < STREAMS; i = i + 1) begin
+        q_late_reg[e][i] <= q_late_next[e][i];
+        p_reg[e][i] <= p_next[e][i];
+      end
+      metric_late_reg[e] <= metric_late_next[e];
+    end
+  end
+
+  // CORRECTED METRICS
+  // M - rnd(S, 8) is formed as (256 M + 127 - S) >> 8, one carry-save sum.
+  reg signed [SUM_W-1:0] cm_full;
+  reg [MW-1:0] metric;
+  reg [CW-1:0] cm_reg[0:HALF-1];
+  reg [CW-1:0] cm_next[0:HALF-1];
+  reg [CW-1:0] cm_first_reg[0:HALF-1];
+  reg [CW-1:0] cm_first_next[0:HALF-1];
+  reg [7:0] unused_cm_bits;
+
+  always @(*) begin
+    unused_cm_bits = 8'd0;
+    for (e = 0; e < HALF; e = e + 1) begin
+      metric = valid_reg[3] ? metric_line_reg[3][e*MW+:MW] : metric_late_reg[e];
+      cm_full = $signed({1'b0, metric, 8'd127})
+              - $signed({{(SUM_W - P_W) {1'b0}}, p_reg[e][0]})
+              - $signed({{(SUM_W - P_W) {1'b0}}, p_reg[e][1]})
+              - $signed({{(SUM_W - P_W) {1'b0}}, p_reg[e][2]})
+              - $signed({{(SUM_W - P_W) {1'b0}}, p_reg[e][3]});
+      cm_next[e] = cm_full[8+:CW];
+      cm_first_next[e] = cm_reg[e];
+      unused_cm_bits = unused_cm_bits ^ cm_full[7:0];
+    end
+  end
+
+  always @(posedge clk) begin
+    for (e = 0; e < HALF; e = e + 1) begin
+      cm_reg[e] <= cm_next[e];
+      cm_first_reg[e] <= cm_first_next[e];
+    end
+  end
+
+  genvar g;
+  generate
+    for (g = 0; g < HALF; g = g + 1) begin : g_out
+      assign cm_o[g*CW+:CW] = cm_first_reg[g];
+      assign cm_o[(HALF+g)*CW+:CW] = cm_reg[g];
+    end
+  endgenerate
+
+endmodule
