@@ -5,7 +5,21 @@ rtl/hl_cordic_rot.v
 rtl/hl_cordic_vec.v
 rtl/hl_csi.v
 rtl/hl_ctl.v
+rtl/hl_enum.v
+rtl/hl_enum_axis.v
+rtl/hl_enum_axis_sel.v
+rtl/hl_enum_level.v
+rtl/hl_enum_merge.v
+rtl/hl_enum_slice.v
+rtl/hl_enum_sort.v
+rtl/hl_enum_window.v
 rtl/hl_isqrt.v
+rtl/hl_kbest.v
+rtl/hl_kbest_const.v
+rtl/hl_kbest_level.v
+rtl/hl_kbest_merge.v
+rtl/hl_kbest_mlevel.v
+rtl/hl_kbest_resid.v
 rtl/hl_lin.v
 rtl/hl_lin_bsub.v
 rtl/hl_lin_const.v
@@ -18,7 +32,9 @@ rtl/hl_lin_rdelay.v
 rtl/hl_lin_yt.v
 rtl/hl_llr.v
 rtl/hl_llr_axis.v
+rtl/hl_llr_bias.v
 rtl/hl_llr_pack.v
+rtl/hl_llr_tree.v
 rtl/hl_mimo.v
 rtl/hl_out.v
 rtl/hl_qrd.v

@@ -106,11 +106,25 @@ module hl_mimo #(
   wire [`HL_CTX_W-1:0]          vec_ctx;
   wire [`HL_YR_W-1:0]           vec_yr;
   wire [`HL_RGRP_W-1:0]         vec_rgrp;
+  wire [7:0]                    yt_sign;
   wire                          est_valid;
   wire [`HL_CTX_W-1:0]          est_ctx;
   wire [`HL_EST_U_W-1:0]        est_u;
   wire [`HL_EST_GL_W-1:0]       est_gl;
   wire [`HL_PERM_W-1:0]         est_perm;
+
+  // TREE SEARCH LIST
+  wire                          list_valid;
+  wire [`HL_CTX_W-1:0]          list_ctx;
+  wire [K_MAX-1:0]              list_live;
+  wire [K_MAX*`HL_MET_W-1:0]    list_metric;
+  wire [K_MAX*`HL_PATH_W-1:0]   list_path;
+  wire [`HL_SIGMA_W-1:0]        list_sigma;
+  wire [`HL_ISIG2_W-1:0]        list_isig2;
+  wire [`HL_PERM_W-1:0]         list_perm;
+  wire [3:0]                    list_gzero;
+
+  // LLR OUTPUT
   wire                          llr_valid;
   wire [`HL_CTX_W-1:0]          llr_ctx;
   wire [`HL_LLR_DATA_W-1:0]     llr_data;
@@ -303,6 +317,7 @@ module hl_mimo #(
       .vec_ctx_i   (vec_ctx),
       .vec_yr_i    (vec_yr),
       .vec_rgrp_i  (vec_rgrp),
+      .yt_sign_o   (yt_sign),
       .est_valid_o (est_valid),
       .est_ctx_o   (est_ctx),
       .est_u_o     (est_u),
@@ -311,18 +326,50 @@ module hl_mimo #(
       .ev_sat_rot_o(ev_sat_rot)
   );
 
-  hl_llr u_llr (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .est_valid_i (est_valid),
-      .est_ctx_i   (est_ctx),
-      .est_u_i     (est_u),
-      .est_gl_i    (est_gl),
-      .est_perm_i  (est_perm),
-      .llr_valid_o (llr_valid),
-      .llr_ctx_o   (llr_ctx),
-      .llr_data_o  (llr_data),
-      .ev_sat_llr_o(ev_sat_llr)
+  hl_kbest #(
+      .K_MAX(K_MAX)
+  ) u_kbest (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .vec_valid_i  (vec_valid),
+      .vec_ctx_i    (vec_ctx),
+      .vec_yr_i     (vec_yr),
+      .vec_rgrp_i   (vec_rgrp),
+      .yt_sign_i    (yt_sign),
+      .list_valid_o (list_valid),
+      .list_ctx_o   (list_ctx),
+      .list_live_o  (list_live),
+      .list_metric_o(list_metric),
+      .list_path_o  (list_path),
+      .list_sigma_o (list_sigma),
+      .list_isig2_o (list_isig2),
+      .list_perm_o  (list_perm),
+      .list_gzero_o (list_gzero)
+  );
+
+  hl_llr #(
+      .K_MAX(K_MAX)
+  ) u_llr (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .est_valid_i  (est_valid),
+      .est_ctx_i    (est_ctx),
+      .est_u_i      (est_u),
+      .est_gl_i     (est_gl),
+      .est_perm_i   (est_perm),
+      .list_valid_i (list_valid),
+      .list_ctx_i   (list_ctx),
+      .list_live_i  (list_live),
+      .list_metric_i(list_metric),
+      .list_path_i  (list_path),
+      .list_sigma_i (list_sigma),
+      .list_isig2_i (list_isig2),
+      .list_perm_i  (list_perm),
+      .list_gzero_i (list_gzero),
+      .llr_valid_o  (llr_valid),
+      .llr_ctx_o    (llr_ctx),
+      .llr_data_o   (llr_data),
+      .ev_sat_llr_o (ev_sat_llr)
   );
 
   hl_out u_out (

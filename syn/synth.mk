@@ -39,7 +39,7 @@ synth-unit:
 # A single yosys run of the whole design needs more memory than the machine
 # has, so each block is synthesized alone, the top and the hl_qrd glue with
 # the blocks as black boxes, and the netlists are joined for timing.
-SYN_BLOCKS = hl_csi hl_qrd_core hl_qrd_post hl_tbuf hl_rot hl_lin hl_llr hl_out hl_ctl
+SYN_BLOCKS = hl_csi hl_qrd_core hl_qrd_post hl_tbuf hl_rot hl_lin hl_kbest hl_llr hl_out hl_ctl
 SYN_NETLIST = $(CURDIR)/$(SYN_DIR)/results/asap7/$(1)/full/1_2_yosys.v
 SYN_FULL_LOG = $(SYN_DIR)/hl_mimo_full.log
 

@@ -21,8 +21,8 @@ module hl_out_checker #(
 );
 
   localparam int Depth = `HL_CREDITS;
-  localparam longint LinDeadline = 38;  // last cycle after admission for the LLR write
-  localparam longint TreeDeadline = 118;
+  localparam longint LinDeadline = `HL_T_WR_LIN;  // last cycle after admission for the LLR write
+  localparam longint TreeDeadline = `HL_T_WR_TREE;
 
   typedef struct {
     logic [`HL_SEQ_W-1:0]      seq;

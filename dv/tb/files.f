@@ -14,6 +14,9 @@ dv/checkers/hl_mimo_checker.sv
 dv/checkers/hl_out_checker.sv
 dv/checkers/hl_apb_checker.sv
 dv/checkers/hl_tbuf_checker.sv
+dv/checkers/hl_enum_checker.sv
+dv/checkers/hl_kbest_checker.sv
+dv/checkers/hl_llr_checker.sv
 dv/formal/hl_rot_admit_sva.sv
 dv/formal/hl_tbuf_sva.sv
 dv/formal/hl_out_sva.sv
