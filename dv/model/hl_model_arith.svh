@@ -11,11 +11,11 @@ endfunction
 function automatic int bit_length(longint x);
   longint m = (x < 0) ? -x : x;
   int n = 0;
-  while (m != 0) begin
-    m = m >> 1;
-    n++;
-  end
-  return n;
+  if (m < 0) return 64;
+  if (m == 0) return 0;
+  for (int step = 32; step > 0; step = step / 2)
+    if ((m >> (n + step)) != 0) n += step;
+  return n + 1;
 endfunction
 
 function automatic longint mul(longint a, longint b);

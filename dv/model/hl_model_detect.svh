@@ -94,24 +94,15 @@ function automatic void axis_llrs(longint u, int pam, longint gl, int clip, inou
   end
 endfunction
 
-// VECTOR DETECTION
-function automatic void detect_vector(input hl_record rec, input bit [127:0] ydata, input int nss,
-                                      input int nrx, input bit [1:0] det, input bit [11:0] modulation,
-                                      input bit [7:0] scale, input bit [6:0] clip,
-                                      output bit [`HL_LLR_DATA_W-1:0] lanes, output bit sat_in,
-                                      output bit sat_rot, output bit sat_llr);
-  longint yn_re[4], yn_im[4], yt_re[4], yt_im[4];
-  longint x_re[4], x_im[4], u_re[4], u_im[4], s_re[4], s_im[4];
-  longint gu[4], gl[4], a[4];
-  int     code[4], pam[4];
-  longint acc_re, acc_im, yr_re, yr_im, p_re, p_im;
-  int     lane = 0;
+// RECEIVE FRONT END
+function automatic void vector_front(input hl_record rec, input bit [127:0] ydata, input int nss, input int nrx,
+                                     output longint yr_re[4], output longint yr_im[4], output longint yt_re[4],
+                                     output longint yt_im[4], output bit sat_in, output bit sat_rot);
+  longint yn_re[4], yn_im[4];
+  longint acc_re, acc_im;
 
-  lanes = '0;
   sat_in = 1'b0;
   sat_rot = 1'b0;
-  sat_llr = 1'b0;
-  if (det != `HL_DET_MMSE && det != `HL_DET_SIC) range_error("detector not modelled");
 
   // INPUT AND NORMALIZATION
   for (int r = 0; r < 4; r++) begin
@@ -129,6 +120,12 @@ function automatic void detect_vector(input hl_record rec, input bit [127:0] yda
   end
 
   // ROTATION
+  for (int i = 0; i < 4; i++) begin
+    yr_re[i] = 0;
+    yr_im[i] = 0;
+    yt_re[i] = 0;
+    yt_im[i] = 0;
+  end
   for (int i = 0; i < nss; i++) begin
     acc_re = 0;
     acc_im = 0;
@@ -136,10 +133,75 @@ function automatic void detect_vector(input hl_record rec, input bit [127:0] yda
       acc_re += mul(rec.qh_re[i][r], yn_re[r]) - mul(rec.qh_im[i][r], yn_im[r]);
       acc_im += mul(rec.qh_re[i][r], yn_im[r]) + mul(rec.qh_im[i][r], yn_re[r]);
     end
-    yr_re = sat_flag(rnd(acc_re, 16), `HL_Y_W, sat_rot);
-    yr_im = sat_flag(rnd(acc_im, 16), `HL_Y_W, sat_rot);
-    yt_re[i] = sat_flag(rnd(mul(yr_re, rec.rinv[i]), 16), `HL_Y_W, sat_rot);
-    yt_im[i] = sat_flag(rnd(mul(yr_im, rec.rinv[i]), 16), `HL_Y_W, sat_rot);
+    yr_re[i] = sat_flag(rnd(acc_re, 16), `HL_Y_W, sat_rot);
+    yr_im[i] = sat_flag(rnd(acc_im, 16), `HL_Y_W, sat_rot);
+    yt_re[i] = sat_flag(rnd(mul(yr_re[i], rec.rinv[i]), 16), `HL_Y_W, sat_rot);
+    yt_im[i] = sat_flag(rnd(mul(yr_im[i], rec.rinv[i]), 16), `HL_Y_W, sat_rot);
+  end
+endfunction
+
+function automatic void mmse_estimate(input hl_record rec, input longint yt_re[4], input longint yt_im[4],
+                                      input int nss, output longint x_re[4], output longint x_im[4]);
+  longint acc_re, acc_im;
+  for (int i = 0; i < 4; i++) begin
+    x_re[i] = 0;
+    x_im[i] = 0;
+  end
+  for (int i = nss - 1; i >= 0; i--) begin
+    acc_re = 0;
+    acc_im = 0;
+    for (int j = i + 1; j < nss; j++) begin
+      acc_re += mul(rec.rtil_re[i][j], x_re[j]) - mul(rec.rtil_im[i][j], x_im[j]);
+      acc_im += mul(rec.rtil_re[i][j], x_im[j]) + mul(rec.rtil_im[i][j], x_re[j]);
+    end
+    x_re[i] = sat(yt_re[i] - rnd(acc_re, 16), `HL_X_W);
+    x_im[i] = sat(yt_im[i] - rnd(acc_im, 16), `HL_X_W);
+  end
+endfunction
+
+// Inputs of the tree search as hl_kbest sees them: yr and the MMSE signs.
+function automatic void tree_inputs(input hl_record rec, input bit [127:0] ydata, input int nss, input int nrx,
+                                    output longint yr_re[4], output longint yr_im[4], output bit [7:0] xsign);
+  longint yt_re[4], yt_im[4], x_re[4], x_im[4];
+  bit     sat_in, sat_rot;
+  vector_front(rec, ydata, nss, nrx, yr_re, yr_im, yt_re, yt_im, sat_in, sat_rot);
+  mmse_estimate(rec, yt_re, yt_im, nss, x_re, x_im);
+  xsign = '0;
+  for (int i = 0; i < nss; i++) begin
+    xsign[2*i] = (x_re[i] < 0);
+    xsign[2*i + 1] = (x_im[i] < 0);
+  end
+endfunction
+
+// VECTOR DETECTION
+function automatic void detect_vector(input hl_record rec, input bit [127:0] ydata, input int nss,
+                                      input int nrx, input bit [1:0] det, input bit [11:0] modulation,
+                                      input bit [7:0] scale, input bit [6:0] clip,
+                                      output bit [`HL_LLR_DATA_W-1:0] lanes, output bit sat_in,
+                                      output bit sat_rot, output bit sat_llr, input bit [1:0] ksel = 2'd0,
+                                      input bit presel = 1'b0);
+  longint yr_re[4], yr_im[4], yt_re[4], yt_im[4];
+  longint x_re[4], x_im[4], u_re[4], u_im[4], s_re[4], s_im[4];
+  longint gu[4], gl[4], a[4];
+  int     code[4], pam[4];
+  longint acc_re, acc_im, p_re, p_im;
+  int     lane = 0;
+
+  lanes = '0;
+  sat_llr = 1'b0;
+  if (det == 2'd3) range_error("detector code 3");
+  vector_front(rec, ydata, nss, nrx, yr_re, yr_im, yt_re, yt_im, sat_in, sat_rot);
+
+  // TREE SEARCH
+  if (det == `HL_DET_KBEST) begin
+    longint metric[$];
+    int     path_m_i[$][4], path_m_q[$][4];
+    bit [7:0] xsign;
+    tree_inputs(rec, ydata, nss, nrx, yr_re, yr_im, xsign);
+    tree_list(rec, yr_re, yr_im, nss, modulation, 4 * (int'(ksel) + 1), presel, xsign, metric, path_m_i,
+              path_m_q);
+    tree_llrs(rec, nss, modulation, scale, clip, metric, path_m_i, path_m_q, lanes, sat_llr);
+    return;
   end
 
   // PER-STREAM CONSTANTS
@@ -154,10 +216,11 @@ function automatic void detect_vector(input hl_record rec, input bit [127:0] yda
   end
 
   // BACK SUBSTITUTION AND DECISIONS
+  if (det == `HL_DET_MMSE) mmse_estimate(rec, yt_re, yt_im, nss, x_re, x_im);
   for (int i = nss - 1; i >= 0; i--) begin
-    acc_re = 0;
-    acc_im = 0;
     if (det == `HL_DET_SIC) begin
+      acc_re = 0;
+      acc_im = 0;
       for (int j = i + 1; j < nss; j++) begin
         p_re = sat(rnd(mul(rec.rtil_re[i][j], a[j]), 16), `HL_X_W);
         p_im = sat(rnd(mul(rec.rtil_im[i][j], a[j]), 16), `HL_X_W);
@@ -166,13 +229,6 @@ function automatic void detect_vector(input hl_record rec, input bit [127:0] yda
       end
       x_re[i] = sat(yt_re[i] - acc_re, `HL_X_W);
       x_im[i] = sat(yt_im[i] - acc_im, `HL_X_W);
-    end else begin
-      for (int j = i + 1; j < nss; j++) begin
-        acc_re += mul(rec.rtil_re[i][j], x_re[j]) - mul(rec.rtil_im[i][j], x_im[j]);
-        acc_im += mul(rec.rtil_re[i][j], x_im[j]) + mul(rec.rtil_im[i][j], x_re[j]);
-      end
-      x_re[i] = sat(yt_re[i] - rnd(acc_re, 16), `HL_X_W);
-      x_im[i] = sat(yt_im[i] - rnd(acc_im, 16), `HL_X_W);
     end
     u_re[i] = sat(rnd(mul(x_re[i], gu[i]), 22), `HL_U_W);
     u_im[i] = sat(rnd(mul(x_im[i], gu[i]), 22), `HL_U_W);

@@ -5,6 +5,7 @@ package hl_model_pkg;
 `include "hl_model_arith.svh"
 `include "hl_model_record.svh"
 `include "hl_model_detect.svh"
+`include "hl_model_tree.svh"
 
   typedef enum int {
     BANK_FREE     = 0,
@@ -45,6 +46,7 @@ package hl_model_pkg;
 
   class hl_model;
     int bank_tones;
+    int k_max;
     int inconsistencies;      // transfers that no legal bank state explains
     bit quiet;                // no message on an inconsistency
 
@@ -84,8 +86,9 @@ package hl_model_pkg;
     bit [`HL_LLR_TUSER_W-1:0] exp_user[$];
     bit                       exp_last[$];
 
-    function new(int bank_tones = 2048);
+    function new(int bank_tones = 2048, int k_max = 16);
       this.bank_tones = bank_tones;
+      this.k_max = k_max;
       inconsistencies = 0;
       banks[0] = new();
       banks[1] = new();
@@ -318,7 +321,7 @@ package hl_model_pkg;
         bit sat_in, sat_rot, sat_llr;
         rec.unpack(banks[bank].q[tone], banks[bank].r[tone]);
         detect_vector(rec, data, banks[bank].nss, banks[bank].nrx, act_mode[1:0], act_modulation,
-                      act_llr[7:0], act_llr[14:8], lanes, sat_in, sat_rot, sat_llr);
+                      act_llr[7:0], act_llr[14:8], lanes, sat_in, sat_rot, sat_llr, act_mode[3:2], act_mode[4]);
         error = 1'b0;
         if (sat_in) count(CNT_SAT_IN);
         if (sat_rot) count(CNT_SAT_ROT);
@@ -375,7 +378,7 @@ package hl_model_pkg;
 
     function bit [31:0] config_word();
       int log2_tones = log2_int(bank_tones);
-      return {16'd0, 5'(log2_tones), 5'd16, 3'd4, 3'd4};
+      return {16'd0, 5'(log2_tones), 5'(k_max), 3'd4, 3'd4};
     endfunction
 
     static function bit [31:0] merge(bit [31:0] old, bit [31:0] data, bit [3:0] strb);
@@ -396,7 +399,7 @@ package hl_model_pkg;
         end
         `HL_REG_MODE: begin
           word = merge({27'd0, mode_reg}, data, strb);
-          if (armed || word[1:0] == 2'd3 || word[1:0] == `HL_DET_KBEST) slverr = 1'b1;
+          if (armed || word[1:0] == 2'd3 || 4 * (int'(word[3:2]) + 1) > k_max) slverr = 1'b1;
           else mode_reg = word[4:0];
         end
         `HL_REG_MODULATION: begin
@@ -457,7 +460,7 @@ package hl_model_pkg;
     // RECORD ACCESS FOR UNIT TESTS
     function void qr_record(input bit [511:0] h_norm, input bit [16:0] sigma, input bit [3:0] exp_value,
                             input int nss, input bit clamp, output bit [579:0] qgrp,
-                            output bit [853:0] rgrp);
+                            output bit [`HL_RGRP_W-1:0] rgrp);
       hl_qr_work qr = new();
       hl_record rec = new();
       qr.run(h_norm, longint'(sigma), nss);

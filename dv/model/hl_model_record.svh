@@ -144,6 +144,7 @@ class hl_record;
   longint rdiag[4], rinv[4];
   bit     rank[4];
   longint rtil_re[4][4], rtil_im[4][4];
+  longint roff_re[4][4], roff_im[4][4];
   longint sinr_m[4], unb_m[4], sinr_s[4], unb_s[4];
   longint isig2;
   longint sigma;
@@ -187,9 +188,13 @@ class hl_record;
       for (int j = 0; j < 4; j++) begin
         rtil_re[i][j] = 0;
         rtil_im[i][j] = 0;
+        roff_re[i][j] = 0;
+        roff_im[i][j] = 0;
         if (j > i) begin
           rr = sat(rnd(qr.ar[i][perm[j]], 6), `HL_R_W);
           ri = sat(rnd(qr.ai[i][perm[j]], 6), `HL_R_W);
+          roff_re[i][j] = sat(rnd(qr.ar[i][perm[j]], 6), `HL_ROFF_W);
+          roff_im[i][j] = sat(rnd(qr.ai[i][perm[j]], 6), `HL_ROFF_W);
           rtil_re[i][j] = sat(rnd(mul(rr, rinv[i]), 16), `HL_R_W);
           rtil_im[i][j] = sat(rnd(mul(ri, rinv[i]), 16), `HL_R_W);
         end
@@ -257,6 +262,8 @@ class hl_record;
       for (int j = i + 1; j < 4; j++) begin
         g[`HL_RGRP_RTIL_LSB + 40*n +: 20] = 20'(rtil_re[i][j]);
         g[`HL_RGRP_RTIL_LSB + 40*n + 20 +: 20] = 20'(rtil_im[i][j]);
+        g[`HL_RGRP_ROFF_LSB + 38*n +: 19] = 19'(roff_re[i][j]);
+        g[`HL_RGRP_ROFF_LSB + 38*n + 19 +: 19] = 19'(roff_im[i][j]);
         n++;
       end
     g[`HL_RGRP_ISIG2_LSB +: 24] = 24'(isig2);
@@ -285,12 +292,16 @@ class hl_record;
       for (int j = 0; j < 4; j++) begin
         rtil_re[i][j] = 0;
         rtil_im[i][j] = 0;
+        roff_re[i][j] = 0;
+        roff_im[i][j] = 0;
       end
     end
     for (int i = 0; i < 4; i++)
       for (int j = i + 1; j < 4; j++) begin
         rtil_re[i][j] = longint'($signed(g[`HL_RGRP_RTIL_LSB + 40*n +: 20]));
         rtil_im[i][j] = longint'($signed(g[`HL_RGRP_RTIL_LSB + 40*n + 20 +: 20]));
+        roff_re[i][j] = longint'($signed(g[`HL_RGRP_ROFF_LSB + 38*n +: 19]));
+        roff_im[i][j] = longint'($signed(g[`HL_RGRP_ROFF_LSB + 38*n + 19 +: 19]));
         n++;
       end
     isig2 = longint'(g[`HL_RGRP_ISIG2_LSB +: 24]);

@@ -194,6 +194,8 @@ def record(h_norm, sigma, e, nss, clamp):
         for j in range(i + 1, 4):
             g |= (rtil[i, j][0] & 0xFFFFF) << (80 + 40 * pair)
             g |= (rtil[i, j][1] & 0xFFFFF) << (80 + 40 * pair + 20)
+            for part in range(2):
+                g |= (sat(rnd(a[i][perm[j]][part], 6), 19) & 0x7FFFF) << (854 + 38 * pair + 19 * part)
             pair += 1
     g |= rcp(40, sigma * sigma, 24) << 800
     g |= sigma << 824
@@ -210,7 +212,7 @@ def llr(u, pam, b, gl, clip):
     return max(-clip, min(clip, v)), abs(v) > clip
 
 
-def detect(nss, nrx, det, modulation, scale, clip, q, g, y):
+def detect(nss, nrx, det, modulation, scale, clip, q, g, y, ksel=0, presel=0):
     flags = [0, 0, 0]
 
     def satr(x, w):
@@ -237,12 +239,12 @@ def detect(nss, nrx, det, modulation, scale, clip, q, g, y):
             pair += 1
     base_sinr, base_unb = (608, 704) if det == 1 else (416, 512)
 
-    yt, code, gu, gl = [], [], [], []
+    yr, yt, code, gu, gl = [], [], [], [], []
     for i in range(nss):
         re = sum(qh[i][r][0] * yn[r][0] - qh[i][r][1] * yn[r][1] for r in range(4))
         im = sum(qh[i][r][0] * yn[r][1] + qh[i][r][1] * yn[r][0] for r in range(4))
-        yr = (satr(rnd(re, 16), 20), satr(rnd(im, 16), 20))
-        yt.append((satr(rnd(yr[0] * rinv[i], 16), 20), satr(rnd(yr[1] * rinv[i], 16), 20)))
+        yr.append((satr(rnd(re, 16), 20), satr(rnd(im, 16), 20)))
+        yt.append((satr(rnd(yr[i][0] * rinv[i], 16), 20), satr(rnd(yr[i][1] * rinv[i], 16), 20)))
         code.append((modulation >> (3 * perm[i])) & 7)
         gu.append(usat(rnd(field(g, base_unb + 24 * i, 24) * CONST_IA[code[i]], 10), 26))
         gl.append(usat(rnd(field(g, base_sinr + 24 * i, 24) * CONST_A2[code[i]] * scale, 22), 24))
@@ -265,6 +267,15 @@ def detect(nss, nrx, det, modulation, scale, clip, q, g, y):
         decision = [min(pam - 1, max(-(pam - 1), 2 * (u[i][part] >> 11) + 1)) for part in range(2)]
         s[i] = (decision[0], 0 if code[i] == 0 else decision[1])
 
+    if det == 2:
+        xsign = 0
+        for i in range(nss):
+            xsign |= int(x[i][0] < 0) << (2 * i) | int(x[i][1] < 0) << (2 * i + 1)
+        found = tree_search(g, nss, modulation, 4 * (ksel + 1), presel, xsign, yr)
+        word, clipped = list_llrs(g, nss, modulation, scale, clip, found)
+        flags[2] = clipped
+        return word, flags
+
     lanes = []
     for stream in range(nss):
         i = perm.index(stream)
@@ -280,13 +291,133 @@ def detect(nss, nrx, det, modulation, scale, clip, q, g, y):
     return word, flags
 
 
+# K-BEST SEARCH
+def level(m, pam):
+    return 2 * m - pam + 1
+
+
+def term(bp, g, lev):
+    d = min(abs(bp - g * lev), 1 << 15)
+    return rnd(d * d, 8)
+
+
+def ranks(bp, g, levels):
+    order = sorted(levels, key=lambda lev: (abs(bp - g * lev), lev))
+    return {lev: n for n, lev in enumerate(order)}
+
+
+def children(b_re, b_im, g, code, presel, q_re, q_im, count):
+    pam = PAM[code]
+    levels = [level(m, pam) for m in range(pam)]
+    q_levels = [0] if code == 0 else levels
+    rank_i, rank_q = ranks(b_re, g, levels), ranks(b_im, g, q_levels)
+    found = []
+    for li in levels:
+        for lq in q_levels:
+            if not presel or code == 0 or (li < 0) == bool(q_re):
+                rect = 0
+            elif (lq < 0) == bool(q_im):
+                rect = 1
+            else:
+                continue
+            found.append((term(b_re, g, li) + term(b_im, g, lq), rect, rank_i[li], rank_q[lq],
+                          (li + pam - 1) // 2, 0 if code == 0 else (lq + pam - 1) // 2))
+    found.sort()
+    return [(f[0], f[4], f[5]) for f in found[:count]]
+
+
+def record_fields(g):
+    rdiag = [field(g, 20 * i, 20) for i in range(4)]
+    perm = [field(g, 841 + 2 * i, 2) for i in range(4)]
+    roff = {}
+    pair = 0
+    for i in range(4):
+        for j in range(i + 1, 4):
+            roff[i, j] = (field(g, 854 + 38 * pair, 19, True), field(g, 873 + 38 * pair, 19, True))
+            pair += 1
+    return rdiag, perm, roff, field(g, 824, 17), field(g, 800, 24)
+
+
+def tree_search(g, nss, modulation, k, presel, xsign, yr):
+    rdiag, perm, roff, _, _ = record_fields(g)
+    code = [(modulation >> (3 * perm[i])) & 7 for i in range(4)]
+    half = [rnd(rdiag[i] * CONST_A[code[i]], 20) for i in range(4)]
+
+    def point(i, mi, mq):
+        return level(mi, PAM[code[i]]), 0 if code[i] == 0 else level(mq, PAM[code[i]])
+
+    found = [(0, {})]
+    for lvl in range(nss - 1, -1, -1):
+        grown = []
+        for parent, (metric, path) in enumerate(found):
+            re, im = yr[lvl]
+            for j in range(lvl + 1, nss):
+                pr, pi = (rnd(roff[lvl, j][part] * CONST_A[code[j]], 16) for part in range(2))
+                sr, si = point(j, *path[j])
+                re -= pr * sr - pi * si
+                im -= pr * si + pi * sr
+            b_re, b_im = sat(rnd(re, 4), 20), sat(rnd(im, 4), 20)
+            best = children(b_re, b_im, half[lvl], code[lvl], presel and lvl == nss - 1, xsign >> (2 * lvl) & 1,
+                            xsign >> (2 * lvl + 1) & 1, k if lvl == nss - 1 else 4)
+            for rank, (p, mi, mq) in enumerate(best):
+                grown.append((metric + p, parent, rank, {**path, lvl: (mi, mq)}))
+        grown.sort(key=lambda c: c[:3])
+        found = [(c[0], c[3]) for c in grown[:k]]
+    return found
+
+
+def list_llrs(g, nss, modulation, scale, clip, found):
+    rdiag, perm, _, sigma, isig2 = record_fields(g)
+    code = [(modulation >> (3 * perm[i])) & 7 for i in range(4)]
+    half = [rnd(rdiag[i] * CONST_A[code[i]], 20) for i in range(4)]
+    bias = [rnd(sigma * sigma * CONST_A2[code[i]], 32) for i in range(4)]
+    corrected = []
+    for metric, path in found:
+        total = 0
+        for i in range(nss):
+            li = level(path[i][0], PAM[code[i]])
+            lq = 0 if code[i] == 0 else level(path[i][1], PAM[code[i]])
+            total += bias[i] * (li * li + lq * lq)
+        corrected.append((metric - rnd(total, 8), path))
+    gt = usat(rnd(isig2 * scale, 4), 24)
+    clipped = 0
+    word, lane = 0, 0
+    for stream in range(nss):
+        i = perm.index(stream)
+        pam = PAM[code[i]]
+        for axis in range(1 if code[i] == 0 else 2):
+            for b in range(int(math.log2(pam)) - 1, -1, -1):
+                sets = ([], [])
+                for metric, path in corrected:
+                    m = path[i][axis]
+                    sets[((m ^ (m >> 1)) >> b) & 1].append(metric)
+                if half[i] == 0:
+                    value = 0
+                elif sets[0] and sets[1]:
+                    v = rnd((min(sets[1]) - min(sets[0])) * gt, 24)
+                    clipped |= abs(v) > clip
+                    value = max(-clip, min(clip, v))
+                else:
+                    value = clip if sets[0] else -clip
+                word |= (value & 0xFF) << (8 * lane)
+                lane += 1
+    return word, int(clipped)
+
+
+def show(value):
+    if isinstance(value, tuple) and all(isinstance(v, int) for v in value):
+        return tuple(hex(v) if v > 9 else v for v in value)
+    return value
+
+
 def main():
     path = os.path.join(sys.argv[1], "model_vectors.txt")
     if not os.path.exists(path):
         print("post.py: %s missing" % path)
         return 1
-    counts = {"N": 0, "Q": 0, "D": 0}
+    counts = {"N": 0, "Q": 0, "D": 0, "T": 0, "C": 0}
     mismatches = 0
+    tree_vectors, entries = 0, 0
     for line in open(path):
         f = line.split()
         if not f:
@@ -301,22 +432,43 @@ def main():
             nss, sigma, e, clamp, h_norm = int(f[1]), int(f[2]), int(f[3]), int(f[4]), int(f[5], 16)
             want = record(h_norm, sigma, e, nss, clamp)
             got = (int(f[6], 16), int(f[7], 16))
-        else:
-            nss, nrx, det = int(f[1]), int(f[2]), int(f[3])
-            modulation, scale, clip = int(f[4], 16), int(f[5], 16), int(f[6], 16)
-            q, g, y = int(f[7], 16), int(f[8], 16), int(f[9], 16)
-            word, flags = detect(nss, nrx, det, modulation, scale, clip, q, g, y)
+        elif kind == "D":
+            nss, nrx, det, ksel, presel = (int(v) for v in f[1:6])
+            modulation, scale, clip = int(f[6], 16), int(f[7], 16), int(f[8], 16)
+            q, g, y = int(f[9], 16), int(f[10], 16), int(f[11], 16)
+            word, flags = detect(nss, nrx, det, modulation, scale, clip, q, g, y, ksel, presel)
             want = (word, flags[0], flags[1], int(flags[2]))
-            got = (int(f[10], 16), int(f[11]), int(f[12]), int(f[13]))
+            got = (int(f[12], 16), int(f[13]), int(f[14]), int(f[15]))
+            tree_vectors += det == 2
+        elif kind == "T":
+            nss, modulation, k, presel = int(f[1]), int(f[2], 16), int(f[3]), int(f[4])
+            xsign, scale, clip, g = int(f[5], 16), int(f[6], 16), int(f[7], 16), int(f[8], 16)
+            yr = [(int(f[9 + 2 * i]), int(f[10 + 2 * i])) for i in range(4)]
+            lanes, clipped, size = int(f[17], 16), int(f[18]), int(f[19])
+            listed = []
+            for entry in f[20:20 + size]:
+                v = [int(x) for x in entry.split(":")]
+                listed.append((v[0], {i: (v[1 + 2 * i], v[2 + 2 * i]) for i in range(nss)}))
+            searched = tree_search(g, nss, modulation, k, presel, xsign, yr)
+            want = ([(m, sorted(p.items())) for m, p in searched], list_llrs(g, nss, modulation, scale, clip, listed))
+            got = ([(m, sorted(p.items())) for m, p in listed], (lanes, clipped))
+            entries += size
+        else:
+            b_re, b_im, g, code, presel, q_re, q_im, count, size = (int(v) for v in f[1:10])
+            want = children(b_re, b_im, g, code, presel, q_re, q_im, count)
+            got = [tuple(int(x) for x in entry.split(":")) for entry in f[10:10 + size]]
+            if len(got) != size or len(f) != 10 + size:
+                got = None
         if want != got:
             mismatches += 1
             if mismatches <= 10:
                 print("MISMATCH %s line %d" % (kind, sum(counts.values())))
-                print("  model  %s" % (tuple(hex(v) if v > 9 else v for v in got),))
-                print("  python %s" % (tuple(hex(v) if v > 9 else v for v in want),))
-    print("post.py: %d normalizations, %d records, %d vectors, %d mismatches"
-          % (counts["N"], counts["Q"], counts["D"], mismatches))
-    if counts["N"] == 0 or counts["Q"] == 0 or counts["D"] == 0:
+                print("  model  %s" % (show(got),))
+                print("  python %s" % (show(want),))
+    print("post.py: %d normalizations, %d records, %d vectors (%d tree), %d lists with %d entries, "
+          "%d child orders, %d mismatches" % (counts["N"], counts["Q"], counts["D"], tree_vectors, counts["T"],
+                                             entries, counts["C"], mismatches))
+    if min(counts.values()) == 0 or tree_vectors == 0:
         return 1
     return 1 if mismatches else 0
 

@@ -177,7 +177,7 @@ module tb_model;
     int perm_want[4] = '{0, 2, 1, 3};
     bit [511:0] h = '0;
     bit [579:0] q;
-    bit [853:0] g;
+    bit [`HL_RGRP_W-1:0] g;
     int n = 0;
 
     for (int c = 0; c < 4; c++) h[(4*c + c)*32 +: 16] = 16'(diag[c]);
@@ -306,8 +306,19 @@ module tb_model;
     check_eq(err, 1, "unaligned read");
 
     check_eq(wr(m, `HL_REG_MODE, 3), 1, "DET 3 illegal");
-    check_eq(wr(m, `HL_REG_MODE, 2), 1, "DET 2 refused");
     check_eq(rd(m, `HL_REG_MODE), 0, "MODE unchanged");
+    check_eq(wr(m, `HL_REG_MODE, 32'h1E), 0, "K-best with K 16 under K_MAX 16");
+    check_eq(rd(m, `HL_REG_MODE), 5'h1E, "K-best mode read");
+    check_eq(wr(m, `HL_REG_MODE, 0), 0, "MODE back to MMSE");
+    begin
+      hl_model narrow = new(256, 8);
+      check_eq(rd(narrow, `HL_REG_CONFIG), (8 << 11) | (8 << 6) | (4 << 3) | 4, "CONFIG K_MAX 8");
+      check_eq(wr(narrow, `HL_REG_MODE, 32'h06), 0, "K 8 under K_MAX 8");
+      check_eq(wr(narrow, `HL_REG_MODE, 32'h0A), 1, "K 12 above K_MAX 8");
+      check_eq(wr(narrow, `HL_REG_MODE, 32'h18), 1, "KSEL checked under MMSE");
+      check_eq(wr(narrow, `HL_REG_MODE, 32'h10, 4'b0000), 0, "no strobes keep a legal KSEL");
+      check_eq(rd(narrow, `HL_REG_MODE), 5'h06, "MODE kept after refusals");
+    end
     check_eq(wr(m, `HL_REG_MODE, 32'hFFFF_FF1D), 0, "MODE write");
     check_eq(rd(m, `HL_REG_MODE), 5'h1D, "MODE reserved bits");
     check_eq(wr(m, `HL_REG_MODE, 32'h0000_0002, 4'b0000), 0, "MODE write without strobes");
@@ -533,7 +544,7 @@ module tb_model;
       bit [16:0]  sigma;
       bit         clamp;
       bit [579:0] q;
-      bit [853:0] g;
+      bit [`HL_RGRP_W-1:0] g;
       int         nss = 1 + $urandom_range(0, 3);
       int         nrx = 1 + $urandom_range(0, 3);
       int         amp = (t % 7 == 0) ? 400 : 32767;
@@ -585,20 +596,192 @@ module tb_model;
     check($sqrt(worst_q) < 1.0 / 4096.0, "reconstruction within 2^-12 with record qh");
   endtask
 
+  // TREE SEARCH AGAINST EXHAUSTIVE SEARCH
+  function automatic hl_record random_record(int nss, int nrx, bit [16:0] sigma);
+    hl_model    m = new();
+    hl_record   rec = new();
+    bit [511:0] h_raw, h_norm;
+    bit [3:0]   e;
+    bit [16:0]  unused_sigma;
+    bit         clamp;
+    bit [579:0] q;
+    bit [`HL_RGRP_W-1:0] g;
+    for (int k = 0; k < 32; k++) h_raw[16*k +: 16] = 16'($urandom_range(0, 40000) - 20000);
+    m.tone_normalize(h_raw, 16'h0001, nss, nrx, h_norm, e, unused_sigma, clamp);
+    m.qr_record(h_norm, sigma, e, nss, 1'b0, q, g);
+    rec.unpack(q, g);
+    return rec;
+  endfunction
+
+  function automatic int stream_code(hl_record rec, bit [11:0] modulation, int i);
+    return int'(modulation[3*rec.perm[i] +: 3]);
+  endfunction
+
+  // yr near the lattice point of the given symbols, with a little noise
+  function automatic void lattice_yr(hl_record rec, bit [11:0] modulation, int nss, int mi[4], int mq[4],
+                                     int noise, output longint yr_re[4], output longint yr_im[4]);
+    for (int l = 0; l < 4; l++) begin
+      yr_re[l] = 0;
+      yr_im[l] = 0;
+    end
+    for (int l = 0; l < nss; l++) begin
+      longint acc_re = 0, acc_im = 0;
+      for (int j = l; j < nss; j++) begin
+        int     code = stream_code(rec, modulation, j);
+        int     pam = pam_size(code);
+        longint s_re = 2 * mi[j] - pam + 1;
+        longint s_im = (code == 0) ? 0 : 2 * mq[j] - pam + 1;
+        longint r_re = (j == l) ? rec.rdiag[l] : rec.roff_re[l][j];
+        longint r_im = (j == l) ? 0 : rec.roff_im[l][j];
+        acc_re += (r_re * s_re - r_im * s_im) * const_a(code);
+        acc_im += (r_re * s_im + r_im * s_re) * const_a(code);
+      end
+      yr_re[l] = sat(rnd(acc_re, 16) + $urandom_range(0, 2 * noise) - noise, 20);
+      yr_im[l] = sat(rnd(acc_im, 16) + $urandom_range(0, 2 * noise) - noise, 20);
+    end
+  endfunction
+
+  // Metric of one complete path, summed level by level.
+  function automatic longint full_metric(hl_record rec, longint yr_re[4], longint yr_im[4], int nss,
+                                         bit [11:0] modulation, int mi[4], int mq[4]);
+    longint total = 0;
+    for (int l = nss - 1; l >= 0; l--) begin
+      int     code = stream_code(rec, modulation, l);
+      int     pam = pam_size(code);
+      longint g = rnd(rec.rdiag[l] * const_a(code), 20);
+      longint acc_re = 0, acc_im = 0, b_re, b_im;
+      for (int j = l + 1; j < nss; j++) begin
+        int     cj = stream_code(rec, modulation, j);
+        longint p_re = rnd(rec.roff_re[l][j] * const_a(cj), 16);
+        longint p_im = rnd(rec.roff_im[l][j] * const_a(cj), 16);
+        longint s_re = 2 * mi[j] - pam_size(cj) + 1;
+        longint s_im = (cj == 0) ? 0 : 2 * mq[j] - pam_size(cj) + 1;
+        acc_re += p_re * s_re - p_im * s_im;
+        acc_im += p_re * s_im + p_im * s_re;
+      end
+      b_re = sat(rnd(yr_re[l] - acc_re, 4), 20);
+      b_im = sat(rnd(yr_im[l] - acc_im, 4), 20);
+      total += tree_term(b_re, g, 2 * mi[l] - pam + 1);
+      total += tree_term(b_im, g, (code == 0) ? 0 : 2 * mq[l] - pam + 1);
+    end
+    return total;
+  endfunction
+
+  task automatic test_tree_exhaustive(int trials);
+    int shapes = 0, entries = 0;
+    for (int t = 0; t < trials; t++) begin
+      int         shape = t % 6;
+      int         nss, k;
+      bit         presel;
+      bit [11:0]  modulation = 12'o1111;
+      bit [7:0]   xsign = 8'($urandom);
+      hl_record   rec;
+      longint     yr_re[4], yr_im[4];
+      int         sent_i[4], sent_q[4];
+      longint     metric[$];
+      int         path_i[$][4], path_q[$][4];
+      longint     want[string];
+      int         seen[string];
+      int         paths;
+
+      want.delete();
+      seen.delete();
+      paths = 1;
+
+      // shapes whose every path fits in the list
+      case (shape)
+        0: begin nss = 2; k = 16; presel = 0; modulation = 12'o0011; end
+        1: begin nss = 1; k = 16; presel = 0; modulation = 12'o0002; end
+        2: begin nss = 2; k = 8;  presel = 0; modulation = 12'o0010; end
+        3: begin nss = 3; k = 8;  presel = 0; modulation = 12'o0000; end
+        4: begin nss = 2; k = 12; presel = 1; modulation = 12'o0011; end
+        default: begin nss = 4; k = 16; presel = 0; modulation = 12'o0000; end
+      endcase
+      rec = random_record(nss, 4, 17'($urandom_range(0, 20000)));
+      for (int i = 0; i < 4; i++) begin
+        int pam = pam_size(stream_code(rec, modulation, i));
+        sent_i[i] = $urandom_range(0, pam - 1);
+        sent_q[i] = (stream_code(rec, modulation, i) == 0) ? 0 : $urandom_range(0, pam - 1);
+      end
+      if (t % 2 == 0) lattice_yr(rec, modulation, nss, sent_i, sent_q, 3000, yr_re, yr_im);
+      else
+        for (int i = 0; i < 4; i++) begin
+          yr_re[i] = (i < nss) ? $urandom_range(0, 400000) - 200000 : 0;
+          yr_im[i] = (i < nss) ? $urandom_range(0, 400000) - 200000 : 0;
+        end
+      tree_list(rec, yr_re, yr_im, nss, modulation, k, presel, xsign, metric, path_i, path_q);
+
+      // every kept path by brute force
+      for (int i = 0; i < nss; i++) begin
+        int code = stream_code(rec, modulation, i);
+        paths *= (code == 0) ? 2 : ((presel && i == nss - 1) ? 3 : 4) * (pam_size(code) / 2) * (pam_size(code) / 2);
+      end
+      for (int n = 0; n < (1 << (4 * nss)); n++) begin
+        int  mi[4] = '{0, 0, 0, 0}, mq[4] = '{0, 0, 0, 0};
+        bit  ok = 1;
+        string key = "";
+        for (int i = 0; i < nss; i++) begin
+          int code = stream_code(rec, modulation, i);
+          int pam = pam_size(code);
+          mi[i] = (n >> (4 * i)) & 3;
+          mq[i] = (n >> (4 * i + 2)) & 3;
+          if (mi[i] >= pam || mq[i] >= ((code == 0) ? 1 : pam)) ok = 0;
+          else if (presel && i == nss - 1 && code != 0 && ((mi[i] < pam / 2) != xsign[2*i]) &&
+                   ((mq[i] < pam / 2) != xsign[2*i + 1]))
+            ok = 0;
+          key = {key, $sformatf("%0d.%0d ", mi[i], mq[i])};
+        end
+        if (ok) want[key] = full_metric(rec, yr_re, yr_im, nss, modulation, mi, mq);
+      end
+      check_eq(want.num(), paths, $sformatf("tree shape %0d path count", shape));
+      check_eq(metric.size(), paths, $sformatf("tree shape %0d list holds every path", shape));
+
+      // list is the sorted set of all paths
+      for (int e = 0; e < metric.size(); e++) begin
+        string key = "";
+        for (int i = 0; i < nss; i++) key = {key, $sformatf("%0d.%0d ", path_i[e][i], path_q[e][i])};
+        check(want.exists(key), $sformatf("tree shape %0d entry %0d path %s is a kept path", shape, e, key));
+        if (want.exists(key)) check_eq(metric[e], want[key], $sformatf("tree shape %0d entry %0d metric", shape, e));
+        check(!seen.exists(key), $sformatf("tree shape %0d path %s listed once", shape, key));
+        seen[key] = 1;
+        if (e > 0) check(metric[e] >= metric[e - 1], $sformatf("tree shape %0d entry %0d in order", shape, e));
+        entries++;
+      end
+
+      // both hypotheses of every bit
+      for (int i = 0; i < nss; i++) begin
+        int code = stream_code(rec, modulation, i);
+        int pam = pam_size(code);
+        for (int axis = 0; axis < ((code == 0) ? 1 : 2); axis++)
+          for (int b = 0; b < log2_int(pam); b++) begin
+            bit has[2] = '{0, 0};
+            for (int e = 0; e < metric.size(); e++) has[tree_label_bit(axis ? path_q[e][i] : path_i[e][i], b)] = 1;
+            check(has[0] && has[1], $sformatf("tree shape %0d stream %0d axis %0d bit %0d both hypotheses",
+                                              shape, i, axis, b));
+          end
+      end
+      shapes++;
+    end
+    $display("tree exhaustive: %0d lists, %0d entries", shapes, entries);
+  endtask
+
   // END TO END HARD DECISIONS
   task automatic test_end_to_end(int trials);
     hl_model m = new();
     int pam_of[7] = '{2, 2, 4, 8, 16, 32, 64};
     real a_of[7] = '{1.0, 0.7071068, 0.3162278, 0.1543033, 0.0766965, 0.0382920, 0.0191390};
-    int bit_errors = 0, zero_llrs = 0, total = 0;
+    int bit_errors = 0, zero_llrs = 0, total = 0, tree_heads = 0;
 
     for (int t = 0; t < trials; t++) begin
       int nss = 1 + (t % 4);
       int nrx = nss + $urandom_range(0, 4 - nss);
-      int det = (t / 4) % 2;
+      int det = (t / 4) % 3;
+      bit [1:0] ksel = 2'($urandom_range(0, 3));
+      bit presel = 1'($urandom_range(0, 1));
       int code[4];
       bit [11:0] modulation = 0;
       real hr[4][4], hi[4][4];
+      bit [511:0] h_raw;
       int  sym_re[4], sym_im[4];
       int  re[4], im[4];
       bit [383:0] d;
@@ -611,7 +794,7 @@ module tb_model;
         code[s] = $urandom_range(0, 6);
         modulation[3*s +: 3] = 3'(code[s]);
       end
-      void'(wr(m, `HL_REG_MODE, det));
+      void'(wr(m, `HL_REG_MODE, {presel, ksel, 2'(det)}));
       void'(wr(m, `HL_REG_MODULATION, modulation));
       void'(wr(m, `HL_REG_CTRL, 1));
 
@@ -626,6 +809,7 @@ module tb_model;
           re[r] = $rtoi(hr[r][c] * 32768.0);
           im[r] = $rtoi(hi[r][c] * 32768.0);
         end
+        h_raw[128*c +: 128] = lanes4(re, im);
         m.csi_beat(lanes4(re, im), csi_user(7, {4'd15, 12'd64}, nss, nrx, 2, 0), c == nss - 1,
                    (c == 0) ? bank_reg(0, 0, 0, 0) : bank_reg(1, 2, 0, 0));
       end
@@ -637,9 +821,13 @@ module tb_model;
         sym_im[s] = (code[s] == 0) ? 0 : 2 * $urandom_range(0, p - 1) - p + 1;
       end
       for (int r = 0; r < 4; r++) begin
-        real yr = 0.0, yi = 0.0;
+        real yr, yi;
+        yr = 0.0;
+        yi = 0.0;
         for (int s = 0; s < nss; s++) begin
-          real xr = a_of[code[s]] * sym_re[s], xi = a_of[code[s]] * sym_im[s];
+          real xr, xi;
+          xr = a_of[code[s]] * sym_re[s];
+          xi = a_of[code[s]] * sym_im[s];
           yr += hr[r][s] * xr - hi[r][s] * xi;
           yi += hr[r][s] * xi + hi[r][s] * xr;
         end
@@ -650,7 +838,39 @@ module tb_model;
       m.rx_beat(lanes4(re, im), rx_user(7, 1, 1, 2), 1'b1, bank_reg(2, 2, 0, 0));
       check(m.pop_expected(d, u, last), "end-to-end beat");
       check_eq(u[12], 0, "end-to-end detected");
-      check_eq(rd(m, `HL_REG_ACT_MODE), det, "end-to-end detector active");
+      check_eq(rd(m, `HL_REG_ACT_MODE), {presel, ksel, 2'(det)}, "end-to-end detector active");
+
+      // bank record equals the record of the tone
+      begin
+        bit [511:0] h_norm;
+        bit [3:0]   e;
+        bit [16:0]  sigma;
+        bit         clamp;
+        bit [579:0] q;
+        bit [`HL_RGRP_W-1:0] g;
+        m.tone_normalize(h_raw, {4'd15, 12'd64}, nss, nrx, h_norm, e, sigma, clamp);
+        m.qr_record(h_norm, sigma, e, nss, clamp, q, g);
+        check(q == m.banks[0].q[7], "end-to-end bank Q group");
+        check(g == m.banks[0].r[7], $sformatf("end-to-end bank R group, case %0d", t));
+      end
+
+      // list head of the tree equals the symbols sent
+      if (det == 2) begin
+        hl_record rec = new();
+        longint   yr_re[4], yr_im[4], metric[$];
+        int       path_i[$][4], path_q[$][4];
+        bit [7:0] xsign;
+        rec.unpack(m.banks[0].q[7], m.banks[0].r[7]);
+        tree_inputs(rec, lanes4(re, im), nss, nrx, yr_re, yr_im, xsign);
+        tree_list(rec, yr_re, yr_im, nss, modulation, 4 * (ksel + 1), presel, xsign, metric, path_i, path_q);
+        tree_heads++;
+        for (int i = 0; i < nss; i++) begin
+          int s = rec.perm[i];
+          int p = pam_of[code[s]];
+          check_eq(2 * path_i[0][i] - p + 1, sym_re[s], $sformatf("tree head stream %0d I", s));
+          check_eq((code[s] == 0) ? 0 : 2 * path_q[0][i] - p + 1, sym_im[s], $sformatf("tree head stream %0d Q", s));
+        end
+      end
 
       // compare LLR signs with the labels of the symbols sent
       for (int s = 0; s < nss; s++) begin
@@ -672,18 +892,18 @@ module tb_model;
       end
       check_eq(d >> (8 * lane), 0, "end-to-end unused lanes");
     end
-    $display("end to end: %0d bits, %0d wrong, %0d zero", total, bit_errors, zero_llrs);
+    $display("end to end: %0d bits, %0d wrong, %0d zero, %0d tree heads", total, bit_errors, zero_llrs, tree_heads);
     check_eq(bit_errors, 0, "end-to-end bit errors");
     check_eq(zero_llrs, 0, "end-to-end zero LLRs");
     check_eq(m.inconsistencies, 0, "end-to-end bank story");
   endtask
 
   // VECTORS FOR THE INDEPENDENT CHECK IN POST.PY
-  task automatic dump_vectors(string path, int tones, int vectors);
+  task automatic dump_vectors(string path, int tones, int vectors, int children);
     hl_model m = new();
     int fd = $fopen(path, "w");
     bit [579:0] q_list[$];
-    bit [853:0] r_list[$];
+    bit [`HL_RGRP_W-1:0] r_list[$];
     int nss_list[$], nrx_list[$];
 
     check(fd != 0, {"cannot open ", path});
@@ -696,7 +916,7 @@ module tb_model;
       bit [16:0]  sigma;
       bit         clamp;
       bit [579:0] q;
-      bit [853:0] g;
+      bit [`HL_RGRP_W-1:0] g;
       int         nss = 1 + $urandom_range(0, 3);
       int         nrx = 1 + $urandom_range(0, 3);
       int         amp = (t % 4 == 0) ? 32768 : (1 << $urandom_range(4, 15));
@@ -720,7 +940,9 @@ module tb_model;
       int k = $urandom_range(0, tones - 1);
       hl_record rec = new();
       bit [127:0] y;
-      bit [1:0] det = 2'($urandom_range(0, 1));
+      bit [1:0] det = 2'($urandom_range(0, 2));
+      bit [1:0] ksel = 2'($urandom_range(0, 3));
+      bit presel = 1'($urandom_range(0, 1));
       bit [11:0] modulation;
       bit [7:0] scale = (v % 3 == 0) ? 8'h10 : 8'($urandom);
       bit [6:0] clip = 7'($urandom_range(1, 127));
@@ -728,14 +950,78 @@ module tb_model;
       bit sat_in, sat_rot, sat_llr;
       int shift = $urandom_range(0, 15);
 
-      for (int s = 0; s < 4; s++) modulation[3*s +: 3] = 3'($urandom_range(0, 6));
+      // Large constellations only now and then on the tree, for run time.
+      for (int s = 0; s < 4; s++)
+        modulation[3*s +: 3] = 3'($urandom_range(0, (det == 2 && v % 25 != 0) ? 3 : 6));
       for (int w = 0; w < 8; w++) y[16*w +: 16] = 16'($signed(16'($urandom)) >>> shift);
       if (v % 20 == 0) y[16*$urandom_range(0, 7) +: 16] = 16'h8000;
       rec.unpack(q_list[k], r_list[k]);
       detect_vector(rec, y, nss_list[k], nrx_list[k], det, modulation, scale, clip, lanes, sat_in, sat_rot,
-                    sat_llr);
-      $fdisplay(fd, "D %0d %0d %0d %h %h %h %h %h %h %h %0d %0d %0d", nss_list[k], nrx_list[k], det,
-                modulation, scale, clip, q_list[k], r_list[k], y, lanes, sat_in, sat_rot, sat_llr);
+                    sat_llr, ksel, presel);
+      $fdisplay(fd, "D %0d %0d %0d %0d %0d %h %h %h %h %h %h %h %0d %0d %0d", nss_list[k], nrx_list[k], det, ksel,
+                presel, modulation, scale, clip, q_list[k], r_list[k], y, lanes, sat_in, sat_rot, sat_llr);
+
+      // list of a tree vector, with its LLRs
+      if (det == 2) begin
+        longint yr_re[4], yr_im[4], metric[$];
+        int     path_i[$][4], path_q[$][4];
+        bit [7:0] xsign;
+        bit [383:0] list_lanes;
+        bit list_sat;
+        string line;
+        tree_inputs(rec, y, nss_list[k], nrx_list[k], yr_re, yr_im, xsign);
+        tree_list(rec, yr_re, yr_im, nss_list[k], modulation, 4 * (ksel + 1), presel, xsign, metric, path_i,
+                  path_q);
+        tree_llrs(rec, nss_list[k], modulation, scale, clip, metric, path_i, path_q, list_lanes, list_sat);
+        check(list_lanes == lanes && list_sat == sat_llr, "tree LLRs of the list equal those of the vector");
+        line = $sformatf("T %0d %h %0d %0d %h %h %h %h", nss_list[k], modulation, 4 * (ksel + 1), presel, xsign,
+                         scale, clip, r_list[k]);
+        for (int i = 0; i < 4; i++) line = {line, $sformatf(" %0d %0d", yr_re[i], yr_im[i])};
+        line = {line, $sformatf(" %h %0d %0d", list_lanes, list_sat, metric.size())};
+        for (int e = 0; e < metric.size(); e++) begin
+          line = {line, $sformatf(" %0d", metric[e])};
+          for (int i = 0; i < 4; i++) line = {line, $sformatf(":%0d:%0d", path_i[e][i], path_q[e][i])};
+        end
+        $fdisplay(fd, "%s", line);
+      end
+    end
+
+    // CHILD ORDER OF SINGLE PARENTS
+    for (int n = 0; n < children; n++) begin
+      int     code = (n % 10 == 0) ? $urandom_range(0, 6) : $urandom_range(0, 4);
+      int     pam = pam_size(code);
+      int     counts[5] = '{4, 8, 12, 16, 10000};
+      int     count = counts[$urandom_range(0, 4)];
+      bit     presel = 1'($urandom_range(0, 1));
+      bit     q_re = 1'($urandom_range(0, 1));
+      bit     q_im = 1'($urandom_range(0, 1));
+      longint g, b_re, b_im;
+      longint part[$];
+      int     m_i[$], m_q[$];
+      string  line;
+
+      case (n % 4)
+        0: g = $urandom_range(0, 131071);
+        1: g = $urandom_range(0, 40000);
+        2: g = (n % 40 == 2) ? 0 : $urandom_range(0, 64);
+        default: g = 1 << $urandom_range(8, 14);
+      endcase
+      if (n % 3 == 0) begin
+        b_re = $urandom_range(0, 1048574) - 524287;
+        b_im = $urandom_range(0, 1048574) - 524287;
+      end else if (n % 3 == 1) begin
+        b_re = sat(g * (2 * $urandom_range(0, pam - 1) - pam + 1) + $urandom_range(0, 2 * g) - g, 20);
+        b_im = sat(g * (2 * $urandom_range(0, pam - 1) - pam + 1) + $urandom_range(0, 2 * g) - g, 20);
+      end else begin
+        // midway between levels, so that distances tie
+        b_re = sat(g * 2 * (int'($urandom_range(0, pam)) - pam / 2), 20);
+        b_im = sat(g * 2 * (int'($urandom_range(0, pam)) - pam / 2), 20);
+      end
+      tree_children(b_re, b_im, g, code, presel, q_re, q_im, count, part, m_i, m_q);
+      line = $sformatf("C %0d %0d %0d %0d %0d %0d %0d %0d %0d", b_re, b_im, g, code, presel, q_re, q_im, count,
+                       part.size());
+      for (int c = 0; c < part.size(); c++) line = {line, $sformatf(" %0d:%0d:%0d", part[c], m_i[c], m_q[c])};
+      $fdisplay(fd, "%s", line);
     end
     $fclose(fd);
   endtask
@@ -755,8 +1041,9 @@ module tb_model;
     test_banks();
     test_framing();
     test_reconstruction(1000);
-    test_end_to_end(200);
-    if ($value$plusargs("BUILD=%s", build)) dump_vectors({build, "/model_vectors.txt"}, 400, 3000);
+    test_tree_exhaustive(300);
+    test_end_to_end(300);
+    if ($value$plusargs("BUILD=%s", build)) dump_vectors({build, "/model_vectors.txt"}, 400, 3000, 3000);
     else check(0, "no +BUILD directory for the vector dump");
     check_eq(range_errors, 0, "model range guard");
     check_eq(m.inconsistencies, 0, "model bank story");
