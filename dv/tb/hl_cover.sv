@@ -15,6 +15,8 @@ module hl_cover #(
     input wire                         s_rx_tlast,
     input wire                         m_llr_tvalid,
     input wire                         m_llr_tready,
+    input wire [`HL_LLR_DATA_W-1:0]    m_llr_tdata,
+    input wire [`HL_LLR_TUSER_W-1:0]   m_llr_tuser,
     input wire                         s_apb_psel,
     input wire                         s_apb_penable,
     input wire                         s_apb_pwrite,
@@ -138,7 +140,10 @@ module hl_cover #(
   wire [1:0] v_nrx   = vec_ctx[`HL_CTX_NRX_LSB+:2];
   wire [1:0] v_det   = vec_ctx[`HL_CTX_MW_LSB+`HL_MW_DET_LSB+:2];
   wire [11:0] v_mod  = vec_ctx[`HL_CTX_MW_LSB+`HL_MW_MOD_LSB+:12];
+  wire [1:0] v_ksel  = vec_ctx[`HL_CTX_MW_LSB+`HL_MW_KSEL_LSB+:2];
+  wire       v_presel = vec_ctx[`HL_CTX_MW_LSB+`HL_MW_PRESEL_BIT];
   wire       v_good  = vec_valid && !v_err;
+  wire       v_tree  = v_good && v_det == `HL_DET_KBEST;
 
   // DISCARD ON THE FIRST BEAT OF A SET
   wire csi_discard = s_csi_tvalid && csi_first && s_csi_tuser[`HL_CSI_DISCARD_BIT];
@@ -177,6 +182,67 @@ module hl_cover #(
   reg irq_q;
   always @(posedge clk) irq_q <= rst_n && irq;
 
+  // DETECTOR CLASS OF THE PRESENTED BEAT, FOLLOWED FROM THE PORTS
+  wire       mode_wr = apb_x && s_apb_pwrite && a == `HL_REG_MODE && s_apb_pstrb[0] && !s_apb_pslverr;
+  reg  [4:0] pend_mode;
+  reg  [4:0] act_mode;
+  always @(posedge clk)
+    if (!rst_n) begin
+      pend_mode <= 5'd0;
+      act_mode  <= 5'd0;
+    end else begin
+      if (mode_wr) pend_mode <= s_apb_pwdata[4:0];
+      if (rx_x && x_sop && armed) act_mode <= pend_mode;
+    end
+  wire [4:0] x_mode = (x_sop && armed) ? pend_mode : act_mode;
+  wire       x_tree = x_mode[1:0] == `HL_DET_KBEST;
+
+  // cycles since the last tree admission and class of the last admission
+  reg [7:0] since_tree;
+  reg [1:0] since_adm;
+  reg       last_tree;
+  always @(posedge clk)
+    if (!rst_n) begin
+      since_tree <= 8'hFF;
+      since_adm  <= 2'd3;
+      last_tree  <= 1'b0;
+    end else begin
+      if (rx_x && x_tree) since_tree <= 8'd1;
+      else if (since_tree != 8'hFF) since_tree <= since_tree + 8'd1;
+      if (rx_x) since_adm <= 2'd1;
+      else if (since_adm != 2'd3) since_adm <= since_adm + 2'd1;
+      if (rx_x) last_tree <= x_tree;
+    end
+
+  // MODE WORD OF EVERY VECTOR FROM THE PIPE ENTRY TO M_LLR
+  reg [`HL_MW_W-1:0] out_mw [0:127];
+  reg [6:0]          out_wr;
+  reg [6:0]          out_rd;
+  always @(posedge clk)
+    if (!rst_n) begin
+      out_wr <= 7'd0;
+      out_rd <= 7'd0;
+    end else begin
+      if (vec_valid) begin
+        out_mw[out_wr] <= vec_ctx[`HL_CTX_MW_LSB+:`HL_MW_W];
+        out_wr         <= out_wr + 7'd1;
+      end
+      if (llr_x) out_rd <= out_rd + 7'd1;
+    end
+  wire [`HL_MW_W-1:0] o_mw    = out_mw[out_rd];
+  wire                o_tree  = o_mw[`HL_MW_DET_LSB+:2] == `HL_DET_KBEST;
+  wire [7:0]          o_scale = o_mw[`HL_MW_SCALE_LSB+:8];
+  wire [6:0]          o_clip  = o_mw[`HL_MW_CLIP_LSB+:7];
+
+  // With SCALE 0 a lane of a tree vector is nonzero only for a bit without counter-hypothesis.
+  reg o_clip_lane;
+  integer l;
+  always @* begin
+    o_clip_lane = 1'b0;
+    for (l = 0; l < `HL_LLR_LANES; l = l + 1)
+      if (m_llr_tdata[8*l+:8] == {1'b0, o_clip} || m_llr_tdata[8*l+:8] == -{1'b0, o_clip}) o_clip_lane = 1'b1;
+  end
+
   // BANK RULES
   c_rule1 : cover property (@(posedge clk) disable iff (!rst_n) rx_x && r1);
   c_rule2 : cover property (@(posedge clk) disable iff (!rst_n) rx_x && r2);
@@ -202,6 +268,16 @@ module hl_cover #(
       s_rx_tvalid && !s_rx_tready && outstanding >= `HL_LIMIT_LIN);
   c_llr_stall_32 : cover property (@(posedge clk) disable iff (!rst_n)
       m_llr_tvalid && !m_llr_tready && outstanding == `HL_LIMIT_LIN);
+  c_limit_tree : cover property (@(posedge clk) disable iff (!rst_n)
+      s_rx_tvalid && !s_rx_tready && x_tree && outstanding >= `HL_LIMIT_TREE);
+  c_tree_gap_hold : cover property (@(posedge clk) disable iff (!rst_n)
+      s_rx_tvalid && !s_rx_tready && !x_tree && since_tree < `HL_GAP_TREE_LIN && outstanding < `HL_LIMIT_LIN);
+  c_tree_gap_end : cover property (@(posedge clk) disable iff (!rst_n)
+      rx_x && !x_tree && since_tree == `HL_GAP_TREE_LIN);
+  c_linear_to_tree_b2b : cover property (@(posedge clk) disable iff (!rst_n)
+      rx_x && x_tree && x_sop && !last_tree && since_adm == 2'd2);
+  c_tree_to_tree_b2b : cover property (@(posedge clk) disable iff (!rst_n)
+      rx_x && x_tree && x_sop && armed && last_tree && since_adm == 2'd2);
 
   // VECTOR MODES
   // Cover points in generate loops are merged into one by the tool, so each is written out.
@@ -227,6 +303,25 @@ module hl_cover #(
   c_nrx4 : cover property (@(posedge clk) disable iff (!rst_n) v_good && v_nrx == 2'd3);
   c_det_mmse : cover property (@(posedge clk) disable iff (!rst_n) v_good && v_det == `HL_DET_MMSE);
   c_det_sic : cover property (@(posedge clk) disable iff (!rst_n) v_good && v_det == `HL_DET_SIC);
+  c_det_kbest : cover property (@(posedge clk) disable iff (!rst_n) v_tree);
+
+  // TREE MODES
+  c_kbest_k4 : cover property (@(posedge clk) disable iff (!rst_n) v_tree && v_ksel == 2'd0);
+  c_kbest_k8 : cover property (@(posedge clk) disable iff (!rst_n) v_tree && v_ksel == 2'd1);
+  c_kbest_k12 : cover property (@(posedge clk) disable iff (!rst_n) v_tree && v_ksel == 2'd2);
+  c_kbest_k16 : cover property (@(posedge clk) disable iff (!rst_n) v_tree && v_ksel == 2'd3);
+  c_kbest_presel_off : cover property (@(posedge clk) disable iff (!rst_n) v_tree && !v_presel);
+  c_kbest_presel_on : cover property (@(posedge clk) disable iff (!rst_n) v_tree && v_presel);
+  c_kbest_nss1 : cover property (@(posedge clk) disable iff (!rst_n) v_tree && v_nss == 2'd0);
+  c_kbest_nss2 : cover property (@(posedge clk) disable iff (!rst_n) v_tree && v_nss == 2'd1);
+  c_kbest_nss3 : cover property (@(posedge clk) disable iff (!rst_n) v_tree && v_nss == 2'd2);
+  c_kbest_nss4 : cover property (@(posedge clk) disable iff (!rst_n) v_tree && v_nss == 2'd3);
+  c_kbest_k16_nss4_4096 : cover property (@(posedge clk) disable iff (!rst_n)
+      v_tree && v_ksel == 2'd3 && v_nss == 2'd3 && v_mod == 12'o6666);
+  c_kbest_err : cover property (@(posedge clk) disable iff (!rst_n)
+      vec_valid && v_err && v_det == `HL_DET_KBEST);
+  c_kbest_no_counter : cover property (@(posedge clk) disable iff (!rst_n)
+      llr_x && o_tree && o_scale == 8'd0 && !m_llr_tuser[`HL_OUT_ERR_BIT] && o_clip_lane);
 
   // ERROR VECTORS BY CAUSE
   c_err_rule4 : cover property (@(posedge clk) disable iff (!rst_n) vec_valid && v_err && v_rule == R4);
@@ -259,11 +354,8 @@ module hl_cover #(
   c_slverr_read_only : cover property (@(posedge clk) disable iff (!rst_n) apb_err && s_apb_pwrite && a_ro);
   c_slverr_armed : cover property (@(posedge clk) disable iff (!rst_n)
       apb_err && s_apb_pwrite && a_pending && armed);
-  c_slverr_kbest : cover property (@(posedge clk) disable iff (!rst_n)
-      apb_err && s_apb_pwrite && a == `HL_REG_MODE && !armed && s_apb_pstrb[0] &&
-      s_apb_pwdata[1:0] == `HL_DET_KBEST);
   c_slverr_field : cover property (@(posedge clk) disable iff (!rst_n)
-      apb_err && s_apb_pwrite && a_pending && !armed && !(a == `HL_REG_MODE && s_apb_pwdata[1:0] == `HL_DET_KBEST));
+      apb_err && s_apb_pwrite && a_pending && !armed);
 
 endmodule
 

@@ -94,6 +94,8 @@ package hl_tb_pkg;
     int                       gap;
     bit                       accepted;
     longint                   xfer_cycle;
+    int                       level_i[4];  // transmitted level index m per original stream
+    int                       level_q[4];
   endclass
 
   class hl_apb_item;
@@ -289,8 +291,10 @@ package hl_tb_pkg;
       for (int c = 0; c < 4; c++) begin
         p     = pam_size(modulation[c]);
         a     = real'(amp_q16(modulation[c])) / 65536.0;
-        xr[c] = (c < nss) ? real'(2 * urange(0, p - 1) - p + 1) * a : 0.0;
-        xi[c] = (c < nss && modulation[c] != 0) ? real'(2 * urange(0, p - 1) - p + 1) * a : 0.0;
+        it.level_i[c] = (c < nss) ? urange(0, p - 1) : 0;
+        it.level_q[c] = (c < nss && modulation[c] != 0) ? urange(0, p - 1) : 0;
+        xr[c] = (c < nss) ? real'(2 * it.level_i[c] - p + 1) * a : 0.0;
+        xi[c] = (c < nss && modulation[c] != 0) ? real'(2 * it.level_q[c] - p + 1) * a : 0.0;
       end
       for (int r = 0; r < 4; r++) begin
         yr = nsd * gauss();
@@ -372,11 +376,17 @@ package hl_tb_pkg;
     longint           clean_count;
     int               clean_min;
     int               clean_max;
+    longint           clean_tree_count;
+    int               clean_tree_min;
+    int               clean_tree_max;
     int               lat_max;
     longint           meas_first;
     longint           meas_last;
     longint           meas_count;
     bit               meas_on;
+    longint           adm_cycles[$];  // admission cycles, kept while keep_adm is set
+    bit               keep_adm;
+    longint           tree_count;
 
     // counts
     longint           csi_count;
@@ -387,6 +397,10 @@ package hl_tb_pkg;
     longint           watchdog = 50000;
     bit               trace;
     longint           llr_cycles[$];
+    bit               keep_llr;
+    bit [`HL_LLR_DATA_W-1:0]  llr_data_log[$];  // m_llr beats, kept while keep_llr is set
+    bit [`HL_LLR_TUSER_W-1:0] llr_user_log[$];
+    bit [`HL_LLR_DATA_W-1:0]  model_data_log[$];
     longint           reset_rise;  // first cycle with rst_n high after a reset
     longint           csi_cycles[$];
     bit               irq_log[256];
@@ -402,6 +416,7 @@ package hl_tb_pkg;
       model           = new(bank_tones);
       last_tree       = -1000;
       clean_min       = 1 << 30;
+      clean_tree_min  = 1 << 30;
       csi_wait        = -1;
       rx_wait         = -1;
       first_of_symbol = 1;
@@ -474,10 +489,7 @@ package hl_tb_pkg;
         if (st == `HL_BANK_READY && sid == id) ready_x = 1;
         if (st == `HL_BANK_READY && ((sid - id) & 15) >= 1 && ((sid - id) & 15) <= 7) newer = 1;
       end
-      if (u[`HL_RX_SOP_BIT] && model_reg(`HL_REG_CTRL) & 1)
-        tree = (model_reg(`HL_REG_MODE) & 3) == `HL_DET_KBEST;
-      else
-        tree = (model_reg(`HL_REG_ACT_MODE) & 3) == `HL_DET_KBEST;
+      tree         = model.rx_is_tree(u);
       swap_wait    = model_reg(`HL_REG_SWAP_WAIT) & 32'hFFFF;
       wait_applies = first && u[`HL_RX_SWAP_BIT] && !reading_x && !ready_x;
       why          = "";
@@ -506,6 +518,7 @@ package hl_tb_pkg;
       string         why;
       hl_latency_rec rec;
       bit            due;
+      bit            tree;
 
       rst_n  = sys_vif.rst_n;
       rst_ok = rst_n && prev_rst_n;
@@ -560,11 +573,17 @@ package hl_tb_pkg;
         wait_cnt        = 0;
       end else begin
         if (rx_x) begin
+          tree = model.rx_is_tree(rx_vif.tuser);
           model.rx_beat(rx_vif.tdata, rx_vif.tuser, rx_vif.tlast, breg);
           rec           = new;
           rec.adm_cycle = cycle;
-          rec.tree      = 0;
+          rec.tree      = tree;
           lat_q.push_back(rec);
+          if (tree) begin
+            last_tree = cycle;
+            tree_count++;
+          end
+          if (keep_adm) adm_cycles.push_back(cycle);
           rx_cur.accepted   = 1;
           rx_cur.xfer_cycle = cycle;
           rx_cur            = null;
@@ -637,10 +656,17 @@ package hl_tb_pkg;
       string                    lanes;
       byte                      seen;
       byte                      want;
+      bit                       known;
       llr_count++;
       llr_cycles.push_back(cycle);
+      if (keep_llr) begin
+        llr_data_log.push_back(llr_vif.tdata);
+        llr_user_log.push_back(llr_vif.tuser);
+      end
       if (llr_vif.tuser[`HL_OUT_ERR_BIT]) llr_err_count++;
-      if (!model.pop_expected(data, user, last))
+      known = model.pop_expected(data, user, last);
+      if (keep_llr) model_data_log.push_back(data);
+      if (!known)
         fail($sformatf("SCOREBOARD beat %0d on m_llr with nothing expected, tuser %04x", llr_count,
                        llr_vif.tuser));
       else if (llr_vif.tdata != data || llr_vif.tuser != user || llr_vif.tlast != last) begin
@@ -661,12 +687,18 @@ package hl_tb_pkg;
       if (lat < (rec.tree ? `HL_LAT_TREE : `HL_LAT_LIN))
         fail($sformatf("LATENCY vector admitted at %0d left after %0d cycles", rec.adm_cycle, lat));
       if (last_llr_stall < rec.adm_cycle) begin
-        clean_count++;
-        if (lat < clean_min) clean_min = lat;
-        if (lat > clean_max) clean_max = lat;
-        if (!rec.tree && lat != `HL_LAT_LIN)
-          fail($sformatf("LATENCY vector admitted at %0d with m_llr_tready high took %0d cycles",
-                         rec.adm_cycle, lat));
+        if (rec.tree) begin
+          clean_tree_count++;
+          if (lat < clean_tree_min) clean_tree_min = lat;
+          if (lat > clean_tree_max) clean_tree_max = lat;
+        end else begin
+          clean_count++;
+          if (lat < clean_min) clean_min = lat;
+          if (lat > clean_max) clean_max = lat;
+        end
+        if (lat != (rec.tree ? `HL_LAT_TREE : `HL_LAT_LIN))
+          fail($sformatf("LATENCY %s vector admitted at %0d with m_llr_tready high took %0d cycles",
+                         rec.tree ? "tree" : "linear", rec.adm_cycle, lat));
       end
     endfunction
 
@@ -867,8 +899,8 @@ package hl_tb_pkg;
         if (model.expected_count() != 0)
           fail($sformatf("SCOREBOARD %0d expected beats never left on m_llr", model.expected_count()));
       end
-      $display("INFO cycles %0d csi beats %0d rx beats %0d llr beats %0d (%0d error) admission checks %0d",
-               cycle, csi_count, rx_count, llr_count, llr_err_count, admit_checks);
+      $display("INFO cycles %0d csi beats %0d rx beats %0d (%0d tree) llr beats %0d (%0d error) admission checks %0d",
+               cycle, csi_count, rx_count, tree_count, llr_count, llr_err_count, admit_checks);
       finish_now();
     endtask
 

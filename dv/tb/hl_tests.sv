@@ -9,9 +9,19 @@ package hl_test_pkg;
 
   class hl_mode;
     int det;
+    int ksel;    // K = 4(KSEL+1)
+    bit presel;
     int modulation[4];
     int scale = 16;
     int clip  = 127;
+
+    function bit [31:0] mode_word();
+      return {27'd0, presel, 2'(ksel), 2'(det)};
+    endfunction
+
+    function int k();
+      return 4 * (ksel + 1);
+    endfunction
 
     function bit [31:0] mod_word();
       bit [31:0] w;
@@ -42,11 +52,36 @@ package hl_test_pkg;
       foreach (m.modulation[s]) m.modulation[s] = urange(0, 6);
       m.scale = chance(10) ? urange(0, 255) : urange(8, 48);
       m.clip  = chance(30) ? urange(1, 127) : 127;
+      if (m.det == `HL_DET_KBEST) begin
+        m.ksel   = urange(0, 3);
+        m.presel = chance(50);
+      end
       return m;
+    endfunction
+
+    // any detector; a linear mode also gets KSEL and PRESEL, which it must ignore
+    static function hl_mode random_any(int tree_pct);
+      hl_mode m;
+      m = random(chance(tree_pct) ? `HL_DET_KBEST : urange(0, 1));
+      if (m.det != `HL_DET_KBEST) begin
+        m.ksel   = urange(0, 3);
+        m.presel = chance(50);
+      end
+      return m;
+    endfunction
+
+    function string name();
+      string d;
+      d = (det == `HL_DET_KBEST) ? $sformatf("kbest K=%0d presel %0d", k(), presel) :
+          (det == `HL_DET_SIC) ? "mmse-sic" : "mmse";
+      return $sformatf("%s mod %0d%0d%0d%0d scale %0d clip %0d", d, modulation[0], modulation[1], modulation[2],
+                       modulation[3], scale, clip);
     endfunction
   endclass
 
   typedef class hl_cover_tests;
+  typedef class hl_tree_tests;
+  typedef class hl_ber_tests;
 
   class hl_tests;
 
@@ -121,7 +156,7 @@ package hl_test_pkg;
 
     task commit(hl_mode m);
       wait_disarmed();
-      env.write_ok(`HL_REG_MODE, m.det);
+      env.write_ok(`HL_REG_MODE, m.mode_word());
       env.write_ok(`HL_REG_MODULATION, m.mod_word());
       env.write_ok(`HL_REG_LLR, m.llr_word());
       env.write_ok(`HL_REG_CTRL, 1);
@@ -168,6 +203,8 @@ package hl_test_pkg;
         "drain_busy":            drain_busy();
         default: begin
           hl_cover_tests::run(this, name, found);
+          if (!found) hl_tree_tests::run(this, name, found);
+          if (!found) hl_ber_tests::run(this, name, found);
           if (!found) begin
             fail($sformatf("unknown test '%s'", name));
             env.finish_now();
@@ -666,14 +703,25 @@ package hl_test_pkg;
 
       // illegal field values
       expect_slverr(1, `HL_REG_MODE, 32'h3);
-      expect_slverr(1, `HL_REG_MODE, 32'h2);
-      expect_slverr(1, `HL_REG_MODE, 32'h6);
+      expect_slverr(1, `HL_REG_MODE, 32'h1F);
+      expect_slverr(1, `HL_REG_MODE, 32'h0000_0307, 4'b0001);
       expect_slverr(1, `HL_REG_MODULATION, 32'h0000_0E49);
       expect_slverr(1, `HL_REG_MODULATION, 32'h0000_0007);
       expect_slverr(1, `HL_REG_LLR, 32'h0000_0010);
       expect_read(`HL_REG_MODE, `HL_MODE_RESET);
       expect_read(`HL_REG_MODULATION, `HL_MODUL_RESET);
       expect_read(`HL_REG_LLR, `HL_LLR_RESET);
+
+      // K-best fields, kept whatever DET is
+      env.write_ok(`HL_REG_MODE, 32'h1E);
+      expect_read(`HL_REG_MODE, 32'h1E);
+      env.write_ok(`HL_REG_MODE, 32'h19);
+      expect_read(`HL_REG_MODE, 32'h19);
+      env.write_ok(`HL_REG_MODE, 32'hFFFF_FFE6);
+      expect_read(`HL_REG_MODE, 32'h06);
+      env.write(`HL_REG_MODE, 32'h0000_00F0, 4'b0010, e);
+      expect_read(`HL_REG_MODE, 32'h06);
+      env.write_ok(`HL_REG_MODE, `HL_MODE_RESET);
 
       // byte strobes
       env.write(`HL_REG_LLR, 32'h0000_3320, 4'b0001, e);
@@ -716,7 +764,7 @@ package hl_test_pkg;
       packet(s, 5, 1, 8, m, 0, 0, first);
       env.wait_rx_sent();
       expect_read(`HL_REG_CTRL, 0);
-      expect_read(`HL_REG_ACT_MODE, m.det);
+      expect_read(`HL_REG_ACT_MODE, m.mode_word());
       expect_read(`HL_REG_ACT_MODUL, m.mod_word());
       expect_read(`HL_REG_ACT_LLR, m.llr_word());
 
@@ -897,5 +945,11 @@ package hl_test_pkg;
 
   // COVERAGE TESTS
   `include "dv/tb/hl_tests_cover.sv"
+
+  // TREE SEARCH TESTS
+  `include "dv/tb/hl_tests_tree.sv"
+
+  // ACCURACY TESTS
+  `include "dv/tb/hl_tests_ber.sv"
 
 endpackage

@@ -74,6 +74,7 @@ module tb_hl_mimo;
     int    tones;
     seed = 1;
     void'($value$plusargs("SEED=%d", seed));
+    void'($value$plusargs("PRINT_LIMIT=%d", print_limit));
     void'($urandom(seed));
     env   = new(csi, rx, llr, apb, sys, BANK_TONES);
     tests = new(env);
