@@ -40,9 +40,9 @@ mutants:
 	python3 scripts/mutants.py run --jobs $(JOBS)
 
 # FLOAT STUDY OF THE K-BEST SEARCH
-# Runs for about half an hour on four cores; not part of CI.
+# Runs for about a minute on two processes; not part of CI.
 study:
-	cd dv/py && python3 kbest_study.py --vectors 12000 --processes 4
+	cd dv/py && python3 kbest_study.py --vectors 12000 --processes 2
 
 # FORMAL
 formal:

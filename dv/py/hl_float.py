@@ -125,59 +125,194 @@ def mmse_estimate(y, h, sigma2):
     return np.linalg.solve(gram, h.conj().T @ y)
 
 
-def kbest(y, h, sigma2, mods, k, children, preselect, clip=8.0):
-    """K-best list detector on the sorted extended QR with list max-log LLRs."""
-    nss = h.shape[1]
-    sigma = np.sqrt(sigma2)
-    q, r, perm = sorted_qr(h, sigma)
-    ypr = q[: h.shape[0]].conj().T @ y
-    tables = [constellation(mods[perm[i]]) for i in range(nss)]
-    # Preselection acts on the root level only, the last sorted stream
-    allowed = []
-    estimate = mmse_estimate(y, h, sigma2)[perm] if preselect else None
-    for i in range(nss):
-        points = tables[i][0]
-        mask = np.ones(len(points), dtype=bool)
-        if preselect and i == nss - 1 and mods[perm[i]] != "bpsk":
-            e = estimate[i]
-            opposite = (np.sign(points.real) == -np.sign(e.real)) & (np.sign(points.imag) == -np.sign(e.imag))
-            mask &= ~opposite
-        allowed.append(mask)
+# BATCHED DETECTORS
+# Arrays run over vectors first: h (count, nrx, nss), y (count, nrx), sigma2 (count,).
+# Every stream carries the same modulation.
+def lattice(mod):
+    """Points LI + j LQ on the odd-integer lattice in key order (LI, then LQ), labels and A."""
+    points, labels = constellation(mod)
+    amp = np.sqrt(1.5 / (len(points) - 1)) if mod != "bpsk" else 1.0
+    return np.round(points / amp), labels, amp
 
-    # Paths are rows of symbol indices in sorted order, levels nss-1 down to 0
-    paths = np.zeros((1, nss), dtype=int)
-    metrics = np.zeros(1)
+
+def slice_axis(value, size):
+    return np.clip(2 * np.floor(value / 2) + 1, -(size - 1), size - 1)
+
+
+def point_index(level_i, level_q, size):
+    """Index into lattice() of the point with the given odd levels."""
+    return ((level_i + size - 1) * (size / 2) + (level_q + size - 1) / 2).astype(int)
+
+
+def sliced(value, mod):
+    """Nearest lattice point of a value in lattice units."""
+    if mod == "bpsk":
+        return slice_axis(value.real, 2) + 0j
+    size = 1 << (MOD_BITS[mod] // 2)
+    return slice_axis(value.real, size) + 1j * slice_axis(value.imag, size)
+
+
+def nearest(value, mod):
+    point = sliced(value, mod)
+    if mod == "bpsk":
+        return (point.real > 0).astype(int)
+    size = 1 << (MOD_BITS[mod] // 2)
+    return point_index(point.real, point.imag, size)
+
+
+def to_original(per_sorted, perm):
+    """Reorder (count, ..., nss, bits) label arrays from sorted to original streams and flatten."""
+    inverse = np.argsort(perm, axis=1)
+    shape = [perm.shape[0]] + [1] * (per_sorted.ndim - 3) + [perm.shape[1], 1]
+    ordered = np.take_along_axis(per_sorted, inverse.reshape(shape), axis=-2)
+    return ordered.reshape(ordered.shape[:-2] + (-1,))
+
+
+def sorted_qr_batch(h, sigma):
+    """sorted_qr() on every channel of a batch; R columns are in sorted order."""
+    count, nrx, nss = h.shape
+    sigma = np.broadcast_to(np.asarray(sigma, dtype=float), (count,))
+    work = np.concatenate([h, sigma[:, None, None] * np.eye(nss)], axis=1).astype(complex)
+    rows = np.arange(count)
+    taken = np.zeros((count, nss), dtype=bool)
+    order = np.zeros((count, nss), dtype=int)
+    q = np.zeros((count, nrx + nss, nss), dtype=complex)
+    upper = np.zeros((count, nss, nss), dtype=complex)
+    for step in range(nss):
+        norms = np.sum(np.abs(work) ** 2, axis=1)
+        norms[taken] = np.inf
+        pivot = np.argmin(norms, axis=1)
+        order[:, step] = pivot
+        taken[rows, pivot] = True
+        column = work[rows, :, pivot]
+        diag = np.linalg.norm(column, axis=1)
+        q[:, :, step] = column / np.where(diag > 0, diag, 1.0)[:, None]
+        value = np.einsum("nr,nrc->nc", q[:, :, step].conj(), work)
+        value[taken] = 0
+        work -= q[:, :, step][:, :, None] * value[:, None, :]
+        upper[:, step] = value
+        upper[rows, step, pivot] = diag
+    return q, np.take_along_axis(upper, order[:, None, :], axis=2), order
+
+
+def ml_bits(y, h, mod, batch=256):
+    """Exact ML (max-log hard) decisions: every hypothesis of streams 1 up, stream 0 sliced."""
+    count, nrx, nss = h.shape
+    points, labels, amp = lattice(mod)
+    q, r = np.linalg.qr(h)
+    yq = np.einsum("nri,nr->ni", q.conj(), y)
+    tails = np.array(list(itertools.product(range(len(points)), repeat=nss - 1)), dtype=int).reshape(-1, nss - 1)
+    best = np.zeros((count, nss), dtype=int)
+    for first in range(0, count, batch):
+        part = slice(first, min(count, first + batch))
+        size = len(range(count)[part])
+
+        # Row i spans the axes of streams i up; stream j is axis j of (size, P, ..., P).
+        def along(values, stream):
+            shape = [size] + [1] * (nss - 1)
+            shape[stream] = len(points)
+            return values.reshape(shape)
+
+        tail_metric = np.zeros((size,) + (1,) * (nss - 1))
+        centre = yq[part, 0].reshape((size,) + (1,) * (nss - 1))
+        for row in range(nss):
+            term = yq[part, row].reshape((size,) + (1,) * (nss - 1)) if row else 0
+            for stream in range(max(row, 1), nss):
+                term = term - along(r[part, row, stream, None] * amp * points[None, :], stream)
+            if row:
+                tail_metric = tail_metric + term.real ** 2 + term.imag ** 2
+            else:
+                centre = centre + term
+        tail_metric = np.broadcast_to(tail_metric, (size,) + (len(points),) * (nss - 1)).reshape(size, -1)
+        centre = np.broadcast_to(centre, (size,) + (len(points),) * (nss - 1)).reshape(size, -1)
+        head = sliced(centre / (r[part, 0, 0, None] * amp), mod)
+        miss = centre - r[part, 0, 0, None] * amp * head
+        choice = np.argmin(miss.real ** 2 + miss.imag ** 2 + tail_metric, axis=1)
+        best[part, 0] = nearest(head[np.arange(size), choice], mod)
+        best[part, 1:] = tails[choice]
+    return labels[best].reshape(count, -1)
+
+
+def linear_bits(y, h, sigma2, mod, sic=False):
+    """Hard decisions of the unbiased MMSE or sorted MMSE-SIC estimate."""
+    count, nrx, nss = h.shape
+    sigma2 = np.broadcast_to(np.asarray(sigma2, dtype=float), (count,))
+    points, labels, amp = lattice(mod)
+    if not sic:
+        gram = np.einsum("nri,nrj->nij", h.conj(), h) + sigma2[:, None, None] * np.eye(nss)
+        inverse = np.linalg.inv(gram)
+        x = np.einsum("nij,nrj,nr->ni", inverse, h.conj(), y)
+        bias = 1 - sigma2[:, None] * np.real(np.einsum("nii->ni", inverse))
+        return labels[nearest(x / bias / amp, mod)].reshape(count, -1)
+    q, r, perm = sorted_qr_batch(h, np.sqrt(sigma2))
+    yr = np.einsum("nri,nr->ni", q[:, :nrx].conj(), y)
+    decided = np.zeros((count, nss), dtype=int)
     for level in range(nss - 1, -1, -1):
-        points = tables[level][0]
-        candidates_index = np.flatnonzero(allowed[level])
-        candidate_points = points[candidates_index]
-        interference = np.zeros(len(paths), dtype=complex)
-        for j in range(level + 1, nss):
-            interference += r[level, j] * tables[j][0][paths[:, j]]
-        centre = ypr[level] - interference
-        partial = np.abs(centre[:, None] - r[level, level] * candidate_points[None, :]) ** 2
-        per_parent = k if level == nss - 1 else children
-        order = np.argsort(partial, axis=1, kind="stable")[:, :per_parent]
-        parent_index = np.repeat(np.arange(len(paths)), order.shape[1])
-        child_index = candidates_index[order.reshape(-1)]
-        child_metric = metrics[parent_index] + np.take_along_axis(partial, order, axis=1).reshape(-1)
-        keep = np.argsort(child_metric, kind="stable")[:k]
-        new_paths = paths[parent_index[keep]].copy()
-        new_paths[:, level] = child_index[keep]
-        paths, metrics = new_paths, child_metric[keep]
+        diag = r[:, level, level].real
+        x = (yr[:, level] - np.einsum("nj,nj->n", r[:, level, level + 1:], amp * points[decided[:, level + 1:]])) / diag
+        bias = 1 - sigma2 / diag ** 2
+        decided[:, level] = nearest(x / bias / amp, mod)
+    return to_original(labels[decided], perm)
 
-    x = np.stack([tables[i][0][paths[:, i]] for i in range(nss)], axis=1)
-    metrics = metrics - sigma2 * np.sum(np.abs(x) ** 2, axis=1)
-    order = np.argsort(metrics, kind="stable")
-    paths, metrics = paths[order], metrics[order]
-    bits_sorted = [tables[i][1][paths[:, i]] for i in range(nss)]
-    inverse = np.argsort(perm)
-    bits = np.concatenate([bits_sorted[inverse[s]] for s in range(nss)], axis=1)
-    llr = np.empty(bits.shape[1])
-    for b in range(bits.shape[1]):
-        ones = bits[:, b] == 1
-        if ones.all() or (~ones).all():
-            llr[b] = -clip if bits[0, b] else clip
-        else:
-            llr[b] = np.clip((metrics[ones].min() - metrics[~ones].min()) / sigma2, -clip, clip)
-    return llr, bits[0]
+
+def kbest(y, h, sigma2, mod, k, children=4, preselect=False, clip=8.0):
+    """K-best list detector on the sorted extended QR; list max-log LLRs and their hard decisions."""
+    count, nrx, nss = h.shape
+    sigma2 = np.broadcast_to(np.asarray(sigma2, dtype=float), (count,))
+    points, labels, amp = lattice(mod)
+    q, r, perm = sorted_qr_batch(h, np.sqrt(sigma2))
+    yr = np.einsum("nri,nr->ni", q[:, :nrx].conj(), y)
+    rows = np.arange(count)[:, None]
+
+    # PRESELECTION
+    # Root stream only, on the signs of yt, zero counted as positive. Rectangle B is the part of
+    # the allowed points whose I sign differs from that of yt.
+    root = nss - 1
+    rectangle = np.zeros((count, len(points)))
+    if preselect and mod != "bpsk":
+        flip_i = (points.real < 0)[None, :] != (yr[:, root, None].real < 0)
+        flip_q = (points.imag < 0)[None, :] != (yr[:, root, None].imag < 0)
+        rectangle = np.where(flip_i & flip_q, np.inf, flip_i.astype(float))
+
+    # LEVEL RANKS PER AXIS
+    # A stable sort over levels in ascending order puts the lower level first at equal distance.
+    size = 2 if mod == "bpsk" else 1 << (MOD_BITS[mod] // 2)
+    axis_levels = np.arange(-(size - 1), size, 2.0)
+    i_index = np.searchsorted(axis_levels, points.real)
+    q_index = np.searchsorted(axis_levels, points.imag) if mod != "bpsk" else np.zeros(len(points), dtype=int)
+
+    def ranks(part, spacing):
+        distance = np.abs(part[:, :, None] - spacing[:, None, None] * axis_levels[None, None, :])
+        return np.argsort(np.argsort(distance, axis=2, kind="stable"), axis=2, kind="stable")
+
+    # TREE SEARCH
+    paths = np.zeros((count, 1, nss), dtype=int)
+    metric = np.zeros((count, 1))
+    for level in range(nss - 1, -1, -1):
+        above = amp * points[paths[:, :, level + 1:]]
+        residual = yr[:, level, None] - np.einsum("nj,nkj->nk", r[:, level, level + 1:], above)
+        spacing = r[:, level, level].real * amp
+        partial = np.abs(residual[:, :, None] - spacing[:, None, None] * points[None, None, :]) ** 2
+        group = np.broadcast_to(rectangle[:, None, :] if level == root else 0.0, partial.shape)
+        partial = np.where(np.isinf(group), np.inf, partial)
+        rank_i = ranks(residual.real, spacing)[:, :, i_index]
+        rank_q = ranks(residual.imag, spacing)[:, :, q_index]
+        per_parent = min(k if level == root else children, len(points))
+        order = np.lexsort((rank_q, rank_i, group, partial), axis=-1)[:, :, :per_parent]
+        child_metric = (metric[:, :, None] + np.take_along_axis(partial, order, axis=2)).reshape(count, -1)
+        parent = np.repeat(np.arange(paths.shape[1]), per_parent)
+        keep = np.argsort(child_metric, axis=1, kind="stable")[:, :k]
+        paths = paths[rows, parent[keep]]
+        paths[:, :, level] = order.reshape(count, -1)[rows, keep]
+        metric = child_metric[rows, keep]
+
+    # BIAS REMOVAL AND LIST LLRS
+    # A missing counter-hypothesis leaves an infinite difference, which the clip turns into +-clip.
+    metric = metric - sigma2[:, None] * amp ** 2 * np.sum(np.abs(points[paths]) ** 2, axis=2)
+    bits = to_original(labels[paths], perm)
+    live = np.isfinite(metric)[:, :, None]
+    best_one = np.where((bits == 1) & live, metric[:, :, None], np.inf).min(axis=1)
+    best_zero = np.where((bits == 0) & live, metric[:, :, None], np.inf).min(axis=1)
+    with np.errstate(invalid="ignore"):
+        llr = np.clip((best_one - best_zero) / sigma2[:, None], -clip, clip)
+    return llr, (llr < 0).astype(int)

@@ -25,18 +25,14 @@ def draw(seed, count, nss, mod, snr_db):
 def ml_errors(job):
     seed, count, nss, mod, snr_db = job
     h, y, bits, _ = draw(seed, count, nss, mod, snr_db)
-    table = hf.HypothesisTable([mod] * nss)
-    return sum(int(np.sum(table.ml_bits(y[n], h[n]) != bits[n])) for n in range(count))
+    return int(np.sum(hf.ml_bits(y, h, mod) != bits))
 
 
 def kbest_errors(job):
     seed, count, nss, mod, snr_db, children, preselect = job
     h, y, bits, sigma2 = draw(seed, count, nss, mod, snr_db)
-    errors = 0
-    for n in range(count):
-        _, decided = hf.kbest(y[n], h[n], sigma2, [mod] * nss, 16, children, preselect)
-        errors += int(np.sum(decided != bits[n]))
-    return errors
+    _, decided = hf.kbest(y, h, sigma2, mod, 16, children, preselect)
+    return int(np.sum(decided != bits))
 
 
 def run(pool, worker, jobs):
@@ -46,13 +42,14 @@ def run(pool, worker, jobs):
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--vectors", type=int, default=12000)
-    parser.add_argument("--processes", type=int, default=4)
+    parser.add_argument("--processes", type=int, default=2)
     parser.add_argument("--seed", type=int, default=2026)
     opts = parser.parse_args()
     chunk = 500
     chunks = max(1, opts.vectors // chunk)
 
-    print("K-best study, K = 16, %d vectors per point, seed %d" % (chunks * chunk, opts.seed))
+    print("K-best study, K = 16, preselection at the root only, %d vectors per point, seed %d" % (
+        chunks * chunk, opts.seed))
     with multiprocessing.Pool(opts.processes) as pool:
         for nss, mod in CONFIGS:
             bits_per_point = chunks * chunk * nss * hf.MOD_BITS[mod]
