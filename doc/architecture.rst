@@ -11,15 +11,12 @@ and one synchronous reset.
 
    s_csi -> hl_csi -> hl_qrd -> hl_tbuf (bank 0 | bank 1)
                                     |  Q group at admission, R group later
-   s_rx  -> hl_rot (admission, y' = Q^H y) -> hl_lin (MMSE, MMSE-SIC)
-                                                   |
-                                               hl_llr -> hl_out -> m_llr
+   s_rx  -> hl_rot (admission, y' = Q^H y) -> hl_lin (MMSE, MMSE-SIC, yt signs)
+                                    |                  |
+                                    +--> hl_kbest (hl_enum per parent, merge)
+                                                       |
+                                               hl_llr (axis and list LLRs) -> hl_out -> m_llr
    s_apb -> hl_ctl (pending and active mode, status, counters, irq)
-
-The K-best detector (``hl_enum`` and ``hl_kbest``) is not built yet. It will
-take the rotated vector from ``hl_rot`` and the MMSE estimates from
-``hl_lin``, and hand its list LLRs to ``hl_out`` through the same lane
-format.
 
 Channel path
 ------------
@@ -78,8 +75,42 @@ the nearest level with the other value of bit b keeps the index bits above b,
 flips bit b and sets the bits below it to the old bit b, so no search over
 levels is needed.
 
-The receive path takes 8 cycles in ``hl_rot``, 18 in ``hl_lin`` and 9 in
-``hl_llr``, so every vector is in the output buffer well before it is due.
+``hl_kbest`` searches the sorted streams from the last one down, one
+pipeline slot per stream. Slot j takes stream ``nss - 1 - j`` and slots at
+or above ``nss`` pass the list on with the same delay, so only slot 0 needs
+the root logic and every stream count has the same latency. A constant unit
+forms g and the products of ``roff`` with the constellation scale once per
+vector, and they wait for their level in RAM delay lines. The root slot
+feeds the one root parent to an ``hl_enum`` with ``K_MAX`` children. Every
+later slot holds ``K_MAX/2`` enumerators with four children each and handles
+half of the parents in each cycle of the vector slot. A parent's residual
+needs the points of its path, which are gathered by parent index after each
+merge, so the merge itself carries only the metric, parent index, child rank
+and point. The merge is a pipelined bitonic network on the key (metric,
+parent index, child rank) with two compare stages per cycle. The root takes
+20 cycles after the yt signs of the root stream arrive, and each later slot
+25 cycles (residual 2, enumeration 12, merge 10, gather 1).
+
+``hl_enum`` slices the residual of one parent by sign decisions against the
+mean symbols of the multilevel partition, two decisions per cycle. Around the
+sliced level it ranks the levels of each axis by distance, which for a
+uniform axis is a zig-zag that continues on one side at an edge, and squares
+only those distances. The first n children of a product of two ranked lists
+are among the rank pairs with (i + 1)(j + 1) at most n, which are summed and
+sorted exactly. With preselection the allowed points are two such
+rectangles, and their sorted lists are merged.
+
+``hl_llr`` takes the final list at cycle 111. It removes the bias of the
+extended metric with one product per entry and stream, orders the entries
+pairwise, and finds for every label bit the best entry and the first entry
+with the other bit value. One product with the LLR gain per bit, rounding and
+clipping follow, and the lanes are packed by the same packer as the linear
+modes. The linear datapath handles the I axes in the first cycle of the
+vector slot and the Q axes in the second.
+
+Both classes write the output buffer two cycles before their beat is due,
+linear vectors at cycle 42 and tree vectors at cycle 125. The class gap
+keeps the two write streams apart.
 
 ``hl_out`` holds up to 64 vectors in a 1R1W memory. Its output timing comes
 from a one-bit delay line per class fed at admission, so a vector leaves
@@ -109,14 +140,20 @@ Memories
      - 2 x 2,048 x 580 bits
      - 15 ``fakeram7_2048x39`` per bank
    * - channel banks, R group
-     - 2 x 2,048 x 854 bits
-     - 22 ``fakeram7_2048x39`` per bank
+     - 2 x 2,048 x 1,082 bits
+     - 28 ``fakeram7_2048x39`` per bank
    * - written maps
      - 2 x 2,048 bits
      - flops
    * - output buffer
      - 64 x 400 bits
      - 7 ``fakeregfile_64x64``
+   * - QR back end record wait
+     - register file delay line
+     - 13 ``fakeregfile_64x64``
+   * - tree search constants, parent metrics and paths
+     - register file delay lines, ``K_MAX`` = 16
+     - 38 ``fakeregfile_64x64``
 
 The wrappers ``hl_ram_sp`` and ``hl_ram_1r1w`` tile the macros. The 256-tone
 layout build uses ``fakeram7_256x34``. Behavioural models of the three macros,

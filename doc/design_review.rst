@@ -162,9 +162,9 @@ it. Test names are those printed by ``make test``.
      - Throughput figure of the tree latency test
    * - DR18
      - Preselection at every level, each stream keeping three quadrants of
-       its MMSE estimate. A float model of the search gave a BER ratio of
-       2.05 against exhaustive max-log at the 4x4 16-QAM 1e-3 point and 1.46
-       at the 3x3 64-QAM 1e-3 point, against a limit of 1.3.
+       its MMSE estimate. The float study (``make study``) gave a BER ratio
+       of 3.80 against exhaustive max-log at the 4x4 16-QAM 1e-3 point and
+       1.49 at the 3x3 64-QAM 1e-3 point, against a limit of 1.3.
      - high
      - Preselection at the root level only, on the signs of yt of the root
        stream, which equal its MMSE estimate. The float study had measured
