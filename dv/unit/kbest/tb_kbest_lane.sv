@@ -214,6 +214,8 @@ module tb_kbest_lane
   int lists = 0;
   int presel_lists = 0;
   int full_lists = 0;
+  bit covered[4][4][2];  // nss, K, preselection of tree vectors
+  int error_sent = 0;
 
   always @(posedge clk) cycle <= cycle + 1;
 
@@ -247,7 +249,10 @@ module tb_kbest_lane
         pending.push_back(x);
         tree_sent++;
         if (v.ctx[`HL_CTX_MW_LSB+`HL_MW_PRESEL_BIT]) presel_lists++;
+        covered[v.ctx[`HL_CTX_NSS_LSB+:2]][v.ctx[`HL_CTX_MW_LSB+`HL_MW_KSEL_LSB+:2]]
+               [v.ctx[`HL_CTX_MW_LSB+`HL_MW_PRESEL_BIT]] = 1'b1;
       end
+      if (v.ctx[`HL_CTX_ERR_BIT]) error_sent++;
       yt_at[cycle+YtAt] = v.yt_sign;
       sent++;
       @(negedge clk);
@@ -262,6 +267,20 @@ module tb_kbest_lane
     if (pending.size() != 0) begin
       errors++;
       $display("ERROR K_MAX=%0d %0d lists never came", K_MAX, pending.size());
+    end
+
+    // STIMULUS COVERAGE
+    for (int nss = 0; nss < 4; nss++)
+      for (int ksel = 0; ksel <= KselMax; ksel++)
+        for (int presel = 0; presel < 2; presel++)
+          if (!covered[nss][ksel][presel]) begin
+            errors++;
+            $display("ERROR K_MAX=%0d no tree vector with nss %0d, K %0d, preselection %0d", K_MAX, nss + 1,
+                     4 * (ksel + 1), presel);
+          end
+    if (error_sent == 0 || sent == tree_sent || full_lists == 0) begin
+      errors++;
+      $display("ERROR K_MAX=%0d error, non-tree or full-list vectors missing", K_MAX);
     end
     done = 1'b1;
   end
