@@ -12,7 +12,7 @@ prove: abc pdr
 cover: smtbmc yices
 
 [script]
-read_slang --top hl_ctl_props -G BANK_TONES=256 hl_defs.vh hl_ctl.v hl_ctl_props.sv
+read_slang --top hl_ctl_props -G K_MAX=8 -G BANK_TONES=256 hl_defs.vh hl_ctl.v hl_ctl_props.sv
 prep -top hl_ctl_props
 
 [files]

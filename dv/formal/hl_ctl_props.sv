@@ -5,6 +5,7 @@
 // PSLVERR in copy a, and then both copies must stay indistinguishable at
 // every output: such an access changed no register.
 module hl_ctl_props #(
+    parameter K_MAX      = 8,
     parameter BANK_TONES = 256
 ) (
     input wire clk,
@@ -40,6 +41,7 @@ module hl_ctl_props #(
   wire                      irq_a, irq_b;
 
   hl_ctl #(
+      .K_MAX     (K_MAX),
       .BANK_TONES(BANK_TONES)
   ) u_a (
       .clk          (clk),
@@ -71,6 +73,7 @@ module hl_ctl_props #(
   );
 
   hl_ctl #(
+      .K_MAX     (K_MAX),
       .BANK_TONES(BANK_TONES)
   ) u_b (
       .clk          (clk),
@@ -201,7 +204,31 @@ module hl_ctl_props #(
         prdata_a != {17'd0, mode_next_a[`HL_MW_CLIP_LSB+:`HL_CLIP_W],
                      mode_next_a[`HL_MW_SCALE_LSB+:`HL_SCALE_W]}));
 
+  // LEGAL MODE WORDS
+  // DET = 3 and a KSEL whose K = 4(KSEL+1) is above K_MAX never reach a mode word.
+  wire [1:0] next_det = mode_next_a[`HL_MW_DET_LSB+:2];
+  wire [1:0] next_ksel = mode_next_a[`HL_MW_KSEL_LSB+:2];
+  wire [1:0] active_det = mode_active_a[`HL_MW_DET_LSB+:2];
+  wire [1:0] active_ksel = mode_active_a[`HL_MW_KSEL_LSB+:2];
+  // a MODE write with byte 0 enabled replaces every field
+  wire mode_wr = wr_done && s_apb_paddr == `HL_REG_MODE && s_apb_pstrb[0] && !armed;
+  wire [3:0] mode_merged = s_apb_pwdata[3:0];
+
+  ap_next_legal : assert property (@(posedge clk)
+      first || (next_det != 2'd3 && 4 * ({30'd0, next_ksel} + 1) <= K_MAX));
+  ap_active_legal : assert property (@(posedge clk)
+      first || (active_det != 2'd3 && 4 * ({30'd0, active_ksel} + 1) <= K_MAX));
+  ap_mode_refused : assert property (@(posedge clk)
+      !(mode_wr && (mode_merged[1:0] == 2'd3 || 4 * ({30'd0, mode_merged[3:2]} + 1) > K_MAX)
+        && !pslverr_a));
+  ap_mode_taken : assert property (@(posedge clk)
+      !(mode_wr && mode_merged[1:0] != 2'd3 && 4 * ({30'd0, mode_merged[3:2]} + 1) <= K_MAX
+        && pslverr_a));
+
   // REACHABILITY
+  cp_kbest_active : cover property (@(posedge clk) active_det == 2'd2 && active_ksel != 2'd0);
+  cp_ksel_refused : cover property (@(posedge clk)
+      mode_wr && mode_merged[1:0] == 2'd0 && mode_merged[3:2] == 2'd3 && pslverr_a);
   cp_hidden : cover property (@(posedge clk) hide_i && done && s_apb_pwrite && pend_addr && armed);
   cp_hidden_read : cover property (@(posedge clk) hide_i && done && !s_apb_pwrite);
   cp_read_after : cover property (@(posedge clk)

@@ -125,7 +125,7 @@ module hl_rot_admit_props #(
   ap_out_tree : assert property (@(posedge clk) !(hs && tree && out_cnt >= 8'd64));
 
   // TREE TO LINEAR GAP
-  ap_gap : assert property (@(posedge clk) !(hs && !tree && tree_seen && since_tree < 7'd82));
+  ap_gap : assert property (@(posedge clk) !(hs && !tree && tree_seen && since_tree < 7'(`HL_GAP_TREE_LIN)));
 
   // ADMISSION OUTPUTS
   ap_adm_any : assert property (@(posedge clk) !rst_n || adm_any == hs);
@@ -133,6 +133,6 @@ module hl_rot_admit_props #(
 
   // REACHABILITY
   cp_tree : cover property (@(posedge clk) hs && tree);
-  cp_gap_end : cover property (@(posedge clk) hs && !tree && tree_seen && since_tree == 7'd82);
+  cp_gap_end : cover property (@(posedge clk) hs && !tree && tree_seen && since_tree == 7'(`HL_GAP_TREE_LIN));
 
 endmodule

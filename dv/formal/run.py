@@ -21,6 +21,10 @@ PROOFS = [
     ("hl_out", "cover"),
     ("hl_ctl", "prove"),
     ("hl_ctl", "cover"),
+    ("hl_kbest_merge", "member"),
+    ("hl_kbest_merge", "order"),
+    ("hl_kbest_merge", "kept"),
+    ("hl_kbest_merge", "cover"),
 ]
 
 
@@ -49,7 +53,7 @@ def main():
     parser.add_argument("only", nargs="*", help="run only these sby files (without .sby)")
     args = parser.parse_args()
 
-    build = os.path.join(ROOT, "build", "formal")
+    build = os.environ.get("HL_FORMAL_BUILD") or os.path.join(ROOT, "build", "formal")
     os.makedirs(build, exist_ok=True)
     todo = [p for p in PROOFS if not args.only or p[0] in args.only]
 

@@ -21,5 +21,6 @@ dv/formal/hl_rot_admit_sva.sv
 dv/formal/hl_tbuf_sva.sv
 dv/formal/hl_out_sva.sv
 dv/formal/hl_ctl_sva.sv
+dv/formal/hl_kbest_merge_sva.sv
 dv/checkers/hl_bind.sv
 dv/tb/tb_hl_mimo.sv

@@ -1,0 +1,156 @@
+`include "hl_defs.vh"
+
+// List properties of hl_kbest_merge as concurrent assertions, for binding in
+// simulation. hl_kbest_merge_props.sv proves them at K_MAX = 4 over two
+// chained levels.
+module hl_kbest_merge_sva #(
+    parameter int K_MAX = 16,
+    parameter int LATENCY = 10
+) (
+    input logic                                                    clk,
+    input logic                                                    first_i,
+    input logic                                                    active_i,
+    input logic [                                     K_MAX/2-1:0] parent_live_i,
+    input logic [                          (K_MAX/2)*`HL_MET_W-1:0] parent_metric_i,
+    input logic [                       (K_MAX/2)*`HL_CHILDREN-1:0] child_live_i,
+    input logic [            (K_MAX/2)*`HL_CHILDREN*`HL_PART_W-1:0] child_part_i,
+    input logic [             (K_MAX/2)*`HL_CHILDREN*`HL_SYM_W-1:0] child_sym_i,
+    input logic [K_MAX*(`HL_MET_W+$clog2(K_MAX)+2+`HL_SYM_W)-1:0] list_o
+);
+
+  localparam int H = K_MAX / 2;
+  localparam int C = `HL_CHILDREN;
+  localparam int N = K_MAX * C;
+  localparam int MW = `HL_MET_W;
+  localparam int PW = `HL_PART_W;
+  localparam int SW = `HL_SYM_W;
+  localparam int PIW = $clog2(K_MAX);
+  localparam int KEY_W = MW + PIW + 2;
+  localparam int EW = KEY_W + SW;
+  localparam logic [MW-1:0] NONE = '1;
+
+  // CHILDREN OF THE PRESENT HALF
+  logic [H*C-1:0] half_live;
+  logic [H*C*MW-1:0] half_metric;
+  logic [H*C*SW-1:0] half_sym;
+
+  always_comb begin
+    for (int j = 0; j < H * C; j++) begin
+      half_live[j] = parent_live_i[j/C] && (active_i ? child_live_i[j] : (j % C == 0));
+      half_metric[j*MW+:MW] = parent_metric_i[(j/C)*MW+:MW]
+          + (active_i ? MW'(child_part_i[j*PW+:PW]) : '0);
+      half_sym[j*SW+:SW] = active_i ? child_sym_i[j*SW+:SW] : '0;
+    end
+  end
+
+  // Live children first and in order of partial metric, as hl_enum delivers
+  // them. Vectors that enter during reset may break this and are not checked.
+  logic half_sorted;
+
+  always_comb begin
+    half_sorted = 1'b1;
+    for (int j = 0; j < H * C; j++) begin
+      if (active_i && j % C != 0 && child_live_i[j] && !(child_live_i[j-1]
+          && child_part_i[(j-1)*PW+:PW] <= child_part_i[j*PW+:PW])) begin
+        half_sorted = 1'b0;
+      end
+    end
+  end
+
+  // VECTOR RECORD
+  // The first half is held for the second. The whole vector is then
+  // delayed to its list.
+  logic [H*C-1:0] first_live;
+  logic [H*C*MW-1:0] first_metric;
+  logic [H*C*SW-1:0] first_sym;
+  logic first_sorted;
+  logic sorted;
+  logic [N-1:0] ref_live;
+  logic [N*MW-1:0] ref_metric;
+  logic [N*SW-1:0] ref_sym;
+  logic done;
+
+  always_ff @(posedge clk) begin
+    if (first_i) begin
+      first_sorted <= half_sorted;
+      first_live   <= half_live;
+      first_metric <= half_metric;
+      first_sym    <= half_sym;
+    end
+  end
+
+  hl_lin_delay #(
+      .WIDTH(1 + N * (1 + MW + SW)),
+      .DEPTH(LATENCY - 1)
+  ) u_record (
+      .clk(clk),
+      .d_i({half_sorted && first_sorted, half_live, first_live, half_metric, first_metric,
+            half_sym, first_sym}),
+      .q_o({sorted, ref_live, ref_metric, ref_sym})
+  );
+
+  // There is no reset here, so these start cleared and no list is checked
+  // before a vector has passed.
+  /* verilator lint_off PROCASSINIT */
+  logic second = 1'b0;
+  logic [LATENCY-2:0] done_line = '0;
+  /* verilator lint_on PROCASSINIT */
+
+  always_ff @(posedge clk) begin
+    second    <= first_i;
+    done_line <= {done_line[LATENCY-3:0], second};
+  end
+
+  assign done = done_line[LATENCY-2] && sorted;
+
+  // LIST ENTRIES
+  logic [K_MAX-1:0] live;
+  logic [K_MAX-1:0] member;
+  logic [K_MAX*KEY_W-1:0] key;
+  logic [K_MAX*(PIW+2)-1:0] index;
+
+  always_comb begin
+    for (int e = 0; e < K_MAX; e++) begin
+      live[e] = list_o[e*EW+EW-1-:MW] != NONE;
+      key[e*KEY_W+:KEY_W] = list_o[e*EW+SW+:KEY_W];
+      index[e*(PIW+2)+:PIW+2] = list_o[e*EW+SW+:PIW+2];
+      member[e] = 1'b0;
+      for (int j = 0; j < N; j++) begin
+        if (index[e*(PIW+2)+:PIW+2] == (PIW + 2)'(j) && ref_live[j]
+            && ref_metric[j*MW+:MW] == list_o[e*EW+EW-1-:MW]
+            && ref_sym[j*SW+:SW] == list_o[e*EW+:SW]) begin
+          member[e] = 1'b1;
+        end
+      end
+    end
+  end
+
+  // Every live entry is a live child with its own metric and symbol.
+  ap_member :
+  assert property (@(posedge clk) done |-> ((live & ~member) == '0));
+
+  // Live entries come first, in strictly ascending order of the key.
+  for (genvar e = 1; e < K_MAX; e++) begin : g_order
+    ap_order :
+    assert property (@(posedge clk)
+        done && live[e] |-> live[e-1] && key[(e-1)*KEY_W+:KEY_W] < key[e*KEY_W+:KEY_W]);
+  end
+
+  // A live child missing from the list comes after a full list.
+  logic [N-1:0] missed;
+
+  always_comb begin
+    for (int j = 0; j < N; j++) begin
+      missed[j] = ref_live[j];
+      for (int e = 0; e < K_MAX; e++) begin
+        if (live[e] && index[e*(PIW+2)+:PIW+2] == (PIW + 2)'(j)) missed[j] = 1'b0;
+      end
+      if (live[K_MAX-1] && {ref_metric[j*MW+:MW], (PIW + 2)'(j)} > key[(K_MAX-1)*KEY_W+:KEY_W])
+        missed[j] = 1'b0;
+    end
+  end
+
+  ap_kept :
+  assert property (@(posedge clk) done |-> missed == '0);
+
+endmodule
