@@ -110,6 +110,7 @@ the record, yt signs, list LLRs) and have not been run again.
 | `hl_rot` | 83,936 | +306.7 ps |
 | `hl_lin` (before the yt signs) | 104,433 | +407.3 ps |
 | `hl_enum` (4 children, preselection hardware) | 55,417 | +1,589.5 ps |
+| `hl_kbest_merge` (merge of one level, `K_MAX` 16) | 80,645 | +1,018.0 ps |
 | `hl_llr` (before the list LLRs) | 261,956 | +1,401.8 ps |
 | `hl_out` | 976 | +1,172.0 ps |
 | `hl_ctl` | 2,124 | +801.3 ps |
