@@ -148,7 +148,7 @@ through the whole flow: every net routed, no router DRC violation, setup
   columns. The QR test saw it on 6 parts out of 1,230 tones at condition
   numbers of 30 and above, and none over 2,000 i.i.d. Rayleigh tones. The
   linear estimates of such tones lose accuracy. The tree search uses the raw
-  R field `roff`, which cannot saturate, but its preselection signs come from
+  R field `roff`, which cannot saturate, and its preselection signs come from
   yt, which does not depend on `rtil`.
 - The accuracy test counts a zero LLR as a wrong bit. The block writes 7 to
   37 zero LLRs per K-best point where the float search has small nonzero
@@ -156,3 +156,7 @@ through the whole flow: every net routed, no router DRC violation, setup
   the float K-best.
 - The bounded formal proofs (bank drain count to depth 60, output order to
   depth 56) cover few drain transitions and never wrap the output buffer.
+- The proof that every list holds the K smallest metrics of its children
+  (`hl_kbest_merge` at `K_MAX` 4 over two levels) is bounded at depth 24,
+  which covers two vectors back to back, and lets the metrics vary only in
+  their low four bits. k-induction did not close.
