@@ -349,8 +349,9 @@ Planted faults
 ``shuf`` across the units by ``scripts/mutants.py``, about half of them in
 control logic. The first 30 were drawn for the linear path. A row whose line
 was rewritten leaves the table, and the enumerator, the tree search and the
-reworked LLR unit added ten rows, of which one did not build and left the table. Each row gives the old text, the new text
-and the test that must catch it. ``make mutants`` applies each to a copy of
+reworked LLR unit added ten rows, of which one did not build and left the
+table. Each row gives the old text, the new text and the test that must
+catch it. ``make mutants`` applies each to a copy of
 the tree, never to the tree itself, and runs its test. A build error or a
 wall-clock time-out is not a kill. One survivor, M32, is an equivalent mutant
 and is waived in ``dv/mutants_waived.tsv`` with its reason.
