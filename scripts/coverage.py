@@ -173,14 +173,17 @@ def main():
     # BUILDS
     if not opts.report_only:
         flags = COVER_FLAGS + [config_file()]
-        builds = [(u["build"], u["filelist"], u["top"], flags) for u in units]
+        # The top-level builds take longest, so they start first and compile in parallel.
+        builds = []
+        top_jobs = max(2, (os.cpu_count() or 2) // 2)
         for tones in sorted({int(t["build"].split("_")[1]) for t in tops}):
             builds.append(("top_%d" % tones, "dv/tb/files.f", "tb_hl_mimo",
                            flags + ["-DHL_TB_BANK_TONES=%d" % tones] +
-                           ([COVER_FILE] if os.path.exists(os.path.join(ROOT, COVER_FILE)) else [])))
+                           ([COVER_FILE] if os.path.exists(os.path.join(ROOT, COVER_FILE)) else []), top_jobs))
+        builds += [(u["build"], u["filelist"], u["top"], flags, 1) for u in units]
         built = {}
         with concurrent.futures.ThreadPoolExecutor(max_workers=opts.jobs) as pool:
-            futures = {pool.submit(run_tests.build, b[0], b[1], b[2], 1, b[3]): b[0] for b in builds}
+            futures = {pool.submit(run_tests.build, b[0], b[1], b[2], b[4], b[3]): b[0] for b in builds}
             for future in concurrent.futures.as_completed(futures):
                 built[futures[future]] = future.result()
                 if not built[futures[future]][0]:
