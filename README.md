@@ -91,11 +91,12 @@ with `FLOW_HOME` set and are not part of CI.
 | the same, preselection on | at most 1.3 | 1.062, 1.050, 1.095 and 1.074 | `make test` (`top_ber_*`) |
 | QR element error | at most 2^-12 up to condition number 1,000 | 3.4e-5 | `make test` (`unit_qrd`) |
 | QR rate | one tone every four cycles | 4.00 cycles per tone | `make test` (`unit_qrd`) |
+| line and branch coverage of `rtl/` | 90 % | 95.3 % and 95.9 %, every cover point hit | `make coverage` |
+| planted faults | every one caught or proved equivalent | 36 of 38 caught, 2 equivalent and waived | `make mutants` |
 
 The accuracy points use one seed each and at least 200 bit errors of the
 exhaustive detector, see `doc/verification.rst` for the SNRs, vector counts
-and spread. Coverage and planted-fault results are printed by
-`make coverage` and `make mutants`, which CI runs.
+and spread.
 
 Synthesis of each unit alone on ASAP7 at 320 MHz, slow corner (WC), before
 placement (`make synth-unit`). The rows for `hl_qrd_post`, `hl_lin` and
