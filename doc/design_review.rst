@@ -5,7 +5,8 @@ The plan was reviewed before design work by reviewers who had no part in it
 and got only the requirements and the plan. They worked concrete cases
 through it and recomputed its budgets. A second reading of the plan added the
 cases DR13 to DR16. The tree search specification got the same review before
-its RTL was written, which added DR17 to DR24. Each row gives the failing case, its severity, the fix that
+its RTL was written, which added DR17 to DR24. The build-size parameters
+and the wider record got the same review, which added DR25 to DR30. Each row gives the failing case, its severity, the fix that
 went into the plan and the specification, and the test or run that covers
 it. Test names are those printed by ``make test``.
 
@@ -221,3 +222,56 @@ it. Test names are those printed by ``make test``.
      - The BPSK Q level is 0 with level index 0, stated in the
        specification.
      - ``unit_kbest`` and the random tree tests with BPSK streams
+   * - DR25
+     - Two streams on two receive chains in a build with ``MAX_RX`` 2 and in
+       the full build. The full build runs Givens steps against the zero H
+       rows 2 and 3, and a CORDIC vectoring on (x, 0) is not the identity
+       (x comes out one code high, a rotated (u, 0) leaks -9 into the zero
+       row), so rdiag[0] is 57,293 in one build and 57,292 in the other.
+     - high
+     - Every build runs the Givens and phase steps on the zero H rows too,
+       and drops only the B columns of absent receive chains, which never
+       mix with the others. Records are the same in every build.
+     - ``unit_qrd_core_small`` and the reduced-size top-level tests
+   * - DR26
+     - Condition number 70, QPSK at 45 dB, with ``rtil`` widened to Q11.16.
+       yt = yr / r_ii still holds the coupling term and saturates at 8 on
+       every vector, and MMSE makes 1,494 wrong axis decisions out of
+       8,000.
+     - high
+     - yt is kept in Q17.16 and never saturates. The back-substitution
+       subtracts from the wide yt and saturates only x. ``SAT_ROT`` no
+       longer counts yt.
+     - ``top_coupled`` (condition numbers 100 to 1,000 in every detector)
+   * - DR27
+     - One pipelined rotation unit maps to about 8,400 ASAP7 cells, so the
+       78 units of ``hl_qrd_core`` come to about 650,000 cells against
+       300,000. Only about 24 of the 296 operations per tone have both
+       inputs zero, so skipping them saves at most 8 %.
+     - high
+     - The budget is replaced by the ``make synth`` figure, and the excess
+       is listed as a known issue.
+     - ``make synth``
+   * - DR28
+     - ``hl_rot`` already shares eight complex multipliers over the two
+       cycles of a vector and ``hl_lin`` works one part per cycle, so
+       sharing alone cannot bring them to their budgets.
+     - medium
+     - Complex products with three real multiplies, which are exact and
+       give the same codes. What remains is listed with its figure.
+     - ``make synth``
+   * - DR29
+     - The reduced layout build still needs the root enumerator with four
+       children and preselection, measured at 55,417 cells, over the
+       50,000-cell partition limit.
+     - medium
+     - Area reduction of ``hl_enum``. If it stays over, the partition is
+       listed with its count.
+     - ``make synth SYN_SIZE=reduced``
+   * - DR30
+     - The R group grows to 1,182 bits with the wider ``rinv`` and
+       ``rtil``, 31 macros of 39 bits per bank instead of 28.
+     - low
+     - Accepted; the memory table gives the new width. A reduced build
+       stores only its own streams' fields.
+     - ``make synth`` macro count

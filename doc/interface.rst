@@ -22,10 +22,18 @@ The block has one clock ``clk`` and one synchronous, active-low reset
 parameter      default meaning
 ============== ======= ============================================================
 ``K_MAX``      16      largest K-best list, 4, 8, 12 or 16
-``MAX_STREAMS`` 4      streams supported (the layouts below always have four)
-``MAX_RX``     4       receive chains supported
+``MAX_STREAMS`` 4      streams supported, 2 to 4
+``MAX_RX``     4       receive chains supported, ``MAX_STREAMS`` to 4
 ``BANK_TONES`` 2048    tones per channel bank (2048 or 256)
 ============== ======= ============================================================
+
+Ports, beat formats and the record layout are the same in every build. A
+build with fewer streams or receive chains has no hardware for the others,
+and the bank records hold only the fields of its streams and lanes. A
+channel set whose ``nss`` is above ``MAX_STREAMS`` or whose ``nrx`` is above
+``MAX_RX`` is framed and checked like any other set, but none of its tones is
+written and status bit ``CSI_GEOM`` is set, so every vector that reads it is
+an error vector. Every latency is the same in every build.
 
 Ports
 -----
@@ -168,6 +176,8 @@ column of its tone                         bit ``CSI_FRAME``
 ``nss``, ``nrx`` or set id changes inside  beat taken as if it had the set's values,
 a set                                      status bit ``CSI_FRAME``
 ``nrx`` smaller than ``nss``               set processed, status bit ``CSI_NRX``
+``nss`` above ``MAX_STREAMS`` or ``nrx``   set framed as usual, no tone written,
+above ``MAX_RX``                           status bit ``CSI_GEOM``
 ========================================== ==========================================
 
 Normalization
@@ -200,6 +210,9 @@ has eight complex rows and four columns. Rows 0 to 3 are H rows, with
 ``A[r][c] = h(r, c) << 7``. Row ``4+c`` is the sigma row of column c and holds
 ``sigma << 6`` in column c and zero elsewhere. B has the same eight rows and
 four columns, with ``B[r][r] = 1 << 22`` for r below 4 and zero elsewhere.
+Every build runs the steps below on all eight rows, also on H rows that are
+zero, because a CORDIC operation on (x, 0) is not exactly the identity and
+the records must not depend on the build.
 
 **CORDIC.** A CORDIC operation runs 18 iterations, i = 0 to 17. In
 vectoring mode it starts from (x, y). If x is negative, it first replaces
@@ -265,9 +278,9 @@ field           format    value
 =============== ========= ===========================================================
 ``qh[i][r]``    Q2.16     ``sat(rnd(B[i][r], 6), 18)``, complex
 ``rdiag[i]``    Q4.16     ``usat(rnd(R[i][i], 6), 19)``, unsigned in 20 bits
-``rinv[i]``     Q8.16     ``rcp(32, rdiag[i], 24)``
-``rank[i]``     flag      ``rdiag[i] <= 256``
-``rtil[i][j]``  Q4.16     ``sat(rnd(sat(rnd(R[i][j], 6), 20) * rinv[i], 16), 20)``, j > i, complex
+``rinv[i]``     Q12.16    ``rcp(32, rdiag[i], 28)``
+``rank[i]``     flag      ``rdiag[i] <= 16``
+``rtil[i][j]``  Q11.16    ``sat(rnd(sat(rnd(R[i][j], 6), 20) * rinv[i], 16), 27)``, j > i, complex
 ``roff[i][j]``  Q3.16     ``sat(rnd(R[i][j], 6), 19)``, j > i, complex
 ``isig2``       Q16.8     ``rcp(40, sigma * sigma, 24)``
 ``sigma``       Q1.16     sigma of the tone
@@ -306,18 +319,18 @@ group field      lsb     layout
 Q ``qh``         0       16 entries of 36 bits, entry (i, r) at (4i + r) * 36
 Q ``exp``        576     4 bits
 R ``rdiag``      0       4 x 20
-R ``rtil``       80      6 x 40, pairs (0,1) (0,2) (0,3) (1,2) (1,3) (2,3)
-R ``rinv``       320     4 x 24
-R ``sinr_m``     416     4 x 24
-R ``unb_m``      512     4 x 24
-R ``sinr_s``     608     4 x 24
-R ``unb_s``      704     4 x 24
-R ``isig2``      800     24
-R ``sigma``      824     17
-R ``perm``       841     4 x 2
-R ``rank``       849     4 x 1
-R ``clamp``      853     1
-R ``roff``       854     6 x 38, pairs as ``rtil``
+R ``rtil``       80      6 x 54, pairs (0,1) (0,2) (0,3) (1,2) (1,3) (2,3)
+R ``rinv``       404     4 x 28
+R ``sinr_m``     516     4 x 24
+R ``unb_m``      612     4 x 24
+R ``sinr_s``     708     4 x 24
+R ``unb_s``      804     4 x 24
+R ``isig2``      900     24
+R ``sigma``      924     17
+R ``perm``       941     4 x 2
+R ``rank``       949     4 x 1
+R ``clamp``      953     1
+R ``roff``       954     6 x 38, pairs as ``rtil``
 ================ ======= =======================================================
 
 The record is not visible at the ports. It is given because every LLR
@@ -338,9 +351,10 @@ once in ``SAT_IN`` if any I or Q sample of a lane below ``nrx`` has magnitude
 
 **Normalization and rotation.** ``yn[r] = sat(y[r] << (exp + 1), 20)`` in
 Q4.16, and ``yr[i] = sat(rnd(sum over r of qh[i][r] * yn[r], 16), 20)``.
-Then ``yt[i] = sat(rnd(yr[i] * rinv[i], 16), 20)``, complex times real. The
-vector counts once in ``SAT_ROT`` if a saturation changed a value of yn on a
-lane below ``nrx``, or of yr or yt on a sorted stream below ``nss``.
+Then ``yt[i] = rnd(yr[i] * rinv[i], 16)``, complex times real, in Q17.16
+(33 bits), which cannot overflow. The vector counts once in ``SAT_ROT`` if a
+saturation changed a value of yn on a lane below ``nrx``, or of yr on a
+sorted stream below ``nss``.
 
 **Per-stream constants.** Sorted stream i has the modulation of original
 stream ``perm[i]``. The tables hold, per modulation, a = 1 / sqrt(n) for the
@@ -368,7 +382,7 @@ MMSE, ``unb_s``, ``sinr_s`` for MMSE-SIC):
 **MMSE.** For i from ``nss - 1`` down to 0,
 ``x[i] = sat(yt[i] - rnd(sum over j = i+1 to nss-1 of rtil[i][j] * x[j], 16), 20)``.
 
-**MMSE-SIC.** With ``P[i][j] = sat(rnd(rtil[i][j] * A_j, 16), 20)`` and A_j
+**MMSE-SIC.** With ``P[i][j] = sat(rnd(rtil[i][j] * A_j, 16), 27)`` and A_j
 the constant of stream j, for i from ``nss - 1`` down to 0,
 ``x[i] = sat(yt[i] - sum over j = i+1 to nss-1 of P[i][j] * s[j], 20)``, where
 s[j] is the decision of stream j below.
@@ -658,6 +672,7 @@ bit name             set by
 8   SIGMA_CLAMP      a sigma was clamped
 9   RANK             a pivot below the rank threshold
 10  SWAP_GIVEUP      a rule-3 wait ended with an error vector
+11  CSI_GEOM         a channel set with ``nss`` above ``MAX_STREAMS`` or ``nrx`` above ``MAX_RX``
 === ================ ==================================================
 
 Requests that meet

@@ -97,14 +97,15 @@
 // RECORD FIELD WIDTHS
 `define HL_QH_W            18
 `define HL_R_W             20
+`define HL_RTIL_W          27
 `define HL_ROFF_W          19
-`define HL_RINV_W          24
+`define HL_RINV_W          28
 `define HL_SINR_W          24
 `define HL_UNB_W           24
 `define HL_ISIG2_W         24
 `define HL_W_W             25
 `define HL_PERM_W          8
-`define HL_RANK_THRESHOLD  20'd256
+`define HL_RANK_THRESHOLD  20'd16
 
 // Q GROUP: qh[i][r] at ((i*4 + r) * 36), real part low; exponent on top
 `define HL_QGRP_QH_LSB     0
@@ -114,22 +115,23 @@
 // R GROUP
 `define HL_RGRP_RDIAG_LSB  0
 `define HL_RGRP_RTIL_LSB   80
-`define HL_RGRP_RINV_LSB   320
-`define HL_RGRP_SINRM_LSB  416
-`define HL_RGRP_UNBM_LSB   512
-`define HL_RGRP_SINRS_LSB  608
-`define HL_RGRP_UNBS_LSB   704
-`define HL_RGRP_ISIG2_LSB  800
-`define HL_RGRP_SIGMA_LSB  824
-`define HL_RGRP_PERM_LSB   841
-`define HL_RGRP_RANK_LSB   849
-`define HL_RGRP_CLAMP_BIT  853
-`define HL_RGRP_ROFF_LSB   854
-`define HL_RGRP_W          1082
+`define HL_RGRP_RINV_LSB   404
+`define HL_RGRP_SINRM_LSB  516
+`define HL_RGRP_UNBM_LSB   612
+`define HL_RGRP_SINRS_LSB  708
+`define HL_RGRP_UNBS_LSB   804
+`define HL_RGRP_ISIG2_LSB  900
+`define HL_RGRP_SIGMA_LSB  924
+`define HL_RGRP_PERM_LSB   941
+`define HL_RGRP_RANK_LSB   949
+`define HL_RGRP_CLAMP_BIT  953
+`define HL_RGRP_ROFF_LSB   954
+`define HL_RGRP_W          1182
 
 // VECTOR PIPE ARITHMETIC
 `define HL_Y_W             20
 `define HL_X_W             20
+`define HL_SICP_W          27
 `define HL_GU_W            26
 `define HL_U_W             18
 `define HL_U_F             10
@@ -162,7 +164,7 @@
 `define HL_ID_VALUE        32'h484C_4D01
 
 // STATUS BITS
-`define HL_STATUS_W        11
+`define HL_STATUS_W        12
 `define HL_ST_CSI_RANGE    0
 `define HL_ST_CSI_TONE     1
 `define HL_ST_CSI_FRAME    2
@@ -174,6 +176,7 @@
 `define HL_ST_SIGMA_CLAMP  8
 `define HL_ST_RANK         9
 `define HL_ST_SWAP_GIVEUP  10
+`define HL_ST_CSI_GEOM     11
 
 // RESET VALUES
 `define HL_MODE_RESET      32'h0000_0000
