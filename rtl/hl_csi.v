@@ -2,7 +2,9 @@
 `include "hl_defs.vh"
 
 module hl_csi #(
-    parameter BANK_TONES = 2048
+    parameter BANK_TONES = 2048,
+    parameter MAX_STREAMS = 4,
+    parameter MAX_RX = 4
 ) (
     input  wire                       clk,
     input  wire                       rst_n,
@@ -33,7 +35,8 @@ module hl_csi #(
     output wire                       ev_tone_o,
     output wire                       ev_frame_o,
     output wire                       ev_nrx_o,
-    output wire                       ev_clamp_o
+    output wire                       ev_clamp_o,
+    output wire                       ev_geom_o
 );
 
   // GEOMETRY AND WIDTHS
@@ -64,7 +67,18 @@ module hl_csi #(
   // that can reuse the slot is taken in cycle t + 13 and writes it in cycle t + 14.
   localparam SLOTS = 4;
   localparam SLOT_W = 2;
-  localparam SLOT_BITS = COLS * BEAT_W;
+  localparam ENTRY_W = 2 * PART_W;
+  localparam SLOT_BITS = MAX_STREAMS * MAX_RX * ENTRY_W;
+  localparam PRESENT_W = MAX_RX * ENTRY_W;  // beat bits of the present lanes
+  localparam PRESENT_PARTS = 2 * MAX_RX;
+  localparam integer STREAMS_INT = MAX_STREAMS;
+  localparam integer RX_INT = MAX_RX;
+  localparam integer LAST_STREAM_INT = MAX_STREAMS - 1;
+  localparam integer LAST_RX_INT = MAX_RX - 1;
+  localparam [GEO_W:0] STREAM_LIMIT = STREAMS_INT[GEO_W:0];
+  localparam [GEO_W:0] RX_LIMIT = RX_INT[GEO_W:0];
+  localparam [GEO_W-1:0] LAST_STREAM = LAST_STREAM_INT[GEO_W-1:0];
+  localparam [GEO_W-1:0] LAST_RX = LAST_RX_INT[GEO_W-1:0];
 
   localparam GAP = 3'd4;
   localparam GAP_W = 3;
@@ -124,6 +138,8 @@ module hl_csi #(
   reg [GEO_W-1:0] set_nrx_m1_next;
   reg [SET_W-1:0] set_id_reg;
   reg [SET_W-1:0] set_id_next;
+  reg set_fits_reg;  // the set geometry is within the build limits
+  reg set_fits_next;
   reg set_bank_reg;
   reg set_bank_next;
   reg [TONE_W-1:0] tone_reg;
@@ -140,17 +156,21 @@ module hl_csi #(
   reg ev_frame_next;
   reg ev_nrx_reg;
   reg ev_nrx_next;
+  reg ev_geom_reg;
+  reg ev_geom_next;
 
   // BEAT CLASSIFICATION
   wire set_first = ~open_reg;
   wire [GEO_W-1:0] nss_m1 = set_first ? in_nss_m1 : set_nss_m1_reg;
   wire [GEO_W-1:0] nrx_m1 = set_first ? in_nrx_m1 : set_nrx_m1_reg;
+  wire in_fits = ({1'b0, in_nss_m1} < STREAM_LIMIT) && ({1'b0, in_nrx_m1} < RX_LIMIT);
+  wire fits = set_first ? in_fits : set_fits_reg;
   wire bank = set_first ? claim_bank_i : set_bank_reg;
   wire tone_change = tone_open_reg && in_tone != tone_reg;
   wire tone_first = set_first || !tone_open_reg || tone_change;
   wire [GEO_W-1:0] col = tone_first ? {GEO_W{1'b0}} : col_reg;
   wire completes = col == nss_m1;
-  wire real_tone = completes && in_range;
+  wire real_tone = completes && in_range && fits;
   wire emit = real_tone || s_csi_tlast;
   wire geometry_change = in_nss_m1 != set_nss_m1_reg || in_nrx_m1 != set_nrx_m1_reg ||
       in_set != set_id_reg;
@@ -180,6 +200,7 @@ module hl_csi #(
     ev_tone_next = 1'b0;
     ev_frame_next = 1'b0;
     ev_nrx_next = 1'b0;
+    ev_geom_next = 1'b0;
 
     if (accept) begin
       open_next = !s_csi_tlast;
@@ -197,6 +218,7 @@ module hl_csi #(
       ev_tone_next  = !set_first && tone_change;
       ev_frame_next = (s_csi_tlast && !completes) || (!set_first && geometry_change);
       ev_nrx_next   = set_first && in_nrx_m1 < in_nss_m1;
+      ev_geom_next  = set_first && !in_fits;
     end
   end
 
@@ -213,6 +235,7 @@ module hl_csi #(
       ev_tone_reg <= 1'b0;
       ev_frame_reg <= 1'b0;
       ev_nrx_reg <= 1'b0;
+      ev_geom_reg <= 1'b0;
     end else begin
       live_reg <= live_next;
       open_reg <= open_next;
@@ -225,6 +248,7 @@ module hl_csi #(
       ev_tone_reg <= ev_tone_next;
       ev_frame_reg <= ev_frame_next;
       ev_nrx_reg <= ev_nrx_next;
+      ev_geom_reg <= ev_geom_next;
     end
   end
 
@@ -232,12 +256,14 @@ module hl_csi #(
   assign ev_tone_o  = ev_tone_reg;
   assign ev_frame_o = ev_frame_reg;
   assign ev_nrx_o   = ev_nrx_reg;
+  assign ev_geom_o  = ev_geom_reg;
 
   // SET AND TONE CAPTURE
   always @(*) begin
     set_nss_m1_next = set_nss_m1_reg;
     set_nrx_m1_next = set_nrx_m1_reg;
     set_id_next = set_id_reg;
+    set_fits_next = set_fits_reg;
     set_bank_next = set_bank_reg;
     tone_next = tone_reg;
     nvar_next = nvar_reg;
@@ -245,6 +271,7 @@ module hl_csi #(
       set_nss_m1_next = in_nss_m1;
       set_nrx_m1_next = in_nrx_m1;
       set_id_next = in_set;
+      set_fits_next = in_fits;
       set_bank_next = claim_bank_i;
     end
     if (accept && tone_first) begin
@@ -257,18 +284,24 @@ module hl_csi #(
     set_nss_m1_reg <= set_nss_m1_next;
     set_nrx_m1_reg <= set_nrx_m1_next;
     set_id_reg <= set_id_next;
+    set_fits_reg <= set_fits_next;
     set_bank_reg <= set_bank_next;
     tone_reg <= tone_next;
     nvar_reg <= nvar_next;
   end
 
   // BEAT STAGE
+  // A set beyond the build limits is framed as usual but writes no tone, so its bundles carry
+  // a geometry cut to the limits.
+  wire [GEO_W-1:0] kept_nss_m1 = ({1'b0, nss_m1} < STREAM_LIMIT) ? nss_m1 : LAST_STREAM;
+  wire [GEO_W-1:0] kept_nrx_m1 = ({1'b0, nrx_m1} < RX_LIMIT) ? nrx_m1 : LAST_RX;
+
   reg beat_valid_reg;
   reg beat_valid_next;
   reg beat_emit_reg;
   reg beat_emit_next;
-  reg [BEAT_W-1:0] beat_data_reg;
-  reg [BEAT_W-1:0] beat_data_next;
+  reg [PRESENT_W-1:0] beat_data_reg;
+  reg [PRESENT_W-1:0] beat_data_next;
   reg [META_W-1:0] beat_meta_reg;
   reg [META_W-1:0] beat_meta_next;
   reg [GEO_W-1:0] beat_col_reg;
@@ -278,10 +311,16 @@ module hl_csi #(
   reg [NVAR_W-1:0] beat_nvar_reg;
   reg [NVAR_W-1:0] beat_nvar_next;
 
+  generate
+    if (MAX_RX < LANES) begin : g_lanes_cut
+      wire unused_lanes = ^s_csi_tdata[BEAT_W-1:PRESENT_W];
+    end
+  endgenerate
+
   always @(*) begin
     beat_valid_next = accept;
     beat_emit_next = emit;
-    beat_data_next = s_csi_tdata;
+    beat_data_next = s_csi_tdata[PRESENT_W-1:0];
     beat_col_next = col;
     beat_first_next = tone_first;
     beat_nvar_next = tone_first ? in_nvar : nvar_reg;
@@ -289,8 +328,8 @@ module hl_csi #(
     beat_meta_next[META_REAL] = real_tone;
     beat_meta_next[META_LAST] = s_csi_tlast;
     beat_meta_next[META_BANK] = bank;
-    beat_meta_next[META_NSS+:GEO_W] = nss_m1;
-    beat_meta_next[META_NRX+:GEO_W] = nrx_m1;
+    beat_meta_next[META_NSS+:GEO_W] = kept_nss_m1;
+    beat_meta_next[META_NRX+:GEO_W] = kept_nrx_m1;
     beat_meta_next[META_SLOT+:SLOT_W] = slot_ptr_reg;
     beat_meta_next[META_TONE+:TONE_W] = in_tone;
   end
@@ -315,7 +354,7 @@ module hl_csi #(
   // CLAMP, LANE MASK AND PEAK MAGNITUDE
   // The leading one of the largest magnitude is the leading one of the OR of all magnitudes.
   integer p;
-  reg [BEAT_W-1:0] beat_clean;
+  reg [PRESENT_W-1:0] beat_clean;
   reg [PART_W-1:0] part;
   reg [MAG_W-1:0] magnitude;
   reg [MAG_W-1:0] beat_peak;
@@ -325,7 +364,7 @@ module hl_csi #(
 
   always @(*) begin
     beat_peak = {MAG_W{1'b0}};
-    for (p = 0; p < PARTS; p = p + 1) begin
+    for (p = 0; p < PRESENT_PARTS; p = p + 1) begin
       part = beat_data_reg[p*PART_W+:PART_W];
       if ((p >> 1) > beat_nrx_m1) begin
         part = {PART_W{1'b0}};
@@ -350,14 +389,20 @@ module hl_csi #(
   end
 
   // TONE SLOTS
+  // Only present columns and lanes are kept; a column beyond the limits is not stored.
   reg [SLOTS*SLOT_BITS-1:0] slot_reg;
   reg [SLOTS*SLOT_BITS-1:0] slot_next;
   wire [SLOT_W-1:0] beat_slot = beat_meta_reg[META_SLOT+:SLOT_W];
+  integer column;
 
   always @(*) begin
     slot_next = slot_reg;
     if (beat_valid_reg) begin
-      slot_next[{beat_slot, beat_col_reg}*BEAT_W+:BEAT_W] = beat_clean;
+      for (column = 0; column < MAX_STREAMS; column = column + 1) begin
+        if (beat_col_reg == column[GEO_W-1:0]) begin
+          slot_next[(beat_slot*MAX_STREAMS+column)*PRESENT_W+:PRESENT_W] = beat_clean;
+        end
+      end
     end
   end
 
@@ -519,21 +564,39 @@ module hl_csi #(
   wire out_clamp = out_meta[LATE_CLAMP];
   wire [SLOT_BITS-1:0] out_slot_data = slot_reg[out_slot*SLOT_BITS+:SLOT_BITS];
 
-  integer c;
-  integer q;
-  reg [`HL_HMAT_W-1:0] shifted;
+  // Entries of absent columns and lanes stay zero in the bundle.
+  wire [`HL_HMAT_W-1:0] shifted;
+  reg [COLS-1:0] col_used;
 
   always @(*) begin
-    for (c = 0; c < COLS; c = c + 1) begin
-      for (q = 0; q < PARTS; q = q + 1) begin
-        if (c > out_nss_m1) begin
-          shifted[(c*PARTS+q)*PART_W+:PART_W] = {PART_W{1'b0}};
-        end else begin
-          shifted[(c*PARTS+q)*PART_W+:PART_W] = out_slot_data[(c*PARTS+q)*PART_W+:PART_W] << out_exp;
+    case (out_nss_m1)
+      2'd0: col_used = 4'b0001;
+      2'd1: col_used = 4'b0011;
+      2'd2: col_used = 4'b0111;
+      default: col_used = 4'b1111;
+    endcase
+  end
+
+  generate
+    if (MAX_STREAMS < COLS) begin : g_cols_cut
+      wire unused_cols = ^col_used[COLS-1:MAX_STREAMS];
+    end
+  endgenerate
+
+  genvar c;
+  genvar q;
+  generate
+    for (c = 0; c < COLS; c = c + 1) begin : g_col
+      for (q = 0; q < PARTS; q = q + 1) begin : g_part
+        if (c < MAX_STREAMS && q < PRESENT_PARTS) begin : g_kept
+          assign shifted[(c*PARTS+q)*PART_W+:PART_W] = col_used[c] ?
+              out_slot_data[(c*PRESENT_PARTS+q)*PART_W+:PART_W] << out_exp : {PART_W{1'b0}};
+        end else begin : g_absent
+          assign shifted[(c*PARTS+q)*PART_W+:PART_W] = {PART_W{1'b0}};
         end
       end
     end
-  end
+  endgenerate
 
   reg tone_valid_reg;
   reg tone_valid_next;

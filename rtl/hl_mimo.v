@@ -137,6 +137,7 @@ module hl_mimo #(
   wire                          ev_csi_tone;
   wire                          ev_csi_frame;
   wire                          ev_csi_nrx;
+  wire                          ev_csi_geom;
   wire                          ev_clamp;
   wire                          ev_rank;
   wire                          ev_err_vec;
@@ -160,10 +161,13 @@ module hl_mimo #(
   assign events[`HL_ST_SIGMA_CLAMP] = ev_clamp;
   assign events[`HL_ST_RANK]        = ev_rank;
   assign events[`HL_ST_SWAP_GIVEUP] = ev_giveup;
+  assign events[`HL_ST_CSI_GEOM]    = ev_csi_geom;
 
   // CHANNEL PATH
   hl_csi #(
-      .BANK_TONES(BANK_TONES)
+      .BANK_TONES(BANK_TONES),
+      .MAX_STREAMS(MAX_STREAMS),
+      .MAX_RX(MAX_RX)
   ) u_csi (
       .clk           (clk),
       .rst_n         (rst_n),
@@ -194,10 +198,14 @@ module hl_mimo #(
       .ev_tone_o     (ev_csi_tone),
       .ev_frame_o    (ev_csi_frame),
       .ev_nrx_o      (ev_csi_nrx),
-      .ev_clamp_o    (ev_clamp)
+      .ev_clamp_o    (ev_clamp),
+      .ev_geom_o     (ev_csi_geom)
   );
 
-  hl_qrd u_qrd (
+  hl_qrd #(
+      .MAX_STREAMS(MAX_STREAMS),
+      .MAX_RX(MAX_RX)
+  ) u_qrd (
       .clk            (clk),
       .rst_n          (rst_n),
       .tone_valid_i   (tone_valid),
@@ -222,7 +230,9 @@ module hl_mimo #(
   );
 
   hl_tbuf #(
-      .BANK_TONES(BANK_TONES)
+      .BANK_TONES(BANK_TONES),
+      .MAX_STREAMS(MAX_STREAMS),
+      .MAX_RX(MAX_RX)
   ) u_tbuf (
       .clk            (clk),
       .rst_n          (rst_n),
@@ -265,7 +275,9 @@ module hl_mimo #(
 
   // RECEIVE PATH
   hl_rot #(
-      .BANK_TONES(BANK_TONES)
+      .BANK_TONES(BANK_TONES),
+      .MAX_STREAMS(MAX_STREAMS),
+      .MAX_RX(MAX_RX)
   ) u_rot (
       .clk           (clk),
       .rst_n         (rst_n),
@@ -310,7 +322,9 @@ module hl_mimo #(
       .ev_sat_in_o   (ev_sat_in)
   );
 
-  hl_lin u_lin (
+  hl_lin #(
+      .MAX_STREAMS(MAX_STREAMS)
+  ) u_lin (
       .clk         (clk),
       .rst_n       (rst_n),
       .vec_valid_i (vec_valid),
@@ -327,7 +341,8 @@ module hl_mimo #(
   );
 
   hl_kbest #(
-      .K_MAX(K_MAX)
+      .K_MAX(K_MAX),
+      .MAX_STREAMS(MAX_STREAMS)
   ) u_kbest (
       .clk          (clk),
       .rst_n        (rst_n),
@@ -348,7 +363,8 @@ module hl_mimo #(
   );
 
   hl_llr #(
-      .K_MAX(K_MAX)
+      .K_MAX(K_MAX),
+      .MAX_STREAMS(MAX_STREAMS)
   ) u_llr (
       .clk          (clk),
       .rst_n        (rst_n),
@@ -372,7 +388,9 @@ module hl_mimo #(
       .ev_sat_llr_o (ev_sat_llr)
   );
 
-  hl_out u_out (
+  hl_out #(
+      .MAX_STREAMS(MAX_STREAMS)
+  ) u_out (
       .clk          (clk),
       .rst_n        (rst_n),
       .adm_i        (adm_any),

@@ -1,7 +1,10 @@
 // QR back end: turns the working R, Q^H and sigma of a tone into its channel record.
 `include "hl_defs.vh"
 
-module hl_qrd_post (
+module hl_qrd_post #(
+    parameter MAX_STREAMS = 4,
+    parameter MAX_RX = 4
+) (
     input  wire                    clk,
     input  wire                    rst_n,
     input  wire                    in_valid_i,
@@ -34,15 +37,24 @@ module hl_qrd_post (
   localparam LATENCY = 37;
   localparam INV_AT = 15;
   localparam TIL_AT = 17;
-  localparam QH_BITS = 16 * 2 * QHW;
   localparam OW = `HL_ROFF_W;
-  localparam OFF_BITS = 6 * 2 * OW;
-  localparam INV_BITS = 4 * VW + `HL_ISIG2_W;
+  localparam CT = 2 * `HL_RTIL_W;  // complex rtil
+  localparam PW = 2 * RW;  // complex rounded R
+  localparam DW = RW - 1;  // pivot bits, below the unsigned limit
+
+  // FIELDS KEPT
+  // Only the streams below MAX_STREAMS and the lanes below MAX_RX are computed and buffered.
+  localparam PAIRS = MAX_STREAMS * (MAX_STREAMS - 1) / 2;
+  localparam QH_BITS = MAX_STREAMS * MAX_RX * 2 * QHW;
+  localparam OFF_BITS = PAIRS * 2 * OW;
+  localparam RR_BITS = PAIRS * PW;
+  localparam TIL_BITS = PAIRS * CT;
+  localparam INV_BITS = MAX_STREAMS * VW + `HL_ISIG2_W;
 
   // SIDE WORD FIELDS
   localparam SD_RDIAG = 0;
-  localparam SD_RANK = SD_RDIAG + 4 * RW;
-  localparam SD_SIGMA = SD_RANK + 4;
+  localparam SD_RANK = SD_RDIAG + MAX_STREAMS * RW;
+  localparam SD_SIGMA = SD_RANK + MAX_STREAMS;
   localparam SD_PERM = SD_SIGMA + `HL_SIGMA_W;
   localparam SD_EXP = SD_PERM + `HL_PERM_W;
   localparam SD_CLAMP = SD_EXP + `HL_EXP_W;
@@ -55,14 +67,14 @@ module hl_qrd_post (
 
   // ROUNDING HELPERS
   // rnd(v, 6) = (v >> 6) + v[5], taking the working value from bit 5 up
-  function [QRW-6:0] round6;
+  function automatic [QRW-6:0] round6;
     input [QRW-1:5] value;
     begin
       round6 = {value[QRW-1], value[QRW-1:6]} + {{(QRW - 6) {1'b0}}, value[5]};
     end
   endfunction
 
-  function [QHW-1:0] sat_qh;
+  function automatic [QHW-1:0] sat_qh;
     input [QRW-6:0] value;
     begin
       if ($signed(value) > $signed({{(QRW - 4 - QHW) {1'b0}}, {(QHW - 1) {1'b1}}})) begin
@@ -75,7 +87,7 @@ module hl_qrd_post (
     end
   endfunction
 
-  function [RW-1:0] sat_r;
+  function automatic [RW-1:0] sat_r;
     input [QRW-6:0] value;
     begin
       if ($signed(value) > $signed({{(QRW - 4 - RW) {1'b0}}, {(RW - 1) {1'b1}}})) begin
@@ -88,7 +100,7 @@ module hl_qrd_post (
     end
   endfunction
 
-  function [OW-1:0] sat_off;
+  function automatic [OW-1:0] sat_off;
     input [QRW-6:0] value;
     begin
       if ($signed(value) > $signed({{(QRW - 4 - OW) {1'b0}}, {(OW - 1) {1'b1}}})) begin
@@ -102,7 +114,7 @@ module hl_qrd_post (
   endfunction
 
   // usat(v, 19) in a 20-bit field
-  function [RW-1:0] usat_diag;
+  function automatic [RW-1:0] usat_diag;
     input [QRW-6:0] value;
     begin
       if (value[QRW-6]) begin
@@ -133,40 +145,40 @@ module hl_qrd_post (
 
   // INPUT ROUNDING
   reg [QH_BITS-1:0] qh;
-  reg [4*RW-1:0] rdiag;
-  reg [3:0] rank;
-  reg [239:0] rr;
+  reg [MAX_STREAMS*RW-1:0] rdiag;
+  reg [MAX_STREAMS-1:0] rank;
+  reg [RR_BITS-1:0] rr;
   reg [OFF_BITS-1:0] roff;
   integer i;
   integer j;
-  integer pair;
+  integer kept;
 
   always @(*) begin
-    for (i = 0; i < 16; i = i + 1) begin
-      qh[i*2*QHW+:QHW]     = sat_qh(round6(in_b_i[i*EW+5+:QRW-5]));
-      qh[i*2*QHW+QHW+:QHW] = sat_qh(round6(in_b_i[i*EW+QRW+5+:QRW-5]));
-    end
-    for (i = 0; i < 4; i = i + 1) begin
+    for (i = 0; i < MAX_STREAMS; i = i + 1) begin
+      for (j = 0; j < MAX_RX; j = j + 1) begin
+        qh[(i*MAX_RX+j)*2*QHW+:QHW]     = sat_qh(round6(in_b_i[(4*i+j)*EW+5+:QRW-5]));
+        qh[(i*MAX_RX+j)*2*QHW+QHW+:QHW] = sat_qh(round6(in_b_i[(4*i+j)*EW+QRW+5+:QRW-5]));
+      end
       rdiag[i*RW+:RW] = usat_diag(round6(in_r_i[(5*i)*EW+5+:QRW-5]));
       rank[i]         = (rdiag[i*RW+:RW] <= `HL_RANK_THRESHOLD);
     end
-    pair = 0;
-    for (i = 0; i < 3; i = i + 1) begin
-      for (j = i + 1; j < 4; j = j + 1) begin
-        rr[pair*2*RW+:RW]      = sat_r(round6(in_r_i[(4*i+j)*EW+5+:QRW-5]));
-        rr[pair*2*RW+RW+:RW]   = sat_r(round6(in_r_i[(4*i+j)*EW+QRW+5+:QRW-5]));
-        roff[pair*2*OW+:OW]    = sat_off(round6(in_r_i[(4*i+j)*EW+5+:QRW-5]));
-        roff[pair*2*OW+OW+:OW] = sat_off(round6(in_r_i[(4*i+j)*EW+QRW+5+:QRW-5]));
-        pair                   = pair + 1;
+    kept = 0;
+    for (i = 0; i < MAX_STREAMS - 1; i = i + 1) begin
+      for (j = i + 1; j < MAX_STREAMS; j = j + 1) begin
+        rr[kept*PW+:RW]        = sat_r(round6(in_r_i[(4*i+j)*EW+5+:QRW-5]));
+        rr[kept*PW+RW+:RW]     = sat_r(round6(in_r_i[(4*i+j)*EW+QRW+5+:QRW-5]));
+        roff[kept*2*OW+:OW]    = sat_off(round6(in_r_i[(4*i+j)*EW+5+:QRW-5]));
+        roff[kept*2*OW+OW+:OW] = sat_off(round6(in_r_i[(4*i+j)*EW+QRW+5+:QRW-5]));
+        kept                   = kept + 1;
       end
     end
   end
 
   // OPERANDS FOR CYCLES 1 TO 4
-  reg [75:0] rdiag_reg;
-  reg [75:0] rdiag_next;
-  reg [239:0] rr_reg;
-  reg [239:0] rr_next;
+  reg [MAX_STREAMS*DW-1:0] rdiag_reg;
+  reg [MAX_STREAMS*DW-1:0] rdiag_next;
+  reg [RR_BITS-1:0] rr_reg;
+  reg [RR_BITS-1:0] rr_next;
   reg [`HL_SIGMA_W-1:0] sigma_reg;
   reg [`HL_SIGMA_W-1:0] sigma_next;
   reg [1:0] nss_reg;
@@ -178,8 +190,8 @@ module hl_qrd_post (
     sigma_next = sigma_reg;
     nss_next   = nss_reg;
     if (in_valid_i) begin
-      for (i = 0; i < 4; i = i + 1) begin
-        rdiag_next[i*19+:19] = rdiag[i*RW+:19];
+      for (i = 0; i < MAX_STREAMS; i = i + 1) begin
+        rdiag_next[i*DW+:DW] = rdiag[i*RW+:DW];
       end
       rr_next    = rr;
       sigma_next = in_sigma_i;
@@ -194,16 +206,42 @@ module hl_qrd_post (
     nss_reg   <= nss_next;
   end
 
+  // full layouts for the arithmetic, absent entries zero
+  reg [4*DW-1:0] rdiag_full;
+  reg [6*PW-1:0] rr_full;
+
+  integer full_pair;
+  integer full_kept;
+
+  always @(*) begin
+    rdiag_full = {4 * DW{1'b0}};
+    rr_full    = {6 * PW{1'b0}};
+    for (i = 0; i < MAX_STREAMS; i = i + 1) begin
+      rdiag_full[i*DW+:DW] = rdiag_reg[i*DW+:DW];
+    end
+    full_pair = 0;
+    full_kept = 0;
+    for (i = 0; i < 3; i = i + 1) begin
+      for (j = i + 1; j < 4; j = j + 1) begin
+        if (j < MAX_STREAMS) begin
+          rr_full[full_pair*PW+:PW] = rr_reg[full_kept*PW+:PW];
+          full_kept = full_kept + 1;
+        end
+        full_pair = full_pair + 1;
+      end
+    end
+  end
+
   // ARITHMETIC
   wire [4*VW-1:0] rinv;
   wire [`HL_ISIG2_W-1:0] isig2;
-  wire [239:0] rtil;
-  wire [39:0] rtil01;
-  wire [39:0] rtil02;
-  wire [39:0] rtil03;
-  wire [39:0] rtil12;
-  wire [39:0] rtil13;
-  wire [39:0] rtil23;
+  wire [6*CT-1:0] rtil;
+  wire [CT-1:0] rtil01;
+  wire [CT-1:0] rtil02;
+  wire [CT-1:0] rtil03;
+  wire [CT-1:0] rtil12;
+  wire [CT-1:0] rtil13;
+  wire [CT-1:0] rtil23;
   wire [RW-1:0] s00;
   wire [RW-1:0] s11;
   wire [RW-1:0] s22;
@@ -215,12 +253,14 @@ module hl_qrd_post (
   wire [4*`HL_SINR_W-1:0] sinr_s;
   wire [4*`HL_UNB_W-1:0] unb_s;
 
-  hl_qrd_post_solve u_solve (
+  hl_qrd_post_solve #(
+      .MAX_STREAMS(MAX_STREAMS)
+  ) u_solve (
       .clk     (clk),
       .rst_n   (rst_n),
       .start_i (in_valid_i),
-      .rdiag_i (rdiag_reg),
-      .rr_i    (rr_reg),
+      .rdiag_i (rdiag_full),
+      .rr_i    (rr_full),
       .sigma_i (sigma_reg),
       .rinv_o  (rinv),
       .isig2_o (isig2),
@@ -237,7 +277,9 @@ module hl_qrd_post (
       .s33_o   (s33)
   );
 
-  hl_qrd_post_smat u_smat (
+  hl_qrd_post_smat #(
+      .MAX_STREAMS(MAX_STREAMS)
+  ) u_smat (
       .clk     (clk),
       .rst_n   (rst_n),
       .start_i (in_valid_i),
@@ -256,7 +298,9 @@ module hl_qrd_post (
       .ws_o    (ws)
   );
 
-  hl_qrd_post_snr u_snr (
+  hl_qrd_post_snr #(
+      .MAX_STREAMS(MAX_STREAMS)
+  ) u_snr (
       .clk     (clk),
       .rst_n   (rst_n),
       .start_i (in_valid_i),
@@ -325,7 +369,10 @@ module hl_qrd_post (
   reg [SIDE_BITS-1:0] side_mem[0:15];
   reg [SIDE_BITS-1:0] side_word;
   reg [INV_BITS-1:0] inv_mem[0:7];
-  reg [239:0] til_mem[0:7];
+  reg [TIL_BITS-1:0] til_mem[0:7];
+  reg [TIL_BITS-1:0] til_kept;
+  integer til_pair;
+  integer til_index;
 
   always @(*) begin
     side_word = {
@@ -341,6 +388,18 @@ module hl_qrd_post (
       rank,
       rdiag
     };
+    til_kept = {TIL_BITS{1'b0}};
+    til_pair = 0;
+    til_index = 0;
+    for (i = 0; i < 3; i = i + 1) begin
+      for (j = i + 1; j < 4; j = j + 1) begin
+        if (j < MAX_STREAMS) begin
+          til_kept[til_index*CT+:CT] = rtil[til_pair*CT+:CT];
+          til_index = til_index + 1;
+        end
+        til_pair = til_pair + 1;
+      end
+    end
   end
 
   always @(posedge clk) begin
@@ -348,19 +407,19 @@ module hl_qrd_post (
       side_mem[side_wr_reg] <= side_word;
     end
     if (at_reg[INV_AT]) begin
-      inv_mem[inv_wr_reg] <= {isig2, rinv};
+      inv_mem[inv_wr_reg] <= {isig2, rinv[0+:MAX_STREAMS*VW]};
     end
     if (at_reg[TIL_AT]) begin
-      til_mem[til_wr_reg] <= rtil;
+      til_mem[til_wr_reg] <= til_kept;
     end
   end
 
   // RECORD
   wire [SIDE_BITS-1:0] side_read = side_mem[side_rd_reg];
   wire [INV_BITS-1:0] inv_read = inv_mem[side_rd_reg[2:0]];
-  wire [239:0] til_read = til_mem[side_rd_reg[2:0]];
+  wire [TIL_BITS-1:0] til_read = til_mem[side_rd_reg[2:0]];
   wire [1:0] nss_read = side_read[SD_NSS+:2];
-  wire [3:0] rank_read = side_read[SD_RANK+:4];
+  wire [MAX_STREAMS-1:0] rank_read = side_read[SD_RANK+:MAX_STREAMS];
   reg [3:0] present;
 
   always @(*) begin
@@ -377,29 +436,53 @@ module hl_qrd_post (
   assign out_last_o  = side_read[SD_LAST];
   assign out_tone_o  = side_read[SD_TONE+:`HL_TONE_W];
   assign out_bank_o  = side_read[SD_BANK];
-  assign out_rank_o  = |(rank_read & present);
+  assign out_rank_o  = |(rank_read & present[MAX_STREAMS-1:0]);
+
+  generate
+    if (MAX_STREAMS < 4) begin : g_cut
+      wire unused_streams = ^{rinv[4*VW-1:MAX_STREAMS*VW], present[3:MAX_STREAMS]};
+    end
+  endgenerate
 
   reg [`HL_QGRP_W-1:0] qgrp;
   reg [`HL_RGRP_W-1:0] rgrp;
 
+  // Fields of absent streams, pairs and lanes stay zero.
+  integer record_pair;
+  integer record_index;
+
   always @(*) begin
-    qgrp                                   = {`HL_QGRP_W{1'b0}};
-    qgrp[`HL_QGRP_QH_LSB+:QH_BITS]         = qh_read;
-    qgrp[`HL_QGRP_EXP_LSB+:`HL_EXP_W]      = side_read[SD_EXP+:`HL_EXP_W];
-    rgrp                                   = {`HL_RGRP_W{1'b0}};
-    rgrp[`HL_RGRP_RDIAG_LSB+:4*RW]         = side_read[SD_RDIAG+:4*RW];
-    rgrp[`HL_RGRP_RTIL_LSB+:240]           = til_read;
-    rgrp[`HL_RGRP_RINV_LSB+:4*VW]          = inv_read[0+:4*VW];
-    rgrp[`HL_RGRP_SINRM_LSB+:4*`HL_SINR_W] = sinr_m;
-    rgrp[`HL_RGRP_UNBM_LSB+:4*`HL_UNB_W]   = unb_m;
-    rgrp[`HL_RGRP_SINRS_LSB+:4*`HL_SINR_W] = sinr_s;
-    rgrp[`HL_RGRP_UNBS_LSB+:4*`HL_UNB_W]   = unb_s;
-    rgrp[`HL_RGRP_ISIG2_LSB+:`HL_ISIG2_W]  = inv_read[4*VW+:`HL_ISIG2_W];
-    rgrp[`HL_RGRP_SIGMA_LSB+:`HL_SIGMA_W]  = side_read[SD_SIGMA+:`HL_SIGMA_W];
-    rgrp[`HL_RGRP_PERM_LSB+:`HL_PERM_W]    = side_read[SD_PERM+:`HL_PERM_W];
-    rgrp[`HL_RGRP_RANK_LSB+:4]             = rank_read;
-    rgrp[`HL_RGRP_CLAMP_BIT]               = side_read[SD_CLAMP];
-    rgrp[`HL_RGRP_ROFF_LSB+:OFF_BITS]      = roff_read;
+    qgrp = {`HL_QGRP_W{1'b0}};
+    rgrp = {`HL_RGRP_W{1'b0}};
+    for (i = 0; i < MAX_STREAMS; i = i + 1) begin
+      for (j = 0; j < MAX_RX; j = j + 1) begin
+        qgrp[`HL_QGRP_QH_LSB+(4*i+j)*2*QHW+:2*QHW] = qh_read[(i*MAX_RX+j)*2*QHW+:2*QHW];
+      end
+      rgrp[`HL_RGRP_RDIAG_LSB+i*RW+:RW]                 = side_read[SD_RDIAG+i*RW+:RW];
+      rgrp[`HL_RGRP_RINV_LSB+i*VW+:VW]                  = inv_read[i*VW+:VW];
+      rgrp[`HL_RGRP_SINRM_LSB+i*`HL_SINR_W+:`HL_SINR_W] = sinr_m[i*`HL_SINR_W+:`HL_SINR_W];
+      rgrp[`HL_RGRP_UNBM_LSB+i*`HL_UNB_W+:`HL_UNB_W]    = unb_m[i*`HL_UNB_W+:`HL_UNB_W];
+      rgrp[`HL_RGRP_SINRS_LSB+i*`HL_SINR_W+:`HL_SINR_W] = sinr_s[i*`HL_SINR_W+:`HL_SINR_W];
+      rgrp[`HL_RGRP_UNBS_LSB+i*`HL_UNB_W+:`HL_UNB_W]    = unb_s[i*`HL_UNB_W+:`HL_UNB_W];
+      rgrp[`HL_RGRP_PERM_LSB+2*i+:2]                    = side_read[SD_PERM+2*i+:2];
+      rgrp[`HL_RGRP_RANK_LSB+i]                         = rank_read[i];
+    end
+    record_pair = 0;
+    record_index = 0;
+    for (i = 0; i < 3; i = i + 1) begin
+      for (j = i + 1; j < 4; j = j + 1) begin
+        if (j < MAX_STREAMS) begin
+          rgrp[`HL_RGRP_RTIL_LSB+record_pair*CT+:CT]      = til_read[record_index*CT+:CT];
+          rgrp[`HL_RGRP_ROFF_LSB+record_pair*2*OW+:2*OW] = roff_read[record_index*2*OW+:2*OW];
+          record_index = record_index + 1;
+        end
+        record_pair = record_pair + 1;
+      end
+    end
+    qgrp[`HL_QGRP_EXP_LSB+:`HL_EXP_W]     = side_read[SD_EXP+:`HL_EXP_W];
+    rgrp[`HL_RGRP_ISIG2_LSB+:`HL_ISIG2_W] = inv_read[MAX_STREAMS*VW+:`HL_ISIG2_W];
+    rgrp[`HL_RGRP_SIGMA_LSB+:`HL_SIGMA_W] = side_read[SD_SIGMA+:`HL_SIGMA_W];
+    rgrp[`HL_RGRP_CLAMP_BIT]              = side_read[SD_CLAMP];
   end
 
   assign out_qgrp_o = qgrp;

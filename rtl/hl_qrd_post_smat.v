@@ -1,17 +1,19 @@
 // Back-end S = sigma R^-1 above the diagonal and the per-stream sums wm and ws.
 `include "hl_defs.vh"
 
-module hl_qrd_post_smat (
+module hl_qrd_post_smat #(
+    parameter MAX_STREAMS = 4
+) (
     input wire clk,
     input wire rst_n,
     input wire start_i,  // cycle 0 of a tone
     input wire [1:0] nss_m1_i,  // cycles 1 to 4
-    input wire [39:0] rtil01_i,
-    input wire [39:0] rtil02_i,
-    input wire [39:0] rtil03_i,
-    input wire [39:0] rtil12_i,
-    input wire [39:0] rtil13_i,
-    input wire [39:0] rtil23_i,
+    input wire [2*`HL_RTIL_W-1:0] rtil01_i,
+    input wire [2*`HL_RTIL_W-1:0] rtil02_i,
+    input wire [2*`HL_RTIL_W-1:0] rtil03_i,
+    input wire [2*`HL_RTIL_W-1:0] rtil12_i,
+    input wire [2*`HL_RTIL_W-1:0] rtil13_i,
+    input wire [2*`HL_RTIL_W-1:0] rtil23_i,
     input wire [`HL_R_W-1:0] s00_i,
     input wire [`HL_R_W-1:0] s11_i,
     input wire [`HL_R_W-1:0] s22_i,
@@ -21,11 +23,15 @@ module hl_qrd_post_smat (
 );
 
   localparam RW = `HL_R_W;
-  localparam MW = 2 * RW;  // real product bits
+  localparam TW = `HL_RTIL_W;
+  localparam CT = 2 * TW;  // complex rtil
+  localparam MW = TW + RW;  // real product bits
+  localparam SQW = 2 * RW;  // square bits
   localparam AW = MW + 4;  // sum bits
   localparam QW = 2 * RW + 2;  // square sum bits
   localparam WW = `HL_W_W;
   localparam LAST = 25;
+  localparam [WW-1:0] W_FULL = {1'b1, {(WW - 1) {1'b0}}};
 
   // TONE TIMING
   reg [LAST:1] at_reg;
@@ -44,15 +50,22 @@ module hl_qrd_post_smat (
   end
 
   // ARITHMETIC HELPERS
-  function [MW-1:0] mul;
-    input [RW-1:0] a;
+  function automatic [MW-1:0] mul;
+    input [TW-1:0] a;
     input [RW-1:0] b;
     begin
       mul = $signed(a) * $signed(b);
     end
   endfunction
 
-  function [AW-1:0] ext;
+  function automatic [SQW-1:0] square;
+    input [RW-1:0] a;
+    begin
+      square = $signed(a) * $signed(a);
+    end
+  endfunction
+
+  function automatic [AW-1:0] ext;
     input [MW-1:0] value;
     begin
       ext = {{(AW - MW) {value[MW-1]}}, value};
@@ -60,7 +73,7 @@ module hl_qrd_post_smat (
   endfunction
 
   // sat(-rnd(acc, 16), 20)
-  function [RW-1:0] neg_round;
+  function automatic [RW-1:0] neg_round;
     input [AW-1:15] acc;
     reg [AW-16:0] rounded;
     begin
@@ -71,6 +84,38 @@ module hl_qrd_post_smat (
         neg_round = {1'b1, {(RW - 2) {1'b0}}, 1'b1};
       end else begin
         neg_round = rounded[RW-1:0];
+      end
+    end
+  endfunction
+
+  function automatic [2*MW-1:0] mul_real;
+    input [CT-1:0] a;
+    input [RW-1:0] b;
+    begin
+      mul_real = {mul(a[TW+:TW], b), mul(a[0+:TW], b)};
+    end
+  endfunction
+
+  // ar br, ai bi, ar bi, ai br
+  function automatic [4*MW-1:0] mul_complex;
+    input [CT-1:0] a;
+    input [2*RW-1:0] b;
+    begin
+      mul_complex = {
+        mul(a[TW+:TW], b[0+:RW]), mul(a[0+:TW], b[RW+:RW]), mul(a[TW+:TW], b[RW+:RW]),
+        mul(a[0+:TW], b[0+:RW])
+      };
+    end
+  endfunction
+
+  // W = min(2^24, sum >> 8)
+  function automatic [WW-1:0] limit_w;
+    input [QW-1:8] sum;
+    begin
+      if (sum >= {{(QW - 8 - WW) {1'b0}}, 1'b1, {(WW - 1) {1'b0}}}) begin
+        limit_w = W_FULL;
+      end else begin
+        limit_w = sum[WW+7:8];
       end
     end
   endfunction
@@ -103,378 +148,15 @@ module hl_qrd_post_smat (
     nss_hold5_reg <= nss_hold5_next;
   end
 
-  // COMPLEX TIMES REAL, TWO UNITS, CYCLES 14 TO 17
-  // unit 0: T23 = rtil23 S33 (14), T12 = rtil12 S22 (15), T02b = rtil02 S22 (16), T03c = rtil03 S33 (17)
-  // unit 1: T13b = rtil13 S33 (15), T01 = rtil01 S11 (17)
-  reg [39:0] unit0_a;
-  reg [RW-1:0] unit0_b;
-  reg [39:0] unit1_a;
-  reg [RW-1:0] unit1_b;
-  wire [2*MW-1:0] unit0_p;
-  wire [2*MW-1:0] unit1_p;
-
-  always @(*) begin
-    if (at_reg[14]) begin
-      unit0_a = rtil23_i;
-      unit0_b = s33_i;
-    end else if (at_reg[15]) begin
-      unit0_a = rtil12_i;
-      unit0_b = s22_i;
-    end else if (at_reg[16]) begin
-      unit0_a = rtil02_i;
-      unit0_b = s22_i;
-    end else begin
-      unit0_a = rtil03_i;
-      unit0_b = s33_i;
-    end
-    if (at_reg[15]) begin
-      unit1_a = rtil13_i;
-      unit1_b = s33_i;
-    end else begin
-      unit1_a = rtil01_i;
-      unit1_b = s11_i;
-    end
-  end
-
-  assign unit0_p = {mul(unit0_a[39:20], unit0_b), mul(unit0_a[19:0], unit0_b)};
-  assign unit1_p = {mul(unit1_a[39:20], unit1_b), mul(unit1_a[19:0], unit1_b)};
-
-  // COMPLEX TIMES COMPLEX, ONE UNIT, CYCLES 17 TO 20
-  // T13a = rtil12 S23 (17), T02a = rtil01 S12 (18), T03b = rtil02 S23 (19), T03a = rtil01 S13 (20)
-  reg [39:0] full_a;
-  reg [39:0] full_b;
-  wire [4*MW-1:0] full_p;  // ar br, ai bi, ar bi, ai br
-  reg [39:0] s12_reg;
-  reg [39:0] s13_reg;
-  reg [39:0] s23_reg;
-
-  always @(*) begin
-    if (at_reg[17]) begin
-      full_a = rtil12_i;
-      full_b = s23_reg;
-    end else if (at_reg[18]) begin
-      full_a = rtil01_i;
-      full_b = s12_reg;
-    end else if (at_reg[19]) begin
-      full_a = rtil02_i;
-      full_b = s23_reg;
-    end else begin
-      full_a = rtil01_i;
-      full_b = s13_reg;
-    end
-  end
-
-  assign full_p = {
-    mul(full_a[39:20], full_b[19:0]),
-    mul(full_a[19:0], full_b[39:20]),
-    mul(full_a[39:20], full_b[39:20]),
-    mul(full_a[19:0], full_b[19:0])
-  };
-
-  // TERM PRODUCTS
-  reg [2*MW-1:0] t23_reg;
-  reg [2*MW-1:0] t23_next;
-  reg [2*MW-1:0] t12_reg;
-  reg [2*MW-1:0] t12_next;
-  reg [2*MW-1:0] t13b_reg;
-  reg [2*MW-1:0] t13b_next;
-  reg [2*MW-1:0] t02b_reg;
-  reg [2*MW-1:0] t02b_next;
-  reg [2*MW-1:0] t03c_reg;
-  reg [2*MW-1:0] t03c_next;
-  reg [2*MW-1:0] t01_reg;
-  reg [2*MW-1:0] t01_next;
-  reg [4*MW-1:0] t13a_reg;
-  reg [4*MW-1:0] t13a_next;
-  reg [4*MW-1:0] t02a_reg;
-  reg [4*MW-1:0] t02a_next;
-  reg [4*MW-1:0] t03b_reg;
-  reg [4*MW-1:0] t03b_next;
-  reg [4*MW-1:0] t03a_reg;
-  reg [4*MW-1:0] t03a_next;
-
-  always @(*) begin
-    t23_next  = at_reg[14] ? unit0_p : t23_reg;
-    t12_next  = at_reg[15] ? unit0_p : t12_reg;
-    t13b_next = at_reg[15] ? unit1_p : t13b_reg;
-    t02b_next = at_reg[16] ? unit0_p : t02b_reg;
-    t03c_next = at_reg[17] ? unit0_p : t03c_reg;
-    t01_next  = at_reg[17] ? unit1_p : t01_reg;
-    t13a_next = at_reg[17] ? full_p : t13a_reg;
-    t02a_next = at_reg[18] ? full_p : t02a_reg;
-    t03b_next = at_reg[19] ? full_p : t03b_reg;
-    t03a_next = at_reg[20] ? full_p : t03a_reg;
-  end
-
-  always @(posedge clk) begin
-    t23_reg  <= t23_next;
-    t12_reg  <= t12_next;
-    t13b_reg <= t13b_next;
-    t02b_reg <= t02b_next;
-    t03c_reg <= t03c_next;
-    t01_reg  <= t01_next;
-    t13a_reg <= t13a_next;
-    t02a_reg <= t02a_next;
-    t03b_reg <= t03b_next;
-    t03a_reg <= t03a_next;
-  end
-
-  // TERM VALUES
-  wire [AW-1:0] t23_re = ext(t23_reg[0+:MW]);
-  wire [AW-1:0] t23_im = ext(t23_reg[MW+:MW]);
-  wire [AW-1:0] t12_re = ext(t12_reg[0+:MW]);
-  wire [AW-1:0] t12_im = ext(t12_reg[MW+:MW]);
-  wire [AW-1:0] t01_re = ext(t01_reg[0+:MW]);
-  wire [AW-1:0] t01_im = ext(t01_reg[MW+:MW]);
-  wire [AW-1:0] t13_re = ext(t13a_reg[0+:MW]) - ext(t13a_reg[MW+:MW]) + ext(t13b_reg[0+:MW]);
-  wire [AW-1:0] t13_im = ext(t13a_reg[2*MW+:MW]) + ext(t13a_reg[3*MW+:MW]) + ext(t13b_reg[MW+:MW]);
-  wire [AW-1:0] t02_re = ext(t02a_reg[0+:MW]) - ext(t02a_reg[MW+:MW]) + ext(t02b_reg[0+:MW]);
-  wire [AW-1:0] t02_im = ext(t02a_reg[2*MW+:MW]) + ext(t02a_reg[3*MW+:MW]) + ext(t02b_reg[MW+:MW]);
-  wire [AW-1:0] t03_re = ext(
-      t03a_reg[0+:MW]
-  ) - ext(
-      t03a_reg[MW+:MW]
-  ) + ext(
-      t03b_reg[0+:MW]
-  ) - ext(
-      t03b_reg[MW+:MW]
-  ) + ext(
-      t03c_reg[0+:MW]
-  );
-  wire [AW-1:0] t03_im = ext(
-      t03a_reg[2*MW+:MW]
-  ) + ext(
-      t03a_reg[3*MW+:MW]
-  ) + ext(
-      t03b_reg[2*MW+:MW]
-  ) + ext(
-      t03b_reg[3*MW+:MW]
-  ) + ext(
-      t03c_reg[MW+:MW]
-  );
-
-  // SUMS
-  // S23 at 15, S12 at 16, S01 and S13 at 18, S02 at 19, S03 at 21
-  reg [2*AW-1:0] acc23_reg;
-  reg [2*AW-1:0] acc23_next;
-  reg [2*AW-1:0] acc12_reg;
-  reg [2*AW-1:0] acc12_next;
-  reg [2*AW-1:0] acc01_reg;
-  reg [2*AW-1:0] acc01_next;
-  reg [2*AW-1:0] acc13_reg;
-  reg [2*AW-1:0] acc13_next;
-  reg [2*AW-1:0] acc02_reg;
-  reg [2*AW-1:0] acc02_next;
-  reg [2*AW-1:0] acc03_reg;
-  reg [2*AW-1:0] acc03_next;
-
-  always @(*) begin
-    acc23_next = at_reg[15] ? {t23_im, t23_re} : acc23_reg;
-    acc12_next = at_reg[16] ? {t12_im, t12_re} : acc12_reg;
-    acc01_next = at_reg[18] ? {t01_im, t01_re} : acc01_reg;
-    acc13_next = at_reg[18] ? {t13_im, t13_re} : acc13_reg;
-    acc02_next = at_reg[19] ? {t02_im, t02_re} : acc02_reg;
-    acc03_next = at_reg[21] ? {t03_im, t03_re} : acc03_reg;
-  end
-
-  always @(posedge clk) begin
-    acc23_reg <= acc23_next;
-    acc12_reg <= acc12_next;
-    acc01_reg <= acc01_next;
-    acc13_reg <= acc13_next;
-    acc02_reg <= acc02_next;
-    acc03_reg <= acc03_next;
-  end
-
-  // ROUNDED S ENTRIES
-  // S23 from 17, S12 from 18, S01 and S13 from 20, S02 from 21, S03 from 23
-  reg [39:0] s23_next;
-  reg [39:0] s12_next;
-  reg [39:0] s01_reg;
-  reg [39:0] s01_next;
-  reg [39:0] s13_next;
-  reg [39:0] s02_reg;
-  reg [39:0] s02_next;
-  reg [39:0] s03_reg;
-  reg [39:0] s03_next;
-
-  always @(*) begin
-    s23_next = at_reg[16] ? {neg_round(acc23_reg[AW+15+:AW-15]), neg_round(acc23_reg[15+:AW-15])} :
-        s23_reg;
-    s12_next = at_reg[17] ? {neg_round(acc12_reg[AW+15+:AW-15]), neg_round(acc12_reg[15+:AW-15])} :
-        s12_reg;
-    s01_next = at_reg[19] ? {neg_round(acc01_reg[AW+15+:AW-15]), neg_round(acc01_reg[15+:AW-15])} :
-        s01_reg;
-    s13_next = at_reg[19] ? {neg_round(acc13_reg[AW+15+:AW-15]), neg_round(acc13_reg[15+:AW-15])} :
-        s13_reg;
-    s02_next = at_reg[20] ? {neg_round(acc02_reg[AW+15+:AW-15]), neg_round(acc02_reg[15+:AW-15])} :
-        s02_reg;
-    s03_next = at_reg[22] ? {neg_round(acc03_reg[AW+15+:AW-15]), neg_round(acc03_reg[15+:AW-15])} :
-        s03_reg;
-  end
-
-  always @(posedge clk) begin
-    s23_reg <= s23_next;
-    s12_reg <= s12_next;
-    s01_reg <= s01_next;
-    s13_reg <= s13_next;
-    s02_reg <= s02_next;
-    s03_reg <= s03_next;
-  end
-
-  // DIAGONAL HOLDS FOR THE SQUARES
-  reg [RW-1:0] s33_hold_reg;
-  reg [RW-1:0] s33_hold_next;
-  reg [RW-1:0] s22_hold_reg;
-  reg [RW-1:0] s22_hold_next;
-  reg [RW-1:0] s11_hold_reg;
-  reg [RW-1:0] s11_hold_next;
-  reg [RW-1:0] s00_hold_reg;
-  reg [RW-1:0] s00_hold_next;
-
-  always @(*) begin
-    s33_hold_next = at_reg[17] ? s33_i : s33_hold_reg;
-    s22_hold_next = at_reg[17] ? s22_i : s22_hold_reg;
-    s11_hold_next = at_reg[19] ? s11_i : s11_hold_reg;
-    s00_hold_next = at_reg[19] ? s00_i : s00_hold_reg;
-  end
-
-  always @(posedge clk) begin
-    s33_hold_reg <= s33_hold_next;
-    s22_hold_reg <= s22_hold_next;
-    s11_hold_reg <= s11_hold_next;
-    s00_hold_reg <= s00_hold_next;
-  end
-
-  // SQUARE LANES, CYCLES 20 TO 23
-  // 20: S33, S22, S23; 21: S11, S00, S12; 22: S13, S01; 23: S02, S03
-  reg [4*RW-1:0] square_in;
-  reg [4*MW-1:0] square_reg;
-  reg [4*MW-1:0] square_next;
-  integer lane;
-
-  always @(*) begin
-    if (at_reg[20]) begin
-      square_in = {s23_reg, s22_hold_reg, s33_hold_reg};
-    end else if (at_reg[21]) begin
-      square_in = {s12_reg, s00_hold_reg, s11_hold_reg};
-    end else if (at_reg[22]) begin
-      square_in = {s01_reg, s13_reg};
-    end else begin
-      square_in = {s03_reg, s02_reg};
-    end
-    for (lane = 0; lane < 4; lane = lane + 1) begin
-      square_next[lane*MW+:MW] = mul(square_in[lane*RW+:RW], square_in[lane*RW+:RW]);
-    end
-  end
-
-  always @(posedge clk) begin
-    square_reg <= square_next;
-  end
-
-  wire [QW-1:0] sq_lane0 = {2'b00, square_reg[0+:MW]};
-  wire [QW-1:0] sq_lane1 = {2'b00, square_reg[MW+:MW]};
-  wire [QW-1:0] sq_pair_low = {2'b00, square_reg[0+:MW]} + {2'b00, square_reg[MW+:MW]};
-  wire [QW-1:0] sq_pair_high = {2'b00, square_reg[2*MW+:MW]} + {2'b00, square_reg[3*MW+:MW]};
-
-  // W SUMS
   // A term |S[i][j]|^2 enters wm[i] when j is below nss.
-  wire          has1 = (nss_hold5_reg >= 2'd1);
-  wire          has2 = (nss_hold5_reg >= 2'd2);
-  wire          has3 = (nss_hold5_reg == 2'd3);
-  reg  [QW-1:0] sum_m3_reg;
-  reg  [QW-1:0] sum_m3_next;
-  reg  [QW-1:0] sum_s3_reg;
-  reg  [QW-1:0] sum_s3_next;
-  reg  [QW-1:0] sum_m2_reg;
-  reg  [QW-1:0] sum_m2_next;
-  reg  [QW-1:0] sum_s2_reg;
-  reg  [QW-1:0] sum_s2_next;
-  reg  [QW-1:0] sum_m1_reg;
-  reg  [QW-1:0] sum_m1_next;
-  reg  [QW-1:0] sum_s1_reg;
-  reg  [QW-1:0] sum_s1_next;
-  reg  [QW-1:0] sum_m0_reg;
-  reg  [QW-1:0] sum_m0_next;
-  reg  [QW-1:0] sum_s0_reg;
-  reg  [QW-1:0] sum_s0_next;
-
-  always @(*) begin
-    sum_m3_next = sum_m3_reg;
-    sum_s3_next = sum_s3_reg;
-    sum_m2_next = sum_m2_reg;
-    sum_s2_next = sum_s2_reg;
-    sum_m1_next = sum_m1_reg;
-    sum_s1_next = sum_s1_reg;
-    sum_m0_next = sum_m0_reg;
-    sum_s0_next = sum_s0_reg;
-    if (at_reg[21]) begin
-      sum_m3_next = has3 ? sq_lane0 : {QW{1'b0}};
-      sum_s3_next = sq_lane0;
-      sum_m2_next = has2 ? sq_lane1 + (has3 ? sq_pair_high : {QW{1'b0}}) : {QW{1'b0}};
-      sum_s2_next = sq_lane1;
-    end
-    if (at_reg[22]) begin
-      sum_m1_next = has1 ? sq_lane0 + (has2 ? sq_pair_high : {QW{1'b0}}) : {QW{1'b0}};
-      sum_s1_next = sq_lane0;
-      sum_m0_next = sq_lane1;
-      sum_s0_next = sq_lane1;
-    end
-    if (at_reg[23]) begin
-      sum_m1_next = sum_m1_reg + (has3 ? sq_pair_low : {QW{1'b0}});
-      sum_m0_next = sum_m0_reg + (has1 ? sq_pair_high : {QW{1'b0}});
-    end
-    if (at_reg[24]) begin
-      sum_m0_next = sum_m0_reg + (has2 ? sq_pair_low : {QW{1'b0}}) + (has3 ? sq_pair_high : {QW{1'b0}});
-    end
-  end
-
-  always @(posedge clk) begin
-    sum_m3_reg <= sum_m3_next;
-    sum_s3_reg <= sum_s3_next;
-    sum_m2_reg <= sum_m2_next;
-    sum_s2_reg <= sum_s2_next;
-    sum_m1_reg <= sum_m1_next;
-    sum_s1_reg <= sum_s1_next;
-    sum_m0_reg <= sum_m0_next;
-    sum_s0_reg <= sum_s0_next;
-  end
-
-  // W = min(2^24, sum >> 8), rows 3 and 2 at 22, row 1 at 24, row 0 at 25
-  function [WW-1:0] limit_w;
-    input [QW-1:8] sum;
-    begin
-      if (sum >= {{(QW - 8 - WW) {1'b0}}, 1'b1, {(WW - 1) {1'b0}}}) begin
-        limit_w = {1'b1, {(WW - 1) {1'b0}}};
-      end else begin
-        limit_w = sum[WW+7:8];
-      end
-    end
-  endfunction
+  wire has1 = (nss_hold5_reg >= 2'd1);
+  wire has2 = (nss_hold5_reg >= 2'd2);
+  wire has3 = (nss_hold5_reg == 2'd3);
 
   reg [4*WW-1:0] wm_reg;
   reg [4*WW-1:0] wm_next;
   reg [4*WW-1:0] ws_reg;
   reg [4*WW-1:0] ws_next;
-
-  always @(*) begin
-    wm_next = wm_reg;
-    ws_next = ws_reg;
-    if (at_reg[22]) begin
-      wm_next[3*WW+:WW] = limit_w(sum_m3_reg[QW-1:8]);
-      ws_next[3*WW+:WW] = limit_w(sum_s3_reg[QW-1:8]);
-      wm_next[2*WW+:WW] = limit_w(sum_m2_reg[QW-1:8]);
-      ws_next[2*WW+:WW] = limit_w(sum_s2_reg[QW-1:8]);
-    end
-    if (at_reg[24]) begin
-      wm_next[1*WW+:WW] = limit_w(sum_m1_reg[QW-1:8]);
-      ws_next[1*WW+:WW] = limit_w(sum_s1_reg[QW-1:8]);
-    end
-    if (at_reg[25]) begin
-      wm_next[0+:WW] = limit_w(sum_m0_reg[QW-1:8]);
-      ws_next[0+:WW] = limit_w(sum_s0_reg[QW-1:8]);
-    end
-  end
 
   always @(posedge clk) begin
     wm_reg <= wm_next;
@@ -483,5 +165,478 @@ module hl_qrd_post_smat (
 
   assign wm_o = wm_reg;
   assign ws_o = ws_reg;
+
+  generate
+    if (MAX_STREAMS > 2) begin : g_three
+      // COMPLEX TIMES REAL, TWO UNITS, CYCLES 14 TO 17
+      // unit 0: T23 = rtil23 S33 (14), T12 = rtil12 S22 (15), T02b = rtil02 S22 (16), T03c = rtil03 S33 (17)
+      // unit 1: T13b = rtil13 S33 (15), T01 = rtil01 S11 (17)
+      reg [CT-1:0] unit0_a;
+      reg [RW-1:0] unit0_b;
+      reg [CT-1:0] unit1_a;
+      reg [RW-1:0] unit1_b;
+      wire [2*MW-1:0] unit0_p = mul_real(unit0_a, unit0_b);
+      wire [2*MW-1:0] unit1_p = mul_real(unit1_a, unit1_b);
+
+      // COMPLEX TIMES COMPLEX, ONE UNIT, CYCLES 17 TO 20
+      // T13a = rtil12 S23 (17), T02a = rtil01 S12 (18), T03b = rtil02 S23 (19), T03a = rtil01 S13 (20)
+      reg [CT-1:0] full_a;
+      reg [2*RW-1:0] full_b;
+      wire [4*MW-1:0] full_p = mul_complex(full_a, full_b);
+      reg [2*RW-1:0] s12_reg;
+      reg [2*RW-1:0] s12_next;
+      reg [2*RW-1:0] s01_reg;
+      reg [2*RW-1:0] s01_next;
+      reg [2*RW-1:0] s02_reg;
+      reg [2*RW-1:0] s02_next;
+      wire [2*RW-1:0] s23;
+      wire [2*RW-1:0] s13;
+      wire [2*RW-1:0] s03;
+      wire [RW-1:0] s33_hold;
+
+      if (MAX_STREAMS > 3) begin : g_operands4
+        always @(*) begin
+          if (at_reg[14]) begin
+            unit0_a = rtil23_i;
+            unit0_b = s33_i;
+          end else if (at_reg[15]) begin
+            unit0_a = rtil12_i;
+            unit0_b = s22_i;
+          end else if (at_reg[16]) begin
+            unit0_a = rtil02_i;
+            unit0_b = s22_i;
+          end else begin
+            unit0_a = rtil03_i;
+            unit0_b = s33_i;
+          end
+          if (at_reg[15]) begin
+            unit1_a = rtil13_i;
+            unit1_b = s33_i;
+          end else begin
+            unit1_a = rtil01_i;
+            unit1_b = s11_i;
+          end
+          if (at_reg[17]) begin
+            full_a = rtil12_i;
+            full_b = s23;
+          end else if (at_reg[18]) begin
+            full_a = rtil01_i;
+            full_b = s12_reg;
+          end else if (at_reg[19]) begin
+            full_a = rtil02_i;
+            full_b = s23;
+          end else begin
+            full_a = rtil01_i;
+            full_b = s13;
+          end
+        end
+      end else begin : g_operands3
+        wire unused_stream3 = ^{rtil03_i, rtil13_i, rtil23_i, s33_i};
+
+        always @(*) begin
+          unit0_a = at_reg[15] ? rtil12_i : rtil02_i;
+          unit0_b = s22_i;
+          unit1_a = rtil01_i;
+          unit1_b = s11_i;
+          full_a  = rtil01_i;
+          full_b  = s12_reg;
+        end
+      end
+
+      // TERMS AND SUMS OF STREAMS 0 TO 2
+      // S12 from 17, S01 from 20, S02 from 21
+      reg [2*MW-1:0] t12_reg;
+      reg [2*MW-1:0] t12_next;
+      reg [2*MW-1:0] t02b_reg;
+      reg [2*MW-1:0] t02b_next;
+      reg [2*MW-1:0] t01_reg;
+      reg [2*MW-1:0] t01_next;
+      reg [4*MW-1:0] t02a_reg;
+      reg [4*MW-1:0] t02a_next;
+      reg [2*AW-1:0] acc12_reg;
+      reg [2*AW-1:0] acc12_next;
+      reg [2*AW-1:0] acc01_reg;
+      reg [2*AW-1:0] acc01_next;
+      reg [2*AW-1:0] acc02_reg;
+      reg [2*AW-1:0] acc02_next;
+
+      wire [AW-1:0] t12_re = ext(t12_reg[0+:MW]);
+      wire [AW-1:0] t12_im = ext(t12_reg[MW+:MW]);
+      wire [AW-1:0] t01_re = ext(t01_reg[0+:MW]);
+      wire [AW-1:0] t01_im = ext(t01_reg[MW+:MW]);
+      wire [AW-1:0] t02_re = ext(t02a_reg[0+:MW]) - ext(t02a_reg[MW+:MW]) + ext(t02b_reg[0+:MW]);
+      wire [AW-1:0] t02_im = ext(t02a_reg[2*MW+:MW]) + ext(t02a_reg[3*MW+:MW]) + ext(t02b_reg[MW+:MW]);
+
+      always @(*) begin
+        t12_next   = at_reg[15] ? unit0_p : t12_reg;
+        t02b_next  = at_reg[16] ? unit0_p : t02b_reg;
+        t01_next   = at_reg[17] ? unit1_p : t01_reg;
+        t02a_next  = at_reg[18] ? full_p : t02a_reg;
+        acc12_next = at_reg[16] ? {t12_im, t12_re} : acc12_reg;
+        acc01_next = at_reg[18] ? {t01_im, t01_re} : acc01_reg;
+        acc02_next = at_reg[19] ? {t02_im, t02_re} : acc02_reg;
+        s12_next = at_reg[17] ? {neg_round(acc12_reg[AW+15+:AW-15]), neg_round(acc12_reg[15+:AW-15])} :
+            s12_reg;
+        s01_next = at_reg[19] ? {neg_round(acc01_reg[AW+15+:AW-15]), neg_round(acc01_reg[15+:AW-15])} :
+            s01_reg;
+        s02_next = at_reg[20] ? {neg_round(acc02_reg[AW+15+:AW-15]), neg_round(acc02_reg[15+:AW-15])} :
+            s02_reg;
+      end
+
+      always @(posedge clk) begin
+        t12_reg   <= t12_next;
+        t02b_reg  <= t02b_next;
+        t01_reg   <= t01_next;
+        t02a_reg  <= t02a_next;
+        acc12_reg <= acc12_next;
+        acc01_reg <= acc01_next;
+        acc02_reg <= acc02_next;
+        s12_reg   <= s12_next;
+        s01_reg   <= s01_next;
+        s02_reg   <= s02_next;
+      end
+
+      // TERMS AND SUMS OF STREAM 3
+      // S23 from 17, S13 from 20, S03 from 23
+      if (MAX_STREAMS > 3) begin : g_terms4
+        reg [2*MW-1:0] t23_reg;
+        reg [2*MW-1:0] t23_next;
+        reg [2*MW-1:0] t13b_reg;
+        reg [2*MW-1:0] t13b_next;
+        reg [2*MW-1:0] t03c_reg;
+        reg [2*MW-1:0] t03c_next;
+        reg [4*MW-1:0] t13a_reg;
+        reg [4*MW-1:0] t13a_next;
+        reg [4*MW-1:0] t03b_reg;
+        reg [4*MW-1:0] t03b_next;
+        reg [4*MW-1:0] t03a_reg;
+        reg [4*MW-1:0] t03a_next;
+        reg [2*AW-1:0] acc23_reg;
+        reg [2*AW-1:0] acc23_next;
+        reg [2*AW-1:0] acc13_reg;
+        reg [2*AW-1:0] acc13_next;
+        reg [2*AW-1:0] acc03_reg;
+        reg [2*AW-1:0] acc03_next;
+        reg [2*RW-1:0] s23_reg;
+        reg [2*RW-1:0] s23_next;
+        reg [2*RW-1:0] s13_reg;
+        reg [2*RW-1:0] s13_next;
+        reg [2*RW-1:0] s03_reg;
+        reg [2*RW-1:0] s03_next;
+        reg [RW-1:0] s33_hold_reg;
+        reg [RW-1:0] s33_hold_next;
+
+        wire [AW-1:0] t23_re = ext(t23_reg[0+:MW]);
+        wire [AW-1:0] t23_im = ext(t23_reg[MW+:MW]);
+        wire [AW-1:0] t13_re = ext(t13a_reg[0+:MW]) - ext(t13a_reg[MW+:MW]) + ext(t13b_reg[0+:MW]);
+        wire [AW-1:0] t13_im = ext(t13a_reg[2*MW+:MW]) + ext(t13a_reg[3*MW+:MW]) + ext(t13b_reg[MW+:MW]);
+        wire [AW-1:0] t03_re = ext(t03a_reg[0+:MW]) - ext(t03a_reg[MW+:MW]) + ext(t03b_reg[0+:MW]) -
+            ext(t03b_reg[MW+:MW]) + ext(t03c_reg[0+:MW]);
+        wire [AW-1:0] t03_im = ext(t03a_reg[2*MW+:MW]) + ext(t03a_reg[3*MW+:MW]) +
+            ext(t03b_reg[2*MW+:MW]) + ext(t03b_reg[3*MW+:MW]) + ext(t03c_reg[MW+:MW]);
+
+        always @(*) begin
+          t23_next   = at_reg[14] ? unit0_p : t23_reg;
+          t13b_next  = at_reg[15] ? unit1_p : t13b_reg;
+          t03c_next  = at_reg[17] ? unit0_p : t03c_reg;
+          t13a_next  = at_reg[17] ? full_p : t13a_reg;
+          t03b_next  = at_reg[19] ? full_p : t03b_reg;
+          t03a_next  = at_reg[20] ? full_p : t03a_reg;
+          acc23_next = at_reg[15] ? {t23_im, t23_re} : acc23_reg;
+          acc13_next = at_reg[18] ? {t13_im, t13_re} : acc13_reg;
+          acc03_next = at_reg[21] ? {t03_im, t03_re} : acc03_reg;
+          s23_next = at_reg[16] ? {neg_round(acc23_reg[AW+15+:AW-15]), neg_round(acc23_reg[15+:AW-15])} :
+              s23_reg;
+          s13_next = at_reg[19] ? {neg_round(acc13_reg[AW+15+:AW-15]), neg_round(acc13_reg[15+:AW-15])} :
+              s13_reg;
+          s03_next = at_reg[22] ? {neg_round(acc03_reg[AW+15+:AW-15]), neg_round(acc03_reg[15+:AW-15])} :
+              s03_reg;
+          s33_hold_next = at_reg[17] ? s33_i : s33_hold_reg;
+        end
+
+        always @(posedge clk) begin
+          t23_reg      <= t23_next;
+          t13b_reg     <= t13b_next;
+          t03c_reg     <= t03c_next;
+          t13a_reg     <= t13a_next;
+          t03b_reg     <= t03b_next;
+          t03a_reg     <= t03a_next;
+          acc23_reg    <= acc23_next;
+          acc13_reg    <= acc13_next;
+          acc03_reg    <= acc03_next;
+          s23_reg      <= s23_next;
+          s13_reg      <= s13_next;
+          s03_reg      <= s03_next;
+          s33_hold_reg <= s33_hold_next;
+        end
+
+        assign s23 = s23_reg;
+        assign s13 = s13_reg;
+        assign s03 = s03_reg;
+        assign s33_hold = s33_hold_reg;
+      end else begin : g_no_terms4
+        assign s23 = {2 * RW{1'b0}};
+        assign s13 = {2 * RW{1'b0}};
+        assign s03 = {2 * RW{1'b0}};
+        assign s33_hold = {RW{1'b0}};
+      end
+
+      // DIAGONAL HOLDS FOR THE SQUARES
+      reg [RW-1:0] s22_hold_reg;
+      reg [RW-1:0] s22_hold_next;
+      reg [RW-1:0] s11_hold_reg;
+      reg [RW-1:0] s11_hold_next;
+      reg [RW-1:0] s00_hold_reg;
+      reg [RW-1:0] s00_hold_next;
+
+      always @(*) begin
+        s22_hold_next = at_reg[17] ? s22_i : s22_hold_reg;
+        s11_hold_next = at_reg[19] ? s11_i : s11_hold_reg;
+        s00_hold_next = at_reg[19] ? s00_i : s00_hold_reg;
+      end
+
+      always @(posedge clk) begin
+        s22_hold_reg <= s22_hold_next;
+        s11_hold_reg <= s11_hold_next;
+        s00_hold_reg <= s00_hold_next;
+      end
+
+      // SQUARE LANES, CYCLES 20 TO 23
+      // 20: S33, S22, S23; 21: S11, S00, S12; 22: S13, S01; 23: S02, S03
+      reg [4*RW-1:0] square_in;
+      reg [4*SQW-1:0] square_reg;
+      reg [4*SQW-1:0] square_next;
+      integer lane;
+
+      always @(*) begin
+        if (at_reg[20]) begin
+          square_in = {s23, s22_hold_reg, s33_hold};
+        end else if (at_reg[21]) begin
+          square_in = {s12_reg, s00_hold_reg, s11_hold_reg};
+        end else if (at_reg[22]) begin
+          square_in = {s01_reg, s13};
+        end else begin
+          square_in = {s03, s02_reg};
+        end
+        for (lane = 0; lane < 4; lane = lane + 1) begin
+          square_next[lane*SQW+:SQW] = square(square_in[lane*RW+:RW]);
+        end
+      end
+
+      always @(posedge clk) begin
+        square_reg <= square_next;
+      end
+
+      wire [QW-1:0] sq_lane0 = {2'b00, square_reg[0+:SQW]};
+      wire [QW-1:0] sq_lane1 = {2'b00, square_reg[SQW+:SQW]};
+      wire [QW-1:0] sq_pair_low = {2'b00, square_reg[0+:SQW]} + {2'b00, square_reg[SQW+:SQW]};
+      wire [QW-1:0] sq_pair_high = {2'b00, square_reg[2*SQW+:SQW]} + {2'b00, square_reg[3*SQW+:SQW]};
+
+      // W SUMS
+      reg [QW-1:0] sum_m2_reg;
+      reg [QW-1:0] sum_m2_next;
+      reg [QW-1:0] sum_s2_reg;
+      reg [QW-1:0] sum_s2_next;
+      reg [QW-1:0] sum_m1_reg;
+      reg [QW-1:0] sum_m1_next;
+      reg [QW-1:0] sum_s1_reg;
+      reg [QW-1:0] sum_s1_next;
+      reg [QW-1:0] sum_m0_reg;
+      reg [QW-1:0] sum_m0_next;
+      reg [QW-1:0] sum_s0_reg;
+      reg [QW-1:0] sum_s0_next;
+      wire [QW-1:8] w3_m;
+      wire [QW-1:8] w3_s;
+
+      always @(*) begin
+        sum_m2_next = sum_m2_reg;
+        sum_s2_next = sum_s2_reg;
+        sum_m1_next = sum_m1_reg;
+        sum_s1_next = sum_s1_reg;
+        sum_m0_next = sum_m0_reg;
+        sum_s0_next = sum_s0_reg;
+        if (at_reg[21]) begin
+          sum_m2_next = has2 ? sq_lane1 + (has3 ? sq_pair_high : {QW{1'b0}}) : {QW{1'b0}};
+          sum_s2_next = sq_lane1;
+        end
+        if (at_reg[22]) begin
+          sum_m1_next = has1 ? sq_lane0 + (has2 ? sq_pair_high : {QW{1'b0}}) : {QW{1'b0}};
+          sum_s1_next = sq_lane0;
+          sum_m0_next = sq_lane1;
+          sum_s0_next = sq_lane1;
+        end
+        if (at_reg[23]) begin
+          sum_m1_next = sum_m1_reg + (has3 ? sq_pair_low : {QW{1'b0}});
+          sum_m0_next = sum_m0_reg + (has1 ? sq_pair_high : {QW{1'b0}});
+        end
+        if (at_reg[24]) begin
+          sum_m0_next = sum_m0_reg + (has2 ? sq_pair_low : {QW{1'b0}}) + (has3 ? sq_pair_high : {QW{1'b0}});
+        end
+      end
+
+      always @(posedge clk) begin
+        sum_m2_reg <= sum_m2_next;
+        sum_s2_reg <= sum_s2_next;
+        sum_m1_reg <= sum_m1_next;
+        sum_s1_reg <= sum_s1_next;
+        sum_m0_reg <= sum_m0_next;
+        sum_s0_reg <= sum_s0_next;
+      end
+
+      if (MAX_STREAMS > 3) begin : g_sum3
+        reg [QW-1:0] sum_m3_reg;
+        reg [QW-1:0] sum_m3_next;
+        reg [QW-1:0] sum_s3_reg;
+        reg [QW-1:0] sum_s3_next;
+
+        always @(*) begin
+          sum_m3_next = at_reg[21] ? (has3 ? sq_lane0 : {QW{1'b0}}) : sum_m3_reg;
+          sum_s3_next = at_reg[21] ? sq_lane0 : sum_s3_reg;
+        end
+
+        always @(posedge clk) begin
+          sum_m3_reg <= sum_m3_next;
+          sum_s3_reg <= sum_s3_next;
+        end
+
+        assign w3_m = sum_m3_reg[QW-1:8];
+        assign w3_s = sum_s3_reg[QW-1:8];
+      end else begin : g_no_sum3
+        assign w3_m = {(QW - 8) {1'b0}};
+        assign w3_s = {(QW - 8) {1'b0}};
+      end
+
+      // rows 3 and 2 at 22, row 1 at 24, row 0 at 25
+      always @(*) begin
+        wm_next = wm_reg;
+        ws_next = ws_reg;
+        if (at_reg[22]) begin
+          wm_next[3*WW+:WW] = limit_w(w3_m);
+          ws_next[3*WW+:WW] = limit_w(w3_s);
+          wm_next[2*WW+:WW] = limit_w(sum_m2_reg[QW-1:8]);
+          ws_next[2*WW+:WW] = limit_w(sum_s2_reg[QW-1:8]);
+        end
+        if (at_reg[24]) begin
+          wm_next[1*WW+:WW] = limit_w(sum_m1_reg[QW-1:8]);
+          ws_next[1*WW+:WW] = limit_w(sum_s1_reg[QW-1:8]);
+        end
+        if (at_reg[25]) begin
+          wm_next[0+:WW] = limit_w(sum_m0_reg[QW-1:8]);
+          ws_next[0+:WW] = limit_w(sum_s0_reg[QW-1:8]);
+        end
+        if (MAX_STREAMS < 4) begin
+          wm_next[3*WW+:WW] = {WW{1'b0}};
+          ws_next[3*WW+:WW] = {WW{1'b0}};
+        end
+      end
+    end else begin : g_two
+      // TWO STREAMS
+      // T01 = rtil01 S11 (17), S01 from 20; squares of S11 and S00 at 21, of S01 at 22
+      wire unused_streams = ^{rtil02_i, rtil03_i, rtil12_i, rtil13_i, rtil23_i, s22_i, s33_i, has2,
+                              has3};
+      wire [2*MW-1:0] unit1_p = mul_real(rtil01_i, s11_i);
+      reg [2*MW-1:0] t01_reg;
+      reg [2*MW-1:0] t01_next;
+      reg [2*AW-1:0] acc01_reg;
+      reg [2*AW-1:0] acc01_next;
+      reg [2*RW-1:0] s01_reg;
+      reg [2*RW-1:0] s01_next;
+      reg [RW-1:0] s11_hold_reg;
+      reg [RW-1:0] s11_hold_next;
+      reg [RW-1:0] s00_hold_reg;
+      reg [RW-1:0] s00_hold_next;
+
+      always @(*) begin
+        t01_next = at_reg[17] ? unit1_p : t01_reg;
+        acc01_next = at_reg[18] ? {ext(t01_reg[MW+:MW]), ext(t01_reg[0+:MW])} : acc01_reg;
+        s01_next = at_reg[19] ? {neg_round(acc01_reg[AW+15+:AW-15]), neg_round(acc01_reg[15+:AW-15])} :
+            s01_reg;
+        s11_hold_next = at_reg[19] ? s11_i : s11_hold_reg;
+        s00_hold_next = at_reg[19] ? s00_i : s00_hold_reg;
+      end
+
+      always @(posedge clk) begin
+        t01_reg      <= t01_next;
+        acc01_reg    <= acc01_next;
+        s01_reg      <= s01_next;
+        s11_hold_reg <= s11_hold_next;
+        s00_hold_reg <= s00_hold_next;
+      end
+
+      // SQUARE LANES, CYCLES 21 AND 22
+      reg [2*RW-1:0] square_in;
+      reg [2*SQW-1:0] square_reg;
+      reg [2*SQW-1:0] square_next;
+      integer lane;
+
+      always @(*) begin
+        if (at_reg[21]) begin
+          square_in = {s00_hold_reg, s11_hold_reg};
+        end else begin
+          square_in = s01_reg;
+        end
+        for (lane = 0; lane < 2; lane = lane + 1) begin
+          square_next[lane*SQW+:SQW] = square(square_in[lane*RW+:RW]);
+        end
+      end
+
+      always @(posedge clk) begin
+        square_reg <= square_next;
+      end
+
+      wire [QW-1:0] sq_lane0 = {2'b00, square_reg[0+:SQW]};
+      wire [QW-1:0] sq_lane1 = {2'b00, square_reg[SQW+:SQW]};
+      wire [QW-1:0] sq_pair = {2'b00, square_reg[0+:SQW]} + {2'b00, square_reg[SQW+:SQW]};
+
+      // W SUMS
+      reg [QW-1:0] sum_m1_reg;
+      reg [QW-1:0] sum_m1_next;
+      reg [QW-1:0] sum_s1_reg;
+      reg [QW-1:0] sum_s1_next;
+      reg [QW-1:0] sum_m0_reg;
+      reg [QW-1:0] sum_m0_next;
+      reg [QW-1:0] sum_s0_reg;
+      reg [QW-1:0] sum_s0_next;
+
+      always @(*) begin
+        sum_m1_next = sum_m1_reg;
+        sum_s1_next = sum_s1_reg;
+        sum_m0_next = sum_m0_reg;
+        sum_s0_next = sum_s0_reg;
+        if (at_reg[22]) begin
+          sum_m1_next = has1 ? sq_lane0 : {QW{1'b0}};
+          sum_s1_next = sq_lane0;
+          sum_m0_next = sq_lane1;
+          sum_s0_next = sq_lane1;
+        end
+        if (at_reg[23]) begin
+          sum_m0_next = sum_m0_reg + (has1 ? sq_pair : {QW{1'b0}});
+        end
+      end
+
+      always @(posedge clk) begin
+        sum_m1_reg <= sum_m1_next;
+        sum_s1_reg <= sum_s1_next;
+        sum_m0_reg <= sum_m0_next;
+        sum_s0_reg <= sum_s0_next;
+      end
+
+      // row 1 at 24, row 0 at 25
+      always @(*) begin
+        wm_next = wm_reg;
+        ws_next = ws_reg;
+        wm_next[2*WW+:2*WW] = {2 * WW{1'b0}};
+        ws_next[2*WW+:2*WW] = {2 * WW{1'b0}};
+        if (at_reg[24]) begin
+          wm_next[1*WW+:WW] = limit_w(sum_m1_reg[QW-1:8]);
+          ws_next[1*WW+:WW] = limit_w(sum_s1_reg[QW-1:8]);
+        end
+        if (at_reg[25]) begin
+          wm_next[0+:WW] = limit_w(sum_m0_reg[QW-1:8]);
+          ws_next[0+:WW] = limit_w(sum_s0_reg[QW-1:8]);
+        end
+      end
+    end
+  endgenerate
 
 endmodule

@@ -1,7 +1,9 @@
 // Back-end SINR and unbias factors of both linear detectors from wm and ws.
 `include "hl_defs.vh"
 
-module hl_qrd_post_snr (
+module hl_qrd_post_snr #(
+    parameter MAX_STREAMS = 4
+) (
     input wire clk,
     input wire rst_n,
     input wire start_i,  // cycle 0 of a tone
@@ -107,7 +109,7 @@ module hl_qrd_post_snr (
   );
 
   // SINR = min(2^24 - 1, q - 1024)
-  function [SW-1:0] sinr_of;
+  function automatic [SW-1:0] sinr_of;
     input [QW-1:0] q;
     reg [SW-1:0] less;
     begin
@@ -121,14 +123,14 @@ module hl_qrd_post_snr (
   endfunction
 
   // RESULTS BY STREAM
-  reg [4*SW-1:0] sinr_m_reg;
-  reg [4*SW-1:0] sinr_m_next;
-  reg [4*SW-1:0] sinr_s_reg;
-  reg [4*SW-1:0] sinr_s_next;
-  reg [4*UW-1:0] unb_m_reg;
-  reg [4*UW-1:0] unb_m_next;
-  reg [4*UW-1:0] unb_s_reg;
-  reg [4*UW-1:0] unb_s_next;
+  reg [MAX_STREAMS*SW-1:0] sinr_m_reg;
+  reg [MAX_STREAMS*SW-1:0] sinr_m_next;
+  reg [MAX_STREAMS*SW-1:0] sinr_s_reg;
+  reg [MAX_STREAMS*SW-1:0] sinr_s_next;
+  reg [MAX_STREAMS*UW-1:0] unb_m_reg;
+  reg [MAX_STREAMS*UW-1:0] unb_m_next;
+  reg [MAX_STREAMS*UW-1:0] unb_s_reg;
+  reg [MAX_STREAMS*UW-1:0] unb_s_next;
   integer stream;
 
   always @(*) begin
@@ -136,7 +138,7 @@ module hl_qrd_post_snr (
     sinr_s_next = sinr_s_reg;
     unb_m_next  = unb_m_reg;
     unb_s_next  = unb_s_reg;
-    for (stream = 0; stream < 4; stream = stream + 1) begin
+    for (stream = 0; stream < MAX_STREAMS; stream = stream + 1) begin
       if (at_reg[FIRST_OUT+3-stream]) begin
         sinr_m_next[stream*SW+:SW] = sinr_of(sinr_m_q);
         sinr_s_next[stream*SW+:SW] = sinr_of(sinr_s_q);
@@ -153,9 +155,19 @@ module hl_qrd_post_snr (
     unb_s_reg  <= unb_s_next;
   end
 
-  assign sinr_m_o = sinr_m_reg;
-  assign unb_m_o  = unb_m_reg;
-  assign sinr_s_o = sinr_s_reg;
-  assign unb_s_o  = unb_s_reg;
+  // absent streams read as zero
+  generate
+    if (MAX_STREAMS < 4) begin : g_cut
+      assign sinr_m_o = {{((4 - MAX_STREAMS) * SW) {1'b0}}, sinr_m_reg};
+      assign unb_m_o  = {{((4 - MAX_STREAMS) * UW) {1'b0}}, unb_m_reg};
+      assign sinr_s_o = {{((4 - MAX_STREAMS) * SW) {1'b0}}, sinr_s_reg};
+      assign unb_s_o  = {{((4 - MAX_STREAMS) * UW) {1'b0}}, unb_s_reg};
+    end else begin : g_all
+      assign sinr_m_o = sinr_m_reg;
+      assign unb_m_o  = unb_m_reg;
+      assign sinr_s_o = sinr_s_reg;
+      assign unb_s_o  = unb_s_reg;
+    end
+  endgenerate
 
 endmodule

@@ -1,7 +1,9 @@
 // Back-end pivot reciprocals, rtil, the diagonal of S and isig2 for one tone every four cycles.
 `include "hl_defs.vh"
 
-module hl_qrd_post_solve (
+module hl_qrd_post_solve #(
+    parameter MAX_STREAMS = 4
+) (
     input  wire                    clk,
     input  wire                    rst_n,
     input  wire                    start_i,   // cycle 0 of a tone
@@ -10,13 +12,13 @@ module hl_qrd_post_solve (
     input  wire [ `HL_SIGMA_W-1:0] sigma_i,   // cycles 1 to 4
     output wire [4*`HL_RINV_W-1:0] rinv_o,    // all four at cycle 15
     output wire [ `HL_ISIG2_W-1:0] isig2_o,   // cycles 13 to 16
-    output wire [           239:0] rtil_o,    // all six at cycle 17
-    output wire [            39:0] rtil01_o,  // cycles 17 to 20
-    output wire [            39:0] rtil02_o,  // cycles 16 to 19
-    output wire [            39:0] rtil03_o,  // cycles 17 to 20
-    output wire [            39:0] rtil12_o,  // cycles 15 to 18
-    output wire [            39:0] rtil13_o,  // cycles 15 to 18
-    output wire [            39:0] rtil23_o,  // cycles 14 to 17
+    output wire [12*`HL_RTIL_W-1:0] rtil_o,    // all six at cycle 17
+    output wire [ 2*`HL_RTIL_W-1:0] rtil01_o,  // cycles 17 to 20
+    output wire [ 2*`HL_RTIL_W-1:0] rtil02_o,  // cycles 16 to 19
+    output wire [ 2*`HL_RTIL_W-1:0] rtil03_o,  // cycles 17 to 20
+    output wire [ 2*`HL_RTIL_W-1:0] rtil12_o,  // cycles 15 to 18
+    output wire [ 2*`HL_RTIL_W-1:0] rtil13_o,  // cycles 15 to 18
+    output wire [ 2*`HL_RTIL_W-1:0] rtil23_o,  // cycles 14 to 17
     output wire [     `HL_R_W-1:0] s00_o,     // cycles 16 to 19
     output wire [     `HL_R_W-1:0] s11_o,     // cycles 16 to 19
     output wire [     `HL_R_W-1:0] s22_o,     // cycles 14 to 17
@@ -25,8 +27,11 @@ module hl_qrd_post_solve (
 
   localparam RW = `HL_R_W;
   localparam VW = `HL_RINV_W;
+  localparam TW = `HL_RTIL_W;
+  localparam CT = 2 * TW;  // complex rtil
   localparam LAST = 16;
   localparam PW = RW + VW + 1;  // lane product bits
+  localparam LW = PW - 15;  // lane product bits kept for rounding
 
   // PAIR SLOTS OF RR AND RTIL
   localparam P01 = 0;
@@ -78,22 +83,17 @@ module hl_qrd_post_solve (
       .q_o(rinv_q)
   );
 
-  reg [4*VW-1:0] rinv_reg;
-  reg [4*VW-1:0] rinv_next;
+  // stream i leaves the reciprocal at cycle 14 - i
+  reg [MAX_STREAMS*VW-1:0] rinv_reg;
+  reg [MAX_STREAMS*VW-1:0] rinv_next;
+  integer stream;
 
   always @(*) begin
     rinv_next = rinv_reg;
-    if (at_reg[11]) begin
-      rinv_next[3*VW+:VW] = rinv_q;
-    end
-    if (at_reg[12]) begin
-      rinv_next[2*VW+:VW] = rinv_q;
-    end
-    if (at_reg[13]) begin
-      rinv_next[1*VW+:VW] = rinv_q;
-    end
-    if (at_reg[14]) begin
-      rinv_next[0+:VW] = rinv_q;
+    for (stream = 0; stream < MAX_STREAMS; stream = stream + 1) begin
+      if (at_reg[14-stream]) begin
+        rinv_next[stream*VW+:VW] = rinv_q;
+      end
     end
   end
 
@@ -101,7 +101,13 @@ module hl_qrd_post_solve (
     rinv_reg <= rinv_next;
   end
 
-  assign rinv_o = rinv_reg;
+  generate
+    if (MAX_STREAMS < 4) begin : g_rinv_cut
+      assign rinv_o = {{((4 - MAX_STREAMS) * VW) {1'b0}}, rinv_reg};
+    end else begin : g_rinv_all
+      assign rinv_o = rinv_reg;
+    end
+  endgenerate
 
   // ISIG2
   reg  [2*`HL_SIGMA_W-1:0] power_reg;
@@ -164,127 +170,277 @@ module hl_qrd_post_solve (
     sigma_hold3_reg <= sigma_hold3_next;
   end
 
-  // SHARED LANES, CYCLES 12 TO 15
-  // cycle 12: rtil23 and S22 with rinv2, S33 with rinv3
-  // cycle 13: rtil12 and rtil13 with rinv1
-  // cycle 14: rtil02 and S00 with rinv0, S11 with rinv1
-  // cycle 15: rtil01 and rtil03 with rinv0
-  wire [RW-1:0] sigma_rw2 = {{(RW - `HL_SIGMA_W) {1'b0}}, sigma_hold2_reg};
-  wire [RW-1:0] sigma_rw3 = {{(RW - `HL_SIGMA_W) {1'b0}}, sigma_hold3_reg};
-  reg [4*RW-1:0] lane_a;
-  reg [4*VW-1:0] lane_b;
-  reg [4*PW-1:0] lane_prod_reg;
-  reg [4*PW-1:0] lane_prod_next;
-  integer lane;
-
-  always @(*) begin
-    if (at_reg[12]) begin
-      lane_a = {sigma_rw2, sigma_rw2, rr_hold2_reg[P23*40+:40]};
-      lane_b = {rinv_reg[3*VW+:VW], rinv_q, rinv_q, rinv_q};
-    end else if (at_reg[13]) begin
-      lane_a = {rr_hold3_reg[P13*40+:40], rr_hold3_reg[P12*40+:40]};
-      lane_b = {rinv_q, rinv_q, rinv_q, rinv_q};
-    end else if (at_reg[14]) begin
-      lane_a = {sigma_rw3, sigma_rw3, rr_hold3_reg[P02*40+:40]};
-      lane_b = {rinv_q, rinv_reg[1*VW+:VW], rinv_q, rinv_q};
-    end else begin
-      lane_a = {rr_hold3_reg[P03*40+:40], rr_hold3_reg[P01*40+:40]};
-      lane_b = {rinv_reg[0+:VW], rinv_reg[0+:VW], rinv_reg[0+:VW], rinv_reg[0+:VW]};
-    end
-    for (lane = 0; lane < 4; lane = lane + 1) begin
-      lane_prod_next[lane*PW+:PW] = $signed(lane_a[lane*RW+:RW]) *
-          $signed({1'b0, lane_b[lane*VW+:VW]});
-    end
-  end
-
-  always @(posedge clk) begin
-    lane_prod_reg <= lane_prod_next;
-  end
-
-  // LANE ROUNDING: sat(rnd(p, 16), 20)
-  function [RW-1:0] round_lane;
+  // LANE ROUNDING
+  // rtil lanes saturate to 27 bits; diagonal lanes hold sigma times rinv and saturate to 20.
+  function automatic [PW-17:0] round_lane;
     input [PW-1:15] prod;
-    reg [PW-17:0] rounded;
     begin
-      rounded = prod[PW-1:16] + {{(PW - 17) {1'b0}}, prod[15]};
-      if ($signed(rounded) > $signed({{(PW - 16 - RW + 1) {1'b0}}, {(RW - 1) {1'b1}}})) begin
-        round_lane = {1'b0, {(RW - 1) {1'b1}}};
-      end else if ($signed(
-              rounded
-          ) < -$signed(
-              {{(PW - 16 - RW + 1) {1'b0}}, {(RW - 1) {1'b1}}}
-          )) begin
-        round_lane = {1'b1, {(RW - 2) {1'b0}}, 1'b1};
+      round_lane = prod[PW-1:16] + {{(PW - 17) {1'b0}}, prod[15]};
+    end
+  endfunction
+
+  function automatic [TW-1:0] sat_til;
+    input [PW-17:0] value;
+    begin
+      if ($signed(value) > $signed({{(PW - 15 - TW) {1'b0}}, {(TW - 1) {1'b1}}})) begin
+        sat_til = {1'b0, {(TW - 1) {1'b1}}};
+      end else if ($signed(value) < -$signed({{(PW - 15 - TW) {1'b0}}, {(TW - 1) {1'b1}}})) begin
+        sat_til = {1'b1, {(TW - 2) {1'b0}}, 1'b1};
       end else begin
-        round_lane = rounded[RW-1:0];
+        sat_til = value[TW-1:0];
       end
     end
   endfunction
 
-  reg [4*RW-1:0] lane_round;
-
-  always @(*) begin
-    for (lane = 0; lane < 4; lane = lane + 1) begin
-      lane_round[lane*RW+:RW] = round_lane(lane_prod_reg[lane*PW+15+:PW-15]);
+  function automatic [RW-1:0] sat_diag;
+    input [PW-17:0] value;
+    begin
+      if ($signed(value) > $signed({{(PW - 15 - RW) {1'b0}}, {(RW - 1) {1'b1}}})) begin
+        sat_diag = {1'b0, {(RW - 1) {1'b1}}};
+      end else begin
+        sat_diag = value[RW-1:0];
+      end
     end
-  end
+  endfunction
 
-  // RESULTS BY CYCLE
-  reg [ 239:0] rtil_reg;
-  reg [ 239:0] rtil_next;
-  reg [RW-1:0] s00_reg;
-  reg [RW-1:0] s00_next;
-  reg [RW-1:0] s11_reg;
-  reg [RW-1:0] s11_next;
-  reg [RW-1:0] s22_reg;
-  reg [RW-1:0] s22_next;
-  reg [RW-1:0] s33_reg;
-  reg [RW-1:0] s33_next;
+  function automatic [PW-1:0] lane_mul;
+    input [RW-1:0] a;
+    input [VW-1:0] b;
+    begin
+      lane_mul = $signed(a) * $signed({1'b0, b});
+    end
+  endfunction
 
-  always @(*) begin
-    rtil_next = rtil_reg;
-    s00_next  = s00_reg;
-    s11_next  = s11_reg;
-    s22_next  = s22_reg;
-    s33_next  = s33_reg;
-    if (at_reg[13]) begin
-      rtil_next[P23*40+:40] = lane_round[0+:40];
-      s22_next              = lane_round[2*RW+:RW];
-      s33_next              = lane_round[3*RW+:RW];
+  function automatic [CT-1:0] til_pair;
+    input [PW-1:15] real_prod;
+    input [PW-1:15] imag_prod;
+    begin
+      til_pair = {sat_til(round_lane(imag_prod)), sat_til(round_lane(real_prod))};
     end
-    if (at_reg[14]) begin
-      rtil_next[P12*40+:40] = lane_round[0+:40];
-      rtil_next[P13*40+:40] = lane_round[40+:40];
-    end
-    if (at_reg[15]) begin
-      rtil_next[P02*40+:40] = lane_round[0+:40];
-      s11_next              = lane_round[2*RW+:RW];
-      s00_next              = lane_round[3*RW+:RW];
-    end
-    if (at_reg[16]) begin
-      rtil_next[P01*40+:40] = lane_round[0+:40];
-      rtil_next[P03*40+:40] = lane_round[40+:40];
-    end
-  end
+  endfunction
 
-  always @(posedge clk) begin
-    rtil_reg <= rtil_next;
-    s00_reg  <= s00_next;
-    s11_reg  <= s11_next;
-    s22_reg  <= s22_next;
-    s33_reg  <= s33_next;
-  end
+  function automatic [RW-1:0] diag_lane;
+    input [PW-1:15] prod;
+    begin
+      diag_lane = sat_diag(round_lane(prod));
+    end
+  endfunction
 
-  assign rtil_o   = rtil_reg;
-  assign rtil01_o = rtil_reg[P01*40+:40];
-  assign rtil02_o = rtil_reg[P02*40+:40];
-  assign rtil03_o = rtil_reg[P03*40+:40];
-  assign rtil12_o = rtil_reg[P12*40+:40];
-  assign rtil13_o = rtil_reg[P13*40+:40];
-  assign rtil23_o = rtil_reg[P23*40+:40];
-  assign s00_o    = s00_reg;
-  assign s11_o    = s11_reg;
-  assign s22_o    = s22_reg;
-  assign s33_o    = s33_reg;
+  wire [RW-1:0] sigma_rw2 = {{(RW - `HL_SIGMA_W) {1'b0}}, sigma_hold2_reg};
+  wire [RW-1:0] sigma_rw3 = {{(RW - `HL_SIGMA_W) {1'b0}}, sigma_hold3_reg};
+  wire [CT-1:0] rtil01;
+  wire [CT-1:0] rtil02;
+  wire [CT-1:0] rtil03;
+  wire [CT-1:0] rtil12;
+  wire [CT-1:0] rtil13;
+  wire [CT-1:0] rtil23;
+  wire [RW-1:0] s00;
+  wire [RW-1:0] s11;
+  wire [RW-1:0] s22;
+  wire [RW-1:0] s33;
+
+  generate
+    if (MAX_STREAMS > 2) begin : g_four_lanes
+      // SHARED LANES, CYCLES 12 TO 15
+      // cycle 12: rtil23 and S22 with rinv2, S33 with rinv3
+      // cycle 13: rtil12 and rtil13 with rinv1
+      // cycle 14: rtil02 and S00 with rinv0, S11 with rinv1
+      // cycle 15: rtil01 and rtil03 with rinv0
+      wire [VW-1:0] rinv3;
+      reg  [4*RW-1:0] lane_a;
+      reg  [4*VW-1:0] lane_b;
+      reg  [4*PW-1:0] lane_prod_reg;
+      reg  [4*PW-1:0] lane_prod_next;
+      reg  [CT-1:0] rtil01_reg;
+      reg  [CT-1:0] rtil01_next;
+      reg  [CT-1:0] rtil02_reg;
+      reg  [CT-1:0] rtil02_next;
+      reg  [CT-1:0] rtil12_reg;
+      reg  [CT-1:0] rtil12_next;
+      reg  [RW-1:0] s00_reg;
+      reg  [RW-1:0] s00_next;
+      reg  [RW-1:0] s11_reg;
+      reg  [RW-1:0] s11_next;
+      reg  [RW-1:0] s22_reg;
+      reg  [RW-1:0] s22_next;
+      integer lane;
+
+      if (MAX_STREAMS > 3) begin : g_rinv3
+        assign rinv3 = rinv_reg[3*VW+:VW];
+      end else begin : g_no_rinv3
+        assign rinv3 = {VW{1'b0}};
+      end
+
+      always @(*) begin
+        if (at_reg[12]) begin
+          lane_a = {sigma_rw2, sigma_rw2, rr_hold2_reg[P23*40+:40]};
+          lane_b = {rinv3, rinv_q, rinv_q, rinv_q};
+        end else if (at_reg[13]) begin
+          lane_a = {rr_hold3_reg[P13*40+:40], rr_hold3_reg[P12*40+:40]};
+          lane_b = {rinv_q, rinv_q, rinv_q, rinv_q};
+        end else if (at_reg[14]) begin
+          lane_a = {sigma_rw3, sigma_rw3, rr_hold3_reg[P02*40+:40]};
+          lane_b = {rinv_q, rinv_reg[1*VW+:VW], rinv_q, rinv_q};
+        end else begin
+          lane_a = {rr_hold3_reg[P03*40+:40], rr_hold3_reg[P01*40+:40]};
+          lane_b = {rinv_reg[0+:VW], rinv_reg[0+:VW], rinv_reg[0+:VW], rinv_reg[0+:VW]};
+        end
+        for (lane = 0; lane < 4; lane = lane + 1) begin
+          lane_prod_next[lane*PW+:PW] = lane_mul(lane_a[lane*RW+:RW], lane_b[lane*VW+:VW]);
+        end
+      end
+
+      always @(posedge clk) begin
+        lane_prod_reg <= lane_prod_next;
+      end
+
+      reg [4*LW-1:0] lane_top;
+
+      always @(*) begin
+        for (lane = 0; lane < 4; lane = lane + 1) begin
+          lane_top[lane*LW+:LW] = lane_prod_reg[lane*PW+15+:LW];
+        end
+      end
+
+      // RESULTS BY CYCLE
+      always @(*) begin
+        rtil01_next = at_reg[16] ? til_pair(lane_top[0+:LW], lane_top[LW+:LW]) : rtil01_reg;
+        rtil02_next = at_reg[15] ? til_pair(lane_top[0+:LW], lane_top[LW+:LW]) : rtil02_reg;
+        rtil12_next = at_reg[14] ? til_pair(lane_top[0+:LW], lane_top[LW+:LW]) : rtil12_reg;
+        s00_next    = at_reg[15] ? diag_lane(lane_top[3*LW+:LW]) : s00_reg;
+        s11_next    = at_reg[15] ? diag_lane(lane_top[2*LW+:LW]) : s11_reg;
+        s22_next    = at_reg[13] ? diag_lane(lane_top[2*LW+:LW]) : s22_reg;
+      end
+
+      always @(posedge clk) begin
+        rtil01_reg <= rtil01_next;
+        rtil02_reg <= rtil02_next;
+        rtil12_reg <= rtil12_next;
+        s00_reg    <= s00_next;
+        s11_reg    <= s11_next;
+        s22_reg    <= s22_next;
+      end
+
+      assign rtil01 = rtil01_reg;
+      assign rtil02 = rtil02_reg;
+      assign rtil12 = rtil12_reg;
+      assign s00    = s00_reg;
+      assign s11    = s11_reg;
+      assign s22    = s22_reg;
+
+      if (MAX_STREAMS > 3) begin : g_stream3
+        reg [CT-1:0] rtil03_reg;
+        reg [CT-1:0] rtil03_next;
+        reg [CT-1:0] rtil13_reg;
+        reg [CT-1:0] rtil13_next;
+        reg [CT-1:0] rtil23_reg;
+        reg [CT-1:0] rtil23_next;
+        reg [RW-1:0] s33_reg;
+        reg [RW-1:0] s33_next;
+
+        always @(*) begin
+          rtil03_next = at_reg[16] ? til_pair(lane_top[2*LW+:LW], lane_top[3*LW+:LW]) : rtil03_reg;
+          rtil13_next = at_reg[14] ? til_pair(lane_top[2*LW+:LW], lane_top[3*LW+:LW]) : rtil13_reg;
+          rtil23_next = at_reg[13] ? til_pair(lane_top[0+:LW], lane_top[LW+:LW]) : rtil23_reg;
+          s33_next    = at_reg[13] ? diag_lane(lane_top[3*LW+:LW]) : s33_reg;
+        end
+
+        always @(posedge clk) begin
+          rtil03_reg <= rtil03_next;
+          rtil13_reg <= rtil13_next;
+          rtil23_reg <= rtil23_next;
+          s33_reg    <= s33_next;
+        end
+
+        assign rtil03 = rtil03_reg;
+        assign rtil13 = rtil13_reg;
+        assign rtil23 = rtil23_reg;
+        assign s33    = s33_reg;
+      end else begin : g_no_stream3
+        wire unused_lanes = ^{rr_hold2_reg[P23*40+:40], rr_hold3_reg[P13*40+:40],
+                              rr_hold3_reg[P03*40+:40]};
+
+        assign rtil03 = {CT{1'b0}};
+        assign rtil13 = {CT{1'b0}};
+        assign rtil23 = {CT{1'b0}};
+        assign s33    = {RW{1'b0}};
+      end
+    end else begin : g_two_lanes
+      // TWO LANES, CYCLES 14 AND 15
+      // cycle 14: S00 with rinv0, S11 with rinv1; cycle 15: rtil01 with rinv0
+      reg [2*RW-1:0] lane_a;
+      reg [2*VW-1:0] lane_b;
+      reg [2*PW-1:0] lane_prod_reg;
+      reg [2*PW-1:0] lane_prod_next;
+      reg [CT-1:0] rtil01_reg;
+      reg [CT-1:0] rtil01_next;
+      reg [RW-1:0] s00_reg;
+      reg [RW-1:0] s00_next;
+      reg [RW-1:0] s11_reg;
+      reg [RW-1:0] s11_next;
+      integer lane;
+      wire unused_lanes = ^{rr_hold2_reg, rr_hold3_reg[40+:200], sigma_rw2};
+
+      always @(*) begin
+        if (at_reg[14]) begin
+          lane_a = {sigma_rw3, sigma_rw3};
+          lane_b = {rinv_q, rinv_reg[1*VW+:VW]};
+        end else begin
+          lane_a = rr_hold3_reg[P01*40+:40];
+          lane_b = {rinv_reg[0+:VW], rinv_reg[0+:VW]};
+        end
+        for (lane = 0; lane < 2; lane = lane + 1) begin
+          lane_prod_next[lane*PW+:PW] = lane_mul(lane_a[lane*RW+:RW], lane_b[lane*VW+:VW]);
+        end
+      end
+
+      always @(posedge clk) begin
+        lane_prod_reg <= lane_prod_next;
+      end
+
+      reg [2*LW-1:0] lane_top;
+
+      always @(*) begin
+        for (lane = 0; lane < 2; lane = lane + 1) begin
+          lane_top[lane*LW+:LW] = lane_prod_reg[lane*PW+15+:LW];
+        end
+      end
+
+      always @(*) begin
+        rtil01_next = at_reg[16] ? til_pair(lane_top[0+:LW], lane_top[LW+:LW]) : rtil01_reg;
+        s00_next    = at_reg[15] ? diag_lane(lane_top[LW+:LW]) : s00_reg;
+        s11_next    = at_reg[15] ? diag_lane(lane_top[0+:LW]) : s11_reg;
+      end
+
+      always @(posedge clk) begin
+        rtil01_reg <= rtil01_next;
+        s00_reg    <= s00_next;
+        s11_reg    <= s11_next;
+      end
+
+      assign rtil01 = rtil01_reg;
+      assign rtil02 = {CT{1'b0}};
+      assign rtil03 = {CT{1'b0}};
+      assign rtil12 = {CT{1'b0}};
+      assign rtil13 = {CT{1'b0}};
+      assign rtil23 = {CT{1'b0}};
+      assign s00    = s00_reg;
+      assign s11    = s11_reg;
+      assign s22    = {RW{1'b0}};
+      assign s33    = {RW{1'b0}};
+    end
+  endgenerate
+
+  assign rtil_o   = {rtil23, rtil13, rtil12, rtil03, rtil02, rtil01};
+  assign rtil01_o = rtil01;
+  assign rtil02_o = rtil02;
+  assign rtil03_o = rtil03;
+  assign rtil12_o = rtil12;
+  assign rtil13_o = rtil13;
+  assign rtil23_o = rtil23;
+  assign s00_o    = s00;
+  assign s11_o    = s11;
+  assign s22_o    = s22;
+  assign s33_o    = s33;
 
 endmodule

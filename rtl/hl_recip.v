@@ -11,19 +11,23 @@ module hl_recip #(
 
   // PRECISION
   // The seed table bounds, checked by its generator, hold for W from 2 to 25: the estimate
-  // then falls short by at most one.
+  // then falls short by at most one. From 26 to 28 bits the Newton shortfall grows past one,
+  // so the remainder step corrects by up to three.
   localparam K = 6;  // seed index bits
   localparam D = 8;  // interpolation fraction bits
   localparam S = 15;  // seed bits
   localparam GW = 9;  // seed slope bits
-  localparam MW = (IN_W > K + D) ? IN_W : K + D + 1;  // mantissa bits
+  localparam WIDE = (W > 25);
+  localparam CW = WIDE ? 2 : 1;  // correction bits
+  localparam MW_IN = (IN_W > K + D) ? IN_W : K + D + 1;
+  localparam MW = (MW_IN > W + 3 - S) ? MW_IN : W + 4 - S;  // mantissa bits
   localparam EB = W + 2;  // kept bits of 2 - m y0
   localparam EW = (EB > 15) ? EB - 12 : 3;  // signed bits of e - 2^EB
   localparam ESH = MW + S - 1 - EB;
   localparam TSH = S + EB - W;
   localparam SMAX = IN_W + W - 1 - P;  // most leading zeros of an unclamped x
   localparam ZW = $clog2(IN_W + 1);
-  localparam RW = MW + 1;  // remainder bits
+  localparam RW = MW + CW;  // remainder bits
   localparam integer TOP_INT = IN_W - 1;
   localparam integer ALL_INT = IN_W;
   localparam [ZW-1:0] TOP_BIT = TOP_INT[ZW-1:0];
@@ -241,11 +245,11 @@ module hl_recip #(
   assign prod        = {{MW{1'b0}}, t0_6_reg} * {{(W + 1) {1'b0}}, m6_reg};
   assign unused_prod = ^prod[W+MW:RW];
 
-  // The remainder 2^(W+MW-1) - t0 m lies below 2 m, so it is 2^RW - prod for a nonzero prod and
-  // reaches m exactly when prod <= limit = 2^RW - m.
+  // The remainder 2^(W+MW-1) - t0 m lies below 2^CW m, so it is 2^RW - prod for a nonzero prod
+  // and reaches k m exactly when prod <= 2^RW - k m.
   always @(*) begin
     prod7_next  = prod[RW-1:0];
-    limit7_next = -{1'b0, m6_reg};
+    limit7_next = -{{CW{1'b0}}, m6_reg};
     t0_7_next   = t0_6_reg;
     zeros7_next = zeros6_reg;
     clamp7_next = clamp6_reg;
@@ -260,17 +264,45 @@ module hl_recip #(
   end
 
   // STAGE 8: REMAINDER CORRECTION
-  reg          short8_reg;
-  reg          short8_next;
-  reg [   W:0] t0_8_reg;
-  reg [   W:0] t0_8_next;
-  reg [ZW-1:0] zeros8_reg;
-  reg [ZW-1:0] zeros8_next;
-  reg          clamp8_reg;
-  reg          clamp8_next;
+  wire [CW-1:0] short;
+  reg  [CW-1:0] short8_reg;
+  reg  [CW-1:0] short8_next;
+  reg  [   W:0] t0_8_reg;
+  reg  [   W:0] t0_8_next;
+  reg  [ZW-1:0] zeros8_reg;
+  reg  [ZW-1:0] zeros8_next;
+  reg           clamp8_reg;
+  reg           clamp8_next;
+
+  generate
+    if (WIDE) begin : g_three
+      reg  [RW-1:0] limit2_7_reg;
+      reg  [RW-1:0] limit2_7_next;
+      reg  [RW-1:0] limit3_7_reg;
+      reg  [RW-1:0] limit3_7_next;
+      wire          nonzero = (prod7_reg != {RW{1'b0}});
+      wire          reach1 = nonzero && (prod7_reg <= limit7_reg);
+      wire          reach2 = nonzero && (prod7_reg <= limit2_7_reg);
+      wire          reach3 = nonzero && (prod7_reg <= limit3_7_reg);
+
+      always @(*) begin
+        limit2_7_next = -{{(CW - 1) {1'b0}}, m6_reg, 1'b0};
+        limit3_7_next = limit2_7_next - {{CW{1'b0}}, m6_reg};
+      end
+
+      always @(posedge clk) begin
+        limit2_7_reg <= limit2_7_next;
+        limit3_7_reg <= limit3_7_next;
+      end
+
+      assign short = {1'b0, reach1} + {1'b0, reach2} + {1'b0, reach3};
+    end else begin : g_one
+      assign short = (prod7_reg != {RW{1'b0}}) && (prod7_reg <= limit7_reg);
+    end
+  endgenerate
 
   always @(*) begin
-    short8_next = (prod7_reg != {RW{1'b0}}) && (prod7_reg <= limit7_reg);
+    short8_next = short;
     t0_8_next   = t0_7_reg;
     zeros8_next = zeros7_reg;
     clamp8_next = clamp7_reg;
@@ -292,7 +324,7 @@ module hl_recip #(
   reg          clamp9_next;
 
   always @(*) begin
-    t9_next     = t0_8_reg + {{W{1'b0}}, short8_reg};
+    t9_next     = t0_8_reg + {{(W + 1 - CW) {1'b0}}, short8_reg};
     zeros9_next = zeros8_reg;
     clamp9_next = clamp8_reg;
   end

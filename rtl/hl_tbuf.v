@@ -2,7 +2,9 @@
 `include "hl_defs.vh"
 
 module hl_tbuf #(
-    parameter BANK_TONES = 2048
+    parameter BANK_TONES = 2048,
+    parameter MAX_STREAMS = 4,
+    parameter MAX_RX = 4
 ) (
     input  wire                       clk,
     input  wire                       rst_n,
@@ -50,6 +52,86 @@ module hl_tbuf #(
   localparam GEO_W = 2;
   localparam CNT_W = `HL_CNT_W;
 
+  // PACKED BANK WORDS
+  // A bank word holds only the fields of the build's streams and lanes. Per-stream fields go
+  // first, one block per field, then the pairs (i, j) with both streams present, then the tone
+  // fields.
+  localparam QH_W = 2 * `HL_QH_W;
+  localparam CT_W = 2 * `HL_RTIL_W;
+  localparam CO_W = 2 * `HL_ROFF_W;
+  localparam STREAM_FIELDS = 8;
+  localparam PAIRS = MAX_STREAMS * (MAX_STREAMS - 1) / 2;
+
+  function integer stream_lsb;
+    input integer field;
+    begin
+      case (field)
+        0: stream_lsb = `HL_RGRP_RDIAG_LSB;
+        1: stream_lsb = `HL_RGRP_RINV_LSB;
+        2: stream_lsb = `HL_RGRP_SINRM_LSB;
+        3: stream_lsb = `HL_RGRP_UNBM_LSB;
+        4: stream_lsb = `HL_RGRP_SINRS_LSB;
+        5: stream_lsb = `HL_RGRP_UNBS_LSB;
+        6: stream_lsb = `HL_RGRP_PERM_LSB;
+        default: stream_lsb = `HL_RGRP_RANK_LSB;
+      endcase
+    end
+  endfunction
+
+  function integer stream_width;
+    input integer field;
+    begin
+      case (field)
+        0: stream_width = `HL_R_W;
+        1: stream_width = `HL_RINV_W;
+        2: stream_width = `HL_SINR_W;
+        3: stream_width = `HL_UNB_W;
+        4: stream_width = `HL_SINR_W;
+        5: stream_width = `HL_UNB_W;
+        6: stream_width = `HL_PERM_W / 4;
+        default: stream_width = 1;
+      endcase
+    end
+  endfunction
+
+  // bits of one stream in the fields before the given one
+  function integer stream_offset;
+    input integer field;
+    integer f;
+    begin
+      stream_offset = 0;
+      for (f = 0; f < field; f = f + 1) begin
+        stream_offset = stream_offset + stream_width(f);
+      end
+    end
+  endfunction
+
+  // pair (i, j) in the full layout and in the packed one
+  function integer full_pair;
+    input integer i;
+    input integer j;
+    begin
+      full_pair = i * (7 - i) / 2 + j - i - 1;
+    end
+  endfunction
+
+  function integer packed_pair;
+    input integer i;
+    input integer j;
+    begin
+      packed_pair = i * (2 * MAX_STREAMS - 1 - i) / 2 + j - i - 1;
+    end
+  endfunction
+
+  localparam PQ_EXP = MAX_STREAMS * MAX_RX * QH_W;
+  localparam PQ_W = PQ_EXP + `HL_EXP_W;
+  localparam PR_RTIL = MAX_STREAMS * stream_offset(STREAM_FIELDS);
+  localparam PR_ROFF = PR_RTIL + PAIRS * CT_W;
+  localparam PR_ISIG2 = PR_ROFF + PAIRS * CO_W;
+  localparam PR_SIGMA = PR_ISIG2 + `HL_ISIG2_W;
+  localparam PR_CLAMP = PR_SIGMA + `HL_SIGMA_W;
+  localparam PR_W = PR_CLAMP + 1;
+
   // BANK STATE
   reg [BANKS*ST_W-1:0] state_reg;
   reg [BANKS*ST_W-1:0] state_next;
@@ -75,8 +157,8 @@ module hl_tbuf #(
   reg q_written_reg;
   reg q_written_next;
 
-  wire [BANKS*`HL_QGRP_W-1:0] q_rdata;
-  wire [BANKS*`HL_RGRP_W-1:0] r_rdata;
+  wire [BANKS*PQ_W-1:0] q_rdata;
+  wire [BANKS*PR_W-1:0] r_rdata;
 
   wire [ADDR_W-1:0] wr_addr = wr_tone_i[ADDR_W-1:0];
   wire [ADDR_W-1:0] q_addr = q_tone_i[ADDR_W-1:0];
@@ -102,9 +184,79 @@ module hl_tbuf #(
   assign bank_nrx_m1_o = nrx_m1_reg;
   assign ev_discard_o = discarded_reg;
 
-  assign q_data_o = q_rdata[q_bank_reg*`HL_QGRP_W+:`HL_QGRP_W];
+  wire [PQ_W-1:0] q_word = q_rdata[q_bank_reg*PQ_W+:PQ_W];
+  wire [PR_W-1:0] r_word = r_rdata[r_bank_reg*PR_W+:PR_W];
+  wire [PQ_W-1:0] q_write;
+  wire [PR_W-1:0] r_write;
+  wire [`HL_QGRP_W-1:0] q_full;
+  wire [`HL_RGRP_W-1:0] r_full;
+
+  assign q_data_o = q_full;
   assign q_written_o = q_written_reg;
-  assign r_data_o = r_rdata[r_bank_reg*`HL_RGRP_W+:`HL_RGRP_W];
+  assign r_data_o = r_full;
+
+  // PACK AND UNPACK
+  // Absent fields are dropped on the write and read back as zero.
+  genvar i;
+  genvar j;
+  genvar field;
+  generate
+    for (i = 0; i < 4; i = i + 1) begin : g_qrow
+      for (j = 0; j < 4; j = j + 1) begin : g_qlane
+        localparam FULL = (4 * i + j) * QH_W;
+        if (i < MAX_STREAMS && j < MAX_RX) begin : g_kept
+          localparam PACKED = (i * MAX_RX + j) * QH_W;
+          assign q_write[PACKED+:QH_W] = wr_qgrp_i[FULL+:QH_W];
+          assign q_full[FULL+:QH_W] = q_word[PACKED+:QH_W];
+        end else begin : g_absent
+          assign q_full[FULL+:QH_W] = {QH_W{1'b0}};
+        end
+      end
+    end
+
+    for (field = 0; field < STREAM_FIELDS; field = field + 1) begin : g_field
+      localparam W = stream_width(field);
+      localparam LSB = stream_lsb(field);
+      localparam BASE = MAX_STREAMS * stream_offset(field);
+      for (i = 0; i < 4; i = i + 1) begin : g_stream
+        if (i < MAX_STREAMS) begin : g_kept
+          assign r_write[BASE+i*W+:W] = wr_rgrp_i[LSB+i*W+:W];
+          assign r_full[LSB+i*W+:W] = r_word[BASE+i*W+:W];
+        end else begin : g_absent
+          assign r_full[LSB+i*W+:W] = {W{1'b0}};
+        end
+      end
+    end
+
+    for (i = 0; i < 3; i = i + 1) begin : g_prow
+      for (j = i + 1; j < 4; j = j + 1) begin : g_pcol
+        localparam FULL = full_pair(i, j);
+        if (j < MAX_STREAMS) begin : g_kept
+          localparam PACKED = packed_pair(i, j);
+          assign r_write[PR_RTIL+PACKED*CT_W+:CT_W] = wr_rgrp_i[`HL_RGRP_RTIL_LSB+FULL*CT_W+:CT_W];
+          assign r_write[PR_ROFF+PACKED*CO_W+:CO_W] = wr_rgrp_i[`HL_RGRP_ROFF_LSB+FULL*CO_W+:CO_W];
+          assign r_full[`HL_RGRP_RTIL_LSB+FULL*CT_W+:CT_W] = r_word[PR_RTIL+PACKED*CT_W+:CT_W];
+          assign r_full[`HL_RGRP_ROFF_LSB+FULL*CO_W+:CO_W] = r_word[PR_ROFF+PACKED*CO_W+:CO_W];
+        end else begin : g_absent
+          assign r_full[`HL_RGRP_RTIL_LSB+FULL*CT_W+:CT_W] = {CT_W{1'b0}};
+          assign r_full[`HL_RGRP_ROFF_LSB+FULL*CO_W+:CO_W] = {CO_W{1'b0}};
+        end
+      end
+    end
+
+    if (MAX_STREAMS < 4 || MAX_RX < 4) begin : g_cut
+      wire unused_fields = ^{wr_qgrp_i, wr_rgrp_i};
+    end
+  endgenerate
+
+  assign q_write[PQ_EXP+:`HL_EXP_W] = wr_qgrp_i[`HL_QGRP_EXP_LSB+:`HL_EXP_W];
+  assign q_full[`HL_QGRP_EXP_LSB+:`HL_EXP_W] = q_word[PQ_EXP+:`HL_EXP_W];
+  assign r_write[PR_ISIG2+:`HL_ISIG2_W] = wr_rgrp_i[`HL_RGRP_ISIG2_LSB+:`HL_ISIG2_W];
+  assign r_write[PR_SIGMA+:`HL_SIGMA_W] = wr_rgrp_i[`HL_RGRP_SIGMA_LSB+:`HL_SIGMA_W];
+  assign r_write[PR_CLAMP] = wr_rgrp_i[`HL_RGRP_CLAMP_BIT];
+  assign r_full[`HL_RGRP_ISIG2_LSB+:`HL_ISIG2_W] = r_word[PR_ISIG2+:`HL_ISIG2_W];
+  assign r_full[`HL_RGRP_SIGMA_LSB+:`HL_SIGMA_W] = r_word[PR_SIGMA+:`HL_SIGMA_W];
+  assign r_full[`HL_RGRP_CLAMP_BIT] = r_word[PR_CLAMP];
 
   // TRANSITIONS
   integer b;
@@ -252,27 +404,27 @@ module hl_tbuf #(
       assign map_bit[g] = map_reg[q_addr];
 
       hl_ram_sp #(
-          .WIDTH(`HL_QGRP_W),
+          .WIDTH(PQ_W),
           .DEPTH(BANK_TONES)
       ) u_qram (
           .clk    (clk),
           .ce_i   (write | q_read),
           .we_i   (write),
           .addr_i (write ? wr_addr : q_addr),
-          .wdata_i(wr_qgrp_i),
-          .rdata_o(q_rdata[g*`HL_QGRP_W+:`HL_QGRP_W])
+          .wdata_i(q_write),
+          .rdata_o(q_rdata[g*PQ_W+:PQ_W])
       );
 
       hl_ram_sp #(
-          .WIDTH(`HL_RGRP_W),
+          .WIDTH(PR_W),
           .DEPTH(BANK_TONES)
       ) u_rram (
           .clk    (clk),
           .ce_i   (write | r_read),
           .we_i   (write),
           .addr_i (write ? wr_addr : r_addr),
-          .wdata_i(wr_rgrp_i),
-          .rdata_o(r_rdata[g*`HL_RGRP_W+:`HL_RGRP_W])
+          .wdata_i(r_write),
+          .rdata_o(r_rdata[g*PR_W+:PR_W])
       );
     end
   endgenerate

@@ -2,6 +2,8 @@
 
 module tb_csi_lane #(
     parameter int BANK_TONES = 2048,
+    parameter int MAX_STREAMS = 4,
+    parameter int MAX_RX = 4,
     parameter int SEED = 1
 ) (
     input  logic clk,
@@ -60,9 +62,12 @@ module tb_csi_lane #(
   logic         ev_frame;
   logic         ev_nrx;
   logic         ev_clamp;
+  logic         ev_geom;
 
   hl_csi #(
-      .BANK_TONES(BANK_TONES)
+      .BANK_TONES (BANK_TONES),
+      .MAX_STREAMS(MAX_STREAMS),
+      .MAX_RX     (MAX_RX)
   ) dut (
       .clk           (clk),
       .rst_n         (rst_n),
@@ -93,7 +98,8 @@ module tb_csi_lane #(
       .ev_tone_o     (ev_tone),
       .ev_frame_o    (ev_frame),
       .ev_nrx_o      (ev_nrx),
-      .ev_clamp_o    (ev_clamp)
+      .ev_clamp_o    (ev_clamp),
+      .ev_geom_o     (ev_geom)
   );
 
   // RANDOM SOURCE
@@ -213,6 +219,7 @@ module tb_csi_lane #(
   int m_nss_m1;
   int m_nrx_m1;
   int m_set;
+  bit m_fits;
   bit m_bank;
   bit m_tone_open;
   int m_col;
@@ -222,7 +229,11 @@ module tb_csi_lane #(
   longint m_last_first = -100;
   longint m_last_emit = -100;
   bundle_t expected[$];
-  logic [3:0] ev_expected;  // range, tone, frame, nrx for the next cycle
+  logic [4:0] ev_expected;  // range, tone, frame, nrx, geometry for the next cycle
+
+  function automatic bit fits(logic [35:0] u);
+    return int'(u[`HL_CSI_NSS_LSB+:2]) < MAX_STREAMS && int'(u[`HL_CSI_NRX_LSB+:2]) < MAX_RX;
+  endfunction
 
   function automatic int signed_part(logic [15:0] v);
     int x;
@@ -286,6 +297,7 @@ module tb_csi_lane #(
   bit p_completes;
   bit p_emit;
   bit p_in_range;
+  bit p_fits;
 
   function automatic void classify(logic [35:0] u, logic l);
     int tone;
@@ -296,7 +308,8 @@ module tb_csi_lane #(
     p_tone_first = p_set_first || !m_tone_open || tone != m_tone;
     p_completes = (p_tone_first ? 0 : m_col) == nss_m1;
     p_in_range = tone < BANK_TONES;
-    p_emit = (p_completes && p_in_range) || l;
+    p_fits = p_set_first ? fits(u) : m_fits;
+    p_emit = (p_completes && p_in_range && p_fits) || l;
   endfunction
 
   function automatic void model_beat(logic [127:0] d, logic [35:0] u, logic l, bit bank,
@@ -320,11 +333,13 @@ module tb_csi_lane #(
     ev_expected[2] = (l && !p_completes) ||
         (!p_set_first && (u_nss != m_nss_m1 || u_nrx != m_nrx_m1 || u_set != m_set));
     ev_expected[3] = p_set_first && u_nrx < u_nss;
+    ev_expected[4] = p_set_first && !p_fits;
 
     if (p_set_first) begin
       m_nss_m1 = u_nss;
       m_nrx_m1 = u_nrx;
       m_set = u_set;
+      m_fits = p_fits;
       m_bank = bank;
     end
     if (p_tone_first) begin
@@ -337,7 +352,7 @@ module tb_csi_lane #(
     m_cols[col] = d;
 
     if (p_emit) begin
-      b.is_real = p_completes && p_in_range;
+      b.is_real = p_completes && p_in_range && p_fits;
       b.last = l;
       b.tone = tone;
       b.bank = m_bank;
@@ -375,11 +390,12 @@ module tb_csi_lane #(
   bit accepted_now = 0;
   longint first_accept = -1;
   longint last_accept = -1;
-  int event_count[4] = '{0, 0, 0, 0};
+  int event_count[5] = '{0, 0, 0, 0, 0};
 
   task automatic fail(string what);
     errors++;
-    if (errors <= 20) $display("ERROR lane %0d cycle %0d: %s", BANK_TONES, cycle, what);
+    if (errors <= 20)
+      $display("ERROR lane %0d/%0d/%0d cycle %0d: %s", BANK_TONES, MAX_STREAMS, MAX_RX, cycle, what);
   endtask
 
   // Outputs and the presented beat are checked mid-cycle, after the drive at the rising edge.
@@ -413,9 +429,10 @@ module tb_csi_lane #(
     end
 
     // events of the beat taken one cycle earlier
-    if ({ev_nrx, ev_frame, ev_tone, ev_range} !== ev_expected)
-      fail($sformatf("events %b expected %b", {ev_nrx, ev_frame, ev_tone, ev_range}, ev_expected));
-    for (int k = 0; k < 4; k++) if (ev_expected[k]) event_count[k]++;
+    if ({ev_geom, ev_nrx, ev_frame, ev_tone, ev_range} !== ev_expected)
+      fail($sformatf(
+           "events %b expected %b", {ev_geom, ev_nrx, ev_frame, ev_tone, ev_range}, ev_expected));
+    for (int k = 0; k < 5; k++) if (ev_expected[k]) event_count[k]++;
     ev_expected = '0;
 
     // bundles
@@ -529,16 +546,21 @@ module tb_csi_lane #(
     #1;
   endtask
 
+  function automatic string size_tag();
+    if (MAX_STREAMS == 4 && MAX_RX == 4) return "";
+    return $sformatf("_s%0dr%0d", MAX_STREAMS, MAX_RX);
+  endfunction
+
   // one back-to-back set must run at the spec rate
   task automatic rate_check(int nss_m1);
     int tones;
     int expected_cycles;
     tones = 12;
-    add_set(tones, nss_m1, 3, 5, 0, 0, 0, 100);
+    add_set(tones, nss_m1, MAX_RX - 1, 5, 0, 0, 0, 100);
     first_accept = -1;
     run_stim(100);
     expected_cycles = 4 * (tones - 1) + nss_m1;
-    $display("FIGURE csi_set_cycles_%0d_nss%0d %0d target %0d", BANK_TONES, nss_m1 + 1,
+    $display("FIGURE csi_set_cycles_%0d%s_nss%0d %0d target %0d", BANK_TONES, size_tag(), nss_m1 + 1,
              last_accept - first_accept, expected_cycles);
     if (last_accept - first_accept != expected_cycles)
       fail($sformatf(
@@ -664,6 +686,17 @@ module tb_csi_lane #(
     run_stim(100);
     drain();
 
+    // sets beyond the build limits between sets within them
+    add_set(3, 3, 3, 2, 0, 0, 0, 400);
+    add_set(2, MAX_STREAMS - 1, MAX_RX - 1, 3, 0, 0, 0, 410);
+    add_set(2, 3, MAX_RX - 1, 4, 0, 1, 1, 420);
+    add_set(2, MAX_STREAMS - 1, 3, 5, 0, 1, 1, 430);
+    add_set(3, 0, 0, 6, 0, 0, 3, 440);
+    push(column(0), user_word(450, 16'h0100, 3, 3, 7, 0), 0, 0);
+    push(column(0), user_word(450, 16'h0100, 3, 3, 7, 0), 1, 0);
+    run_stim(100);
+    drain();
+
     // random framing mix with errors
     for (int k = 0; k < 300; k++) begin
       nss  = below(4);
@@ -712,12 +745,13 @@ module tb_csi_lane #(
     run_stim(100);
     drain();
 
-    $display("FIGURE csi_latency_%0d %0d target fixed", BANK_TONES, latency);
-    $display("lane %0d: %0d beats, %0d bundles (%0d tones, %0d clamped), events %0d %0d %0d %0d",
-             BANK_TONES, accepted, bundles_seen, real_seen, clamp_seen, event_count[0],
-             event_count[1], event_count[2], event_count[3]);
+    $display("FIGURE csi_latency_%0d%s %0d target fixed", BANK_TONES, size_tag(), latency);
+    $display("lane %0d/%0d/%0d: %0d beats, %0d bundles (%0d tones, %0d clamped), events %0d %0d %0d %0d %0d",
+             BANK_TONES, MAX_STREAMS, MAX_RX, accepted, bundles_seen, real_seen, clamp_seen,
+             event_count[0], event_count[1], event_count[2], event_count[3], event_count[4]);
     if (real_seen < 100 || clamp_seen == 0 || event_count[1] == 0 || event_count[2] == 0 ||
-        event_count[3] == 0 || (BANK_TONES < 2048 && event_count[0] == 0))
+        event_count[3] == 0 || (BANK_TONES < 2048 && event_count[0] == 0) ||
+        ((MAX_STREAMS < 4 || MAX_RX < 4) && event_count[4] < 5))
       fail("coverage too thin");
     done = 1;
   end

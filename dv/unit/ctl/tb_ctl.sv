@@ -1,6 +1,10 @@
 `include "hl_defs.vh"
 
-module tb_ctl;
+module tb_ctl #(
+    parameter int MaxStreams = 4,
+    parameter int MaxRx = 4,
+    parameter int BankTones = 2048
+);
 
   localparam int Seed = 4711;
   localparam longint Watchdog = 60000;
@@ -31,7 +35,7 @@ module tb_ctl;
   int k_max = 16;
 
   function automatic logic [31:0] config_value();
-    return 32'd4 | (32'd4 << 3) | (32'(k_max) << 6) | (32'd11 << 11);
+    return 32'(MaxStreams) | (32'(MaxRx) << 3) | (32'(k_max) << 6) | (32'($clog2(BankTones)) << 11);
   endfunction
 
   logic [11:0] mapped_list[19] = '{
@@ -76,7 +80,7 @@ module tb_ctl;
   logic [        31:0] mode_active;
   logic                sop_admit;
   logic [        15:0] swap_wait;
-  logic [        10:0] events;
+  logic [`HL_STATUS_W-1:0] events;
   logic [Counters-1:0] incs;
   logic [         5:0] bank_state = '0;
   logic [         7:0] bank_set = '0;
@@ -92,7 +96,10 @@ module tb_ctl;
 
   for (genvar d = 0; d < Lists; d++) begin : g_dut
     hl_ctl #(
-        .K_MAX(KMaxList[d])
+        .K_MAX      (KMaxList[d]),
+        .MAX_STREAMS(MaxStreams),
+        .MAX_RX     (MaxRx),
+        .BANK_TONES (BankTones)
     ) u_dut (
         .clk          (clk),
         .rst_n        (rst_n),
@@ -137,7 +144,7 @@ module tb_ctl;
   logic [31:0] r_mode, r_modul, r_llr;  // pending set, register views
   logic [31:0] a_mode, a_modul, a_llr;  // active set
   bit r_armed;
-  logic [10:0] r_status, r_irq_enable;
+  logic [`HL_STATUS_W-1:0] r_status, r_irq_enable;
   logic [15:0] r_swap_wait;
   logic [31:0] r_count     [Counters];
   bit          r_irq;
@@ -185,8 +192,8 @@ module tb_ctl;
       AddrActMode: return a_mode;
       AddrActModul: return a_modul;
       AddrActLlr: return a_llr;
-      AddrStatus: return {21'd0, r_status};
-      AddrIrqEnable: return {21'd0, r_irq_enable};
+      AddrStatus: return 32'(r_status);
+      AddrIrqEnable: return 32'(r_irq_enable);
       AddrBank:
       return {16'd0, bank_set[7:4], 1'b0, bank_state[5:3], bank_set[3:0], 1'b0, bank_state[2:0]};
       AddrSwapWait: return {16'd0, r_swap_wait};
@@ -221,10 +228,10 @@ module tb_ctl;
 
   // One clock edge of the model.
   function automatic void model_step(bit access, bit wr, logic [11:0] addr, logic [31:0] data,
-                                     logic [3:0] strb, bit sop, logic [10:0] ev,
+                                     logic [3:0] strb, bit sop, logic [`HL_STATUS_W-1:0] ev,
                                      logic [Counters-1:0] inc);
     logic [31:0] merged, mask;
-    logic [10:0] set;
+    logic [`HL_STATUS_W-1:0] set;
     bit write_ok;
     bit next_irq;
     logic [31:0] n_mode, n_modul, n_llr;
@@ -257,9 +264,9 @@ module tb_ctl;
     r_modul = n_modul;
     r_llr   = n_llr;
 
-    if (write_ok && addr == AddrStatus) r_status = r_status & ~(data[10:0] & mask[10:0]);
+    if (write_ok && addr == AddrStatus) r_status = r_status & ~(data[`HL_STATUS_W-1:0] & mask[`HL_STATUS_W-1:0]);
     r_status = r_status | set;
-    if (write_ok && addr == AddrIrqEnable) r_irq_enable = merged[10:0];
+    if (write_ok && addr == AddrIrqEnable) r_irq_enable = merged[`HL_STATUS_W-1:0];
     if (write_ok && addr == AddrSwapWait) r_swap_wait = merged[15:0];
 
     for (int k = 0; k < Counters; k++) begin
@@ -284,7 +291,7 @@ module tb_ctl;
   int                    checks = 0;
   longint                cycle = 0;
   bit                    next_sop = 0;
-  logic   [        10:0] next_events = '0;
+  logic   [`HL_STATUS_W-1:0] next_events = '0;
   logic   [Counters-1:0] next_incs = '0;
   bit                    random_side = 0;
   bit                    release_counts = 0;
@@ -413,7 +420,7 @@ module tb_ctl;
 
   // Write whose access cycle also carries the given side inputs.
   task automatic write_meeting(logic [11:0] addr, logic [31:0] data, logic [3:0] strb, bit sop,
-                               logic [10:0] ev, logic [Counters-1:0] inc);
+                               logic [`HL_STATUS_W-1:0] ev, logic [Counters-1:0] inc);
     req_psel = 1;
     req_penable = 0;
     req_pwrite = 1;
@@ -586,7 +593,7 @@ module tb_ctl;
     write(AddrLlr, 32'h0000_0000, 4'h2, 1);
     write(AddrLlr, 32'h0000_7F80);
     write(AddrIrqEnable, 32'hFFFF_FFFF);
-    read(AddrIrqEnable, 32'h7FF);
+    read(AddrIrqEnable, 32'hFFF);
     write(AddrSwapWait, 32'hFFFF_ABCD);
     read(AddrSwapWait, 32'hABCD);
 
@@ -608,7 +615,7 @@ module tb_ctl;
     write(AddrMode, 32'h0000_0001, 4'h1);
     read(AddrMode, model_read(AddrMode));
     write(AddrIrqEnable, 32'h0000_0000, 4'h1);
-    read(AddrIrqEnable, 32'h700);
+    read(AddrIrqEnable, 32'hF00);
     write(AddrIrqEnable, 32'h0000_0000, 4'h2);
     read(AddrIrqEnable, 32'h000);
     write(AddrSwapWait, 32'h0000_1200, 4'h2);
@@ -691,7 +698,7 @@ module tb_ctl;
     read(AddrCtrl, 0);
 
     // STATUS EVENTS AND W1C
-    next_events = 11'h555;
+    next_events = 12'h555;
     idle(1);
     read(AddrStatus, 32'h555);
     next_incs = 6'b000100;
@@ -708,20 +715,20 @@ module tb_ctl;
     next_incs = 6'b111000;
     idle(1);
     read(AddrStatus, 32'h555);
-    write(AddrStatus, 32'h7FF, 4'h1);
+    write(AddrStatus, 32'hFFF, 4'h1);
     read(AddrStatus, 32'h500);
-    write_meeting(AddrStatus, 32'h7FF, 4'h3, 0, 11'h104, '0);
+    write_meeting(AddrStatus, 32'hFFF, 4'h3, 0, 12'h104, '0);
     read(AddrStatus, 32'h104);
     write(AddrStatus, 32'hFFFF_FFFF);
     read(AddrStatus, 0);
 
     // IRQ
     write(AddrIrqEnable, 32'h010);
-    next_events = 11'h001;
+    next_events = 12'h001;
     idle(1);
     idle(2);
     if (irq !== 0) fail("irq for a disabled status bit");
-    next_events = 11'h010;
+    next_events = 12'h010;
     idle(1);
     if (irq !== 0) fail("irq in the cycle of the event");
     idle(1);
@@ -738,7 +745,22 @@ module tb_ctl;
     if (irq !== 1) fail("irq low after enabling a set bit");
     write(AddrIrqEnable, 32'h000);
     idle(2);
-    write(AddrStatus, 32'h7FF);
+    write(AddrStatus, 32'hFFF);
+
+    // CSI_GEOM, the top status bit, sits in the second byte
+    write(AddrIrqEnable, 32'(1) << `HL_ST_CSI_GEOM);
+    read(AddrIrqEnable, 32'h800);
+    next_events = `HL_STATUS_W'(1) << `HL_ST_CSI_GEOM;
+    idle(3);
+    if (irq !== 1) fail("irq not set by CSI_GEOM");
+    read(AddrStatus, 32'h800);
+    write(AddrStatus, 32'h800, 4'h1);
+    read(AddrStatus, 32'h800);
+    write(AddrStatus, 32'h800, 4'h2);
+    read(AddrStatus, 0);
+    idle(2);
+    if (irq !== 0) fail("irq still high after clearing CSI_GEOM");
+    write(AddrIrqEnable, 32'h000);
 
     // COUNTERS
     for (int k = 0; k < Counters; k++) begin

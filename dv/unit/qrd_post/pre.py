@@ -28,8 +28,26 @@ IN_BITS = 1718
 # expected word: Q group, R group, rank event
 EX_Q = 0
 EX_R = 580
-EX_RANK = 1662
-EX_BITS = 1663
+EX_RANK = 1762
+EX_BITS = 1763
+
+# R group positions
+RG_RDIAG = 0
+RG_RTIL = 80
+RG_RINV = 404
+RG_SINRM = 516
+RG_UNBM = 612
+RG_SINRS = 708
+RG_UNBS = 804
+RG_ISIG2 = 900
+RG_SIGMA = 924
+RG_PERM = 941
+RG_RANK = 949
+RG_CLAMP = 953
+RG_ROFF = 954
+RINV_W = 28
+RTIL_W = 27
+RANK_THRESHOLD = 16
 
 
 def rnd(x, s):
@@ -60,14 +78,14 @@ def record(r, b, sigma, nss):
     qh = [[(sat(rnd(b[i][k][0], 6), 18), sat(rnd(b[i][k][1], 6), 18)) for k in range(4)]
           for i in range(4)]
     rdiag = [usat(rnd(r[i][i][0], 6), 19) for i in range(4)]
-    rinv = [rcp(32, rdiag[i], 24) for i in range(4)]
-    rank = [rdiag[i] <= 256 for i in range(4)]
+    rinv = [rcp(32, rdiag[i], RINV_W) for i in range(4)]
+    rank = [rdiag[i] <= RANK_THRESHOLD for i in range(4)]
     rtil = {}
     roff = {}
     for i in range(4):
         for j in range(i + 1, 4):
             raw = [sat(rnd(r[i][j][part], 6), 20) for part in range(2)]
-            rtil[i, j] = tuple(sat(rnd(raw[part] * rinv[i], 16), 20) for part in range(2))
+            rtil[i, j] = tuple(sat(rnd(raw[part] * rinv[i], 16), RTIL_W) for part in range(2))
             roff[i, j] = tuple(sat(rnd(r[i][j][part], 6), 19) for part in range(2))
     isig2 = rcp(40, sigma * sigma, 24)
     s = {}
@@ -112,23 +130,23 @@ def pack_groups(rec, sigma, perm, exp, clamp):
     q |= exp << 576
     g = 0
     for i in range(4):
-        g |= rec["rdiag"][i] << (20 * i)
-        g |= rec["rinv"][i] << (320 + 24 * i)
-        g |= rec["sinr_m"][i] << (416 + 24 * i)
-        g |= rec["unb_m"][i] << (512 + 24 * i)
-        g |= rec["sinr_s"][i] << (608 + 24 * i)
-        g |= rec["unb_s"][i] << (704 + 24 * i)
-        g |= int(rec["rank"][i]) << (849 + i)
+        g |= rec["rdiag"][i] << (RG_RDIAG + 20 * i)
+        g |= rec["rinv"][i] << (RG_RINV + RINV_W * i)
+        g |= rec["sinr_m"][i] << (RG_SINRM + 24 * i)
+        g |= rec["unb_m"][i] << (RG_UNBM + 24 * i)
+        g |= rec["sinr_s"][i] << (RG_SINRS + 24 * i)
+        g |= rec["unb_s"][i] << (RG_UNBS + 24 * i)
+        g |= int(rec["rank"][i]) << (RG_RANK + i)
     pairs = [(0, 1), (0, 2), (0, 3), (1, 2), (1, 3), (2, 3)]
     for n, (i, j) in enumerate(pairs):
         re, im = rec["rtil"][i, j]
-        g |= (field(re, 20) | field(im, 20) << 20) << (80 + 40 * n)
+        g |= (field(re, RTIL_W) | field(im, RTIL_W) << RTIL_W) << (RG_RTIL + 2 * RTIL_W * n)
         re, im = rec["roff"][i, j]
-        g |= (field(re, 19) | field(im, 19) << 19) << (854 + 38 * n)
-    g |= rec["isig2"] << 800
-    g |= sigma << 824
-    g |= perm << 841
-    g |= clamp << 853
+        g |= (field(re, 19) | field(im, 19) << 19) << (RG_ROFF + 38 * n)
+    g |= rec["isig2"] << RG_ISIG2
+    g |= sigma << RG_SIGMA
+    g |= perm << RG_PERM
+    g |= clamp << RG_CLAMP
     return q, g
 
 
@@ -137,10 +155,10 @@ def clip_code(x):
     return int(max(-top - 1, min(top, x)))
 
 
-def qr_tone(rng, nss, sigma):
+def qr_tone(rng, nss, sigma, max_rx):
     """A plausible R and Q^H from a float QR of [H; sigma I]."""
     h = np.zeros((4, 4), dtype=complex)
-    nrx = rng.integers(nss, 5)
+    nrx = rng.integers(nss, max_rx + 1)
     h[:nrx, :nss] = (rng.normal(size=(nrx, nss)) + 1j * rng.normal(size=(nrx, nss))) * 0.3
     scale = np.max(np.abs(np.concatenate([h.real.ravel(), h.imag.ravel()])))
     if scale > 0:
@@ -188,8 +206,10 @@ def random_tone(rng, kind):
                 im = int(rng.integers(-span, span))
             if i == j:
                 if kind == "pivot":
-                    re = int(rng.choice([0, 1, 31, 32, 256 * 64 - 32, 256 * 64 + 31, 256 * 64 + 32,
-                                         257 * 64 - 33, 257 * 64 - 32, 64, 95, 96]))
+                    # around the rank threshold, the rinv clamp and the old threshold of 256
+                    re = int(rng.choice([0, 1, 31, 32, 16 * 64 - 32, 16 * 64 + 31, 16 * 64 + 32,
+                                         17 * 64 - 33, 17 * 64 - 32, 64, 95, 96, 256 * 64 + 31,
+                                         256 * 64 + 32, 18 * 64, 20 * 64 + 7]))
                 elif kind != "edge":
                     re = abs(re)
                 im = int(rng.integers(lo, hi + 1)) if rng.random() < 0.2 else 0
@@ -200,14 +220,29 @@ def random_tone(rng, kind):
     return r, b
 
 
-def main():
-    out = sys.argv[1]
+def keep_build(rec, max_streams, max_rx):
+    """Fields of streams at or above max_streams and lanes at or above max_rx read as zero."""
+    for i in range(4):
+        for k in range(4):
+            if i >= max_streams or k >= max_rx:
+                rec["qh"][i][k] = (0, 0)
+    for i in range(max_streams, 4):
+        for name in ("rdiag", "rinv", "sinr_m", "unb_m", "sinr_s", "unb_s"):
+            rec[name][i] = 0
+        rec["rank"][i] = False
+    for (i, j) in list(rec["rtil"]):
+        if j >= max_streams:
+            rec["rtil"][i, j] = (0, 0)
+            rec["roff"][i, j] = (0, 0)
+
+
+def generate(out, max_streams=4, max_rx=4, seed=SEED):
     os.makedirs(out, exist_ok=True)
-    rng = np.random.default_rng(SEED)
+    rng = np.random.default_rng(seed)
     in_lines = []
     ex_lines = []
     for tone in range(TONES):
-        nss = int(rng.integers(1, 5))
+        nss = int(rng.integers(1, max_streams + 1))
         pick = rng.random()
         if pick < 0.1:
             sigma = int(rng.choice([0, 1, 2, SIGMA_MAX, SIGMA_MAX - 1, 256, 65536]))
@@ -218,7 +253,7 @@ def main():
             sigma = int(rng.integers(0, SIGMA_MAX + 1))
         kind = rng.choice(["qr", "qr", "qr", "full", "small", "pivot", "edge"])
         if kind == "qr":
-            r, b = qr_tone(rng, nss, sigma)
+            r, b = qr_tone(rng, nss, sigma, max_rx)
         else:
             r, b = random_tone(rng, kind)
         perm = int(rng.integers(0, 256))
@@ -237,7 +272,8 @@ def main():
         word |= perm << IN_PERM | sigma << IN_SIGMA | exp << IN_EXP | clamp << IN_CLAMP
         word |= (nss - 1) << IN_NSS | gap << IN_GAP
         rec = record(r, b, sigma, nss)
-        q, g = pack_groups(rec, sigma, perm, exp, clamp)
+        keep_build(rec, max_streams, max_rx)
+        q, g = pack_groups(rec, sigma, perm & ((1 << (2 * max_streams)) - 1), exp, clamp)
         rank_event = int(any(rec["rank"][i] for i in range(nss)))
         expect = q << EX_Q | g << EX_R | rank_event << EX_RANK
         in_lines.append("%0*x" % ((IN_BITS + 3) // 4, word))
@@ -246,8 +282,8 @@ def main():
         handle.write("\n".join(in_lines) + "\n")
     with open(os.path.join(out, "qrd_post_expect.hex"), "w") as handle:
         handle.write("\n".join(ex_lines) + "\n")
-    print("wrote %d tones" % TONES)
+    print("wrote %d tones for %d streams and %d lanes" % (TONES, max_streams, max_rx))
 
 
 if __name__ == "__main__":
-    main()
+    generate(sys.argv[1])

@@ -1,11 +1,14 @@
 `include "hl_defs.vh"
 
-module tb_qrd_post;
+module tb_qrd_post #(
+    parameter int MaxStreams = 4,
+    parameter int MaxRx = 4
+);
 
   localparam int TONES = 3000;
   localparam int IN_BITS = 1718;
-  localparam int EX_BITS = 1663;
-  localparam int EX_RANK = 1662;
+  localparam int EX_BITS = `HL_QGRP_W + `HL_RGRP_W + 1;
+  localparam int EX_RANK = `HL_QGRP_W + `HL_RGRP_W;
   localparam int RESET_AT = 1500;
   localparam int WATCHDOG = TONES * 16 + 2000;
   localparam int BURST = 400;
@@ -42,7 +45,10 @@ module tb_qrd_post;
 
   always #5 clk = ~clk;
 
-  hl_qrd_post u_dut (
+  hl_qrd_post #(
+      .MAX_STREAMS(MaxStreams),
+      .MAX_RX     (MaxRx)
+  ) u_dut (
       .clk        (clk),
       .rst_n      (rst_n),
       .in_valid_i (in_valid),
@@ -101,8 +107,8 @@ module tb_qrd_post;
       lsb.push_back(580 + `HL_RGRP_RDIAG_LSB + 20 * i);
       width.push_back(20);
       names.push_back($sformatf("rinv%0d", i));
-      lsb.push_back(580 + `HL_RGRP_RINV_LSB + 24 * i);
-      width.push_back(24);
+      lsb.push_back(580 + `HL_RGRP_RINV_LSB + `HL_RINV_W * i);
+      width.push_back(`HL_RINV_W);
       names.push_back($sformatf("sinr_m%0d", i));
       lsb.push_back(580 + `HL_RGRP_SINRM_LSB + 24 * i);
       width.push_back(24);
@@ -118,8 +124,8 @@ module tb_qrd_post;
     end
     for (int p = 0; p < 6; p++) begin
       names.push_back($sformatf("rtil_pair%0d", p));
-      lsb.push_back(580 + `HL_RGRP_RTIL_LSB + 40 * p);
-      width.push_back(40);
+      lsb.push_back(580 + `HL_RGRP_RTIL_LSB + 2 * `HL_RTIL_W * p);
+      width.push_back(2 * `HL_RTIL_W);
       names.push_back($sformatf("roff_pair%0d", p));
       lsb.push_back(580 + `HL_RGRP_ROFF_LSB + 2 * `HL_ROFF_W * p);
       width.push_back(2 * `HL_ROFF_W);

@@ -2,7 +2,10 @@ import filecmp
 import os
 import subprocess
 import sys
+from fractions import Fraction
 
+WIDE_QUOTIENT_BITS = 28
+WIDE_CORRECTION = 3
 ROOT = os.path.dirname(os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__)))))
 
 
@@ -15,6 +18,35 @@ def main():
         print("rtl/hl_recip_seed.v differs from the generator output")
         sys.exit(1)
     print("seed table matches its generator")
+    check_wide()
+
+
+def check_wide():
+    # Quotients of 26 to 28 bits correct by up to three, so the shortfall must stay below four.
+    sys.path.insert(0, os.path.join(ROOT, "scripts"))
+    import gen_recip_seed as gen
+    scale = 1 << (gen.CELL_BITS + gen.SEED_BITS)
+    table = [gen.fit(index) for index in range(1 << gen.INDEX_BITS)]
+    worst = Fraction(0)
+    lowest = highest = 0
+    for index, (base, slope) in enumerate(table):
+        low, high = gen.error_range(index, base, gen.drops(slope))
+        lowest = min(lowest, low)
+        highest = max(highest, high)
+        start = Fraction((1 << gen.INDEX_BITS) + index, 1 << gen.INDEX_BITS)
+        worst = max(worst, Fraction(max(high, -low), scale) ** 2 / start)
+    for quotient_bits in range(26, WIDE_QUOTIENT_BITS + 1):
+        shortfall = worst * (1 << quotient_bits) + Fraction(1, 1 << gen.EXTRA_BITS) + 1
+        if shortfall >= WIDE_CORRECTION + 1:
+            print("shortfall %.3f at %d quotient bits" % (float(shortfall), quotient_bits))
+            sys.exit(1)
+        kept = quotient_bits + gen.EXTRA_BITS
+        bits = max(kept - gen.ADJUST_CUT, gen.ADJUST_MIN_BITS)
+        if Fraction(lowest, scale) * (1 << kept) - 1 < -(1 << (bits - 1)) or \
+                Fraction(highest, scale) * (1 << kept) > (1 << (bits - 1)) - 1:
+            print("Newton adjustment overflows at %d quotient bits" % quotient_bits)
+            sys.exit(1)
+    print("wide quotients up to %d bits fall short by %.3f at most" % (WIDE_QUOTIENT_BITS, float(shortfall)))
 
 
 if __name__ == "__main__":

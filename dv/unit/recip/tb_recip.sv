@@ -1,6 +1,6 @@
 module tb_recip;
 
-  localparam int LANES = 7;
+  localparam int LANES = 9;
   localparam longint WATCHDOG = (longint'(1) << 25) + 4096;
 
   logic clk = 0;
@@ -13,7 +13,7 @@ module tb_recip;
   always #5 clk = ~clk;
 
   // LANES
-  tb_recip_lane #(.IN_W(19), .P(32), .W(24), .COUNT(longint'(1) << 19), .EXHAUSTIVE(1), .SEED(11))
+  tb_recip_lane #(.IN_W(19), .P(32), .W(28), .COUNT(longint'(1) << 19), .EXHAUSTIVE(1), .SEED(11))
       u_rinv (.clk(clk), .run(run), .done(done[0]), .checked(checked[0]), .errors(errors[0]));
   tb_recip_lane #(.IN_W(34), .P(40), .W(24), .COUNT(longint'(1) << 22), .EXHAUSTIVE(0), .SEED(12))
       u_isig2 (.clk(clk), .run(run), .done(done[1]), .checked(checked[1]), .errors(errors[1]));
@@ -27,6 +27,10 @@ module tb_recip;
       u_mid (.clk(clk), .run(run), .done(done[5]), .checked(checked[5]), .errors(errors[5]));
   tb_recip_lane #(.IN_W(10), .P(30), .W(25), .COUNT(longint'(1) << 10), .EXHAUSTIVE(1), .SEED(17))
       u_wide (.clk(clk), .run(run), .done(done[6]), .checked(checked[6]), .errors(errors[6]));
+  tb_recip_lane #(.IN_W(12), .P(36), .W(28), .COUNT(longint'(1) << 12), .EXHAUSTIVE(1), .SEED(18))
+      u_narrow_wide (.clk(clk), .run(run), .done(done[7]), .checked(checked[7]), .errors(errors[7]));
+  tb_recip_lane #(.IN_W(34), .P(44), .W(28), .COUNT(longint'(1) << 22), .EXHAUSTIVE(0), .SEED(19))
+      u_random_wide (.clk(clk), .run(run), .done(done[8]), .checked(checked[8]), .errors(errors[8]));
 
   initial begin
     longint total_checked;

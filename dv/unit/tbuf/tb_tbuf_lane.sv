@@ -2,6 +2,8 @@
 
 module tb_tbuf_lane #(
     parameter int BANK_TONES = 2048,
+    parameter int MAX_STREAMS = 4,
+    parameter int MAX_RX = 4,
     parameter int SEED = 1
 ) (
     input  logic clk,
@@ -14,6 +16,8 @@ module tb_tbuf_lane #(
   localparam int READY = 2;
   localparam int READING = 3;
   localparam int DRAINING = 4;
+  localparam int Q_WORDS = (`HL_QGRP_W + 31) / 32;
+  localparam int R_WORDS = (`HL_RGRP_W + 31) / 32;
 
   // DUT
   logic         rst_n;
@@ -54,7 +58,9 @@ module tb_tbuf_lane #(
   logic         ev_discard;
 
   hl_tbuf #(
-      .BANK_TONES(BANK_TONES)
+      .BANK_TONES (BANK_TONES),
+      .MAX_STREAMS(MAX_STREAMS),
+      .MAX_RX     (MAX_RX)
   ) dut (
       .clk            (clk),
       .rst_n          (rst_n),
@@ -110,16 +116,58 @@ module tb_tbuf_lane #(
   endfunction
 
   function automatic logic [`HL_QGRP_W-1:0] random_q();
-    logic [607:0] v;
-    for (int k = 0; k < 19; k++) v[32*k+:32] = rnd();
+    logic [32*Q_WORDS-1:0] v;
+    for (int k = 0; k < Q_WORDS; k++) v[32*k+:32] = rnd();
     return v[`HL_QGRP_W-1:0];
   endfunction
 
   function automatic logic [`HL_RGRP_W-1:0] random_r();
-    logic [863:0] v;
-    for (int k = 0; k < 27; k++) v[32*k+:32] = rnd();
+    logic [32*R_WORDS-1:0] v;
+    for (int k = 0; k < R_WORDS; k++) v[32*k+:32] = rnd();
     return v[`HL_RGRP_W-1:0];
   endfunction
+
+  // FIELDS OF THE BUILD
+  // A record reads back with the fields of absent streams and lanes at zero.
+  function automatic logic [`HL_QGRP_W-1:0] keep_q(logic [`HL_QGRP_W-1:0] v);
+    for (int i = 0; i < 4; i++)
+    for (int r = 0; r < 4; r++)
+    if (i >= MAX_STREAMS || r >= MAX_RX) v[`HL_QGRP_QH_LSB+(4*i+r)*2*`HL_QH_W+:2*`HL_QH_W] = '0;
+    return v;
+  endfunction
+
+  function automatic logic [`HL_RGRP_W-1:0] keep_r(logic [`HL_RGRP_W-1:0] v);
+    int pair;
+    for (int i = MAX_STREAMS; i < 4; i++) begin
+      v[`HL_RGRP_RDIAG_LSB+i*`HL_R_W+:`HL_R_W] = '0;
+      v[`HL_RGRP_RINV_LSB+i*`HL_RINV_W+:`HL_RINV_W] = '0;
+      v[`HL_RGRP_SINRM_LSB+i*`HL_SINR_W+:`HL_SINR_W] = '0;
+      v[`HL_RGRP_UNBM_LSB+i*`HL_UNB_W+:`HL_UNB_W] = '0;
+      v[`HL_RGRP_SINRS_LSB+i*`HL_SINR_W+:`HL_SINR_W] = '0;
+      v[`HL_RGRP_UNBS_LSB+i*`HL_UNB_W+:`HL_UNB_W] = '0;
+      v[`HL_RGRP_PERM_LSB+2*i+:2] = '0;
+      v[`HL_RGRP_RANK_LSB+i] = 1'b0;
+    end
+    pair = 0;
+    for (int i = 0; i < 3; i++)
+    for (int j = i + 1; j < 4; j++) begin
+      if (j >= MAX_STREAMS) begin
+        v[`HL_RGRP_RTIL_LSB+pair*2*`HL_RTIL_W+:2*`HL_RTIL_W] = '0;
+        v[`HL_RGRP_ROFF_LSB+pair*2*`HL_ROFF_W+:2*`HL_ROFF_W] = '0;
+      end
+      pair++;
+    end
+    return v;
+  endfunction
+
+  string size_tag = (MAX_STREAMS == 4 && MAX_RX == 4) ? "" :
+      $sformatf("_s%0dr%0d", MAX_STREAMS, MAX_RX);
+
+  // bank word widths from the fields kept
+  localparam int Q_BITS = MAX_STREAMS * MAX_RX * 2 * `HL_QH_W + `HL_EXP_W;
+  localparam int R_BITS = MAX_STREAMS * (`HL_R_W + `HL_RINV_W + 2 * `HL_SINR_W + 2 * `HL_UNB_W + 3) +
+      MAX_STREAMS * (MAX_STREAMS - 1) / 2 * 2 * (`HL_RTIL_W + `HL_ROFF_W) + `HL_ISIG2_W +
+      `HL_SIGMA_W + 1;
 
   // MODEL
   int m_state[2];
@@ -220,8 +268,8 @@ module tb_tbuf_lane #(
 
     if (wr_en) begin
       m_map[wr_bank][key(0, wr_tone)] = 1;
-      q_shadow[key(wr_bank, wr_tone)] = wr_qgrp;
-      r_shadow[key(wr_bank, wr_tone)] = wr_rgrp;
+      q_shadow[key(wr_bank, wr_tone)] = keep_q(wr_qgrp);
+      r_shadow[key(wr_bank, wr_tone)] = keep_r(wr_rgrp);
     end
 
     for (int b = 0; b < 2; b++) begin
@@ -239,7 +287,8 @@ module tb_tbuf_lane #(
 
   task automatic fail(string what);
     errors++;
-    if (errors <= 20) $display("ERROR lane %0d cycle %0d: %s", BANK_TONES, cycle, what);
+    if (errors <= 20)
+      $display("ERROR lane %0d/%0d/%0d cycle %0d: %s", BANK_TONES, MAX_STREAMS, MAX_RX, cycle, what);
   endtask
 
   always @(posedge clk) begin
@@ -495,7 +544,7 @@ module tb_tbuf_lane #(
       if (k % 9973 == 9972) do_reset();
     end
 
-    $display("lane %0d: %0d q reads, %0d r reads, %0d discard events", BANK_TONES, q_checked,
+    $display("lane %0d%s: %0d q reads, %0d r reads, %0d discard events", BANK_TONES, size_tag, q_checked,
              r_checked, discard_events);
     for (int i = 0; i < 5; i++)
     for (int j = 0; j < 5; j++)
@@ -512,8 +561,10 @@ module tb_tbuf_lane #(
       macro_w  = BANK_TONES <= 256 ? 34 : 39;
       q_macros = $bits(dut.g_bank[0].u_qram.rdata_pad) / macro_w;
       r_macros = $bits(dut.g_bank[0].u_rram.rdata_pad) / macro_w;
-      $display("FIGURE tbuf_macros_%0d q %0d r %0d per bank", BANK_TONES, q_macros, r_macros);
-      if (q_macros != (BANK_TONES <= 256 ? 18 : 15) || r_macros != (BANK_TONES <= 256 ? 32 : 28))
+      $display("FIGURE tbuf_macros_%0d%s q %0d r %0d per bank", BANK_TONES, size_tag, q_macros,
+               r_macros);
+      if (q_macros != (Q_BITS + macro_w - 1) / macro_w ||
+          r_macros != (R_BITS + macro_w - 1) / macro_w)
         fail($sformatf("macro tiling q %0d r %0d", q_macros, r_macros));
     end
     done = 1;
