@@ -44,6 +44,7 @@ rtl/hl_qrd_post.v
 rtl/hl_qrd_post_smat.v
 rtl/hl_qrd_post_snr.v
 rtl/hl_qrd_post_solve.v
+rtl/hl_qrd_phase.v
 rtl/hl_qrd_step.v
 rtl/hl_recip.v
 rtl/hl_recip_seed.v

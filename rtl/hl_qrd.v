@@ -1,7 +1,10 @@
 // QR decomposition of each channel tone and write of its record to the bank.
 `include "hl_defs.vh"
 
-module hl_qrd (
+module hl_qrd #(
+    parameter MAX_STREAMS = 4,
+    parameter MAX_RX = 4
+) (
     input  wire                   clk,
     input  wire                   rst_n,
     input  wire                   tone_valid_i,
@@ -39,7 +42,10 @@ module hl_qrd (
   wire                    core_clamp;
   wire [             1:0] core_nss_m1;
 
-  hl_qrd_core u_core (
+  hl_qrd_core #(
+      .MAX_STREAMS(MAX_STREAMS),
+      .MAX_RX     (MAX_RX)
+  ) u_core (
       .clk         (clk),
       .rst_n       (rst_n),
       .in_valid_i  (tone_valid_i),
@@ -74,7 +80,9 @@ module hl_qrd (
   wire post_bank;
   wire post_rank;
 
-  hl_qrd_post u_post (
+  hl_qrd_post #(
+      .MAX_STREAMS(MAX_STREAMS)
+  ) u_post (
       .clk        (clk),
       .rst_n      (rst_n),
       .in_valid_i (core_valid),

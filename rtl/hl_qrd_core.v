@@ -1,7 +1,10 @@
 // Sorted QR of one channel tone by CORDIC Givens steps, one tone every four cycles.
 `include "hl_defs.vh"
 
-module hl_qrd_core (
+module hl_qrd_core #(
+    parameter MAX_STREAMS = 4,
+    parameter MAX_RX      = 4
+) (
     input  wire                    clk,
     input  wire                    rst_n,
     input  wire                    in_valid_i,
@@ -102,302 +105,287 @@ module hl_qrd_core (
   end
 
   // EXTENDED MATRIX
-  wire [4*8*CW-1:0] first_rows;
-
-  genvar r, c;
-  generate
-    for (r = 0; r < 4; r = r + 1) begin : g_row
-      for (c = 0; c < 4; c = c + 1) begin : g_col
-        wire [SW-1:0] h_re = hold_h_reg[(4*c+r)*2*SW+:SW];
-        wire [SW-1:0] h_im = hold_h_reg[(4*c+r)*2*SW+SW+:SW];
-        assign first_rows[(8*r+c)*CW+:QW] = {
-          {(QW - SW - H_SHIFT) {h_re[SW-1]}}, h_re, {H_SHIFT{1'b0}}
-        };
-        assign first_rows[(8*r+c)*CW+QW+:QW] = {
-          {(QW - SW - H_SHIFT) {h_im[SW-1]}}, h_im, {H_SHIFT{1'b0}}
-        };
-        assign first_rows[(8*r+4+c)*CW+:CW] = (r == c) ? {{QW{1'b0}}, ONE} : {CW{1'b0}};
-      end
-    end
-  endgenerate
-
-  wire [ 4*8*CW-1:0] step0_rows;
+  // Rows 0 to 3 enter with MAX_STREAMS columns and MAX_RX lanes of B. H rows at or above MAX_RX
+  // are zero but still enter, because a Givens step against a zero row changes both rows.
+  // Only the H entries of the build are registered, the identity and the zeros are constants.
+  localparam NB = MAX_RX;
+  localparam ROW_W = (MAX_STREAMS + NB) * CW;
+  localparam FIRST_W = 4 * ROW_W;
+  localparam LIVE_W = MAX_RX * MAX_STREAMS * CW;
+  wire [ LIVE_W-1:0] first_live;
+  wire [ LIVE_W-1:0] step0_live;
+  wire [FIRST_W-1:0] step0_rows;
   wire [SIGMA_W-1:0] step0_sigma;
   wire [        1:0] step0_nss;
   wire [ SIDE_W-1:0] step0_side;
 
+  genvar r, c, k;
+  generate
+    for (r = 0; r < 4; r = r + 1) begin : g_row
+      for (c = 0; c < MAX_STREAMS; c = c + 1) begin : g_col
+        if (r < MAX_RX) begin : g_h
+          wire [SW-1:0] h_re = hold_h_reg[(4*c+r)*2*SW+:SW];
+          wire [SW-1:0] h_im = hold_h_reg[(4*c+r)*2*SW+SW+:SW];
+          assign first_live[(MAX_STREAMS*r+c)*CW+:QW] = {
+            {(QW - SW - H_SHIFT) {h_re[SW-1]}}, h_re, {H_SHIFT{1'b0}}
+          };
+          assign first_live[(MAX_STREAMS*r+c)*CW+QW+:QW] = {
+            {(QW - SW - H_SHIFT) {h_im[SW-1]}}, h_im, {H_SHIFT{1'b0}}
+          };
+          assign step0_rows[r*ROW_W+c*CW+:CW] = step0_live[(MAX_STREAMS*r+c)*CW+:CW];
+        end else begin : g_zero
+          assign step0_rows[r*ROW_W+c*CW+:CW] = {CW{1'b0}};
+        end
+      end
+      for (c = 0; c < NB; c = c + 1) begin : g_lane
+        assign step0_rows[r*ROW_W+(MAX_STREAMS+c)*CW+:CW] =
+            (r == c) ? {{QW{1'b0}}, ONE} : {CW{1'b0}};
+      end
+    end
+  endgenerate
+
   hl_qrd_fdelay #(
-      .WIDTH (4 * 8 * CW + SIGMA_W + 2 + SIDE_W),
+      .WIDTH (LIVE_W + SIGMA_W + 2 + SIDE_W),
       .FRAMES(1)
   ) u_launch (
       .clk   (clk),
       .rst_n (rst_n),
       .load_i(phase_reg == LAUNCH_PHASE),
-      .data_i({hold_side_reg, hold_nss_reg, hold_sigma_reg, first_rows}),
-      .data_o({step0_side, step0_nss, step0_sigma, step0_rows})
+      .data_i({hold_side_reg, hold_nss_reg, hold_sigma_reg, first_live}),
+      .data_o({step0_side, step0_nss, step0_sigma, step0_live})
   );
 
   // INITIAL NORMS
   // sq(h << 7) is h * h >> 2 and sq(sigma << 6) is sigma * sigma >> 4, taken on the narrow codes.
+  // Term t of a column is part t % 2 of row t / 2, and term 8 is sigma.
   localparam PW = 2 * SW;
   localparam SPW = 2 * SIGMA_W;
   localparam H_SQ_SHIFT = 2;
   localparam SIGMA_SQ_SHIFT = 4;
-  reg [PW-1:0] square_reg[0:31];
-  reg [PW-1:0] square_next[0:31];
   reg [SPW-1:0] sigma_square_reg;
   reg [SPW-1:0] sigma_square_next;
-  reg [NW-1:0] group_reg[0:11];
-  reg [NW-1:0] group_next[0:11];
-  reg [4*NW-1:0] norm_reg;
-  reg [4*NW-1:0] norm_next;
-  reg signed [SW-1:0] sample;
-  reg [NW-1:0] term[0:8];
+  wire [NW-1:0] sigma_term = {
+    {(NW - SPW + SIGMA_SQ_SHIFT) {1'b0}}, sigma_square_reg[SPW-1:SIGMA_SQ_SHIFT]
+  };
+  wire [MAX_STREAMS*NW-1:0] norm_all;
+  reg [MAX_STREAMS*NW-1:0] norm_reg;
 
-  integer n, g;
   always @(*) begin
-    for (n = 0; n < 32; n = n + 1) begin
-      sample = hold_h_reg[n*SW+:SW];
-      square_next[n] = sample * sample;
-    end
     sigma_square_next = hold_sigma_reg * hold_sigma_reg;
   end
 
-  // Column c holds samples 8c to 8c + 7 of the bundle.
-  always @(*) begin
-    for (g = 0; g < 4; g = g + 1) begin
-      for (n = 0; n < 8; n = n + 1) begin
-        term[n] = {{(NW - PW + H_SQ_SHIFT) {1'b0}}, square_reg[8*g+n][PW-1:H_SQ_SHIFT]};
-      end
-      term[8] = {{(NW - SPW + SIGMA_SQ_SHIFT) {1'b0}}, sigma_square_reg[SPW-1:SIGMA_SQ_SHIFT]};
-      group_next[3*g] = term[0] + term[1] + term[2];
-      group_next[3*g+1] = term[3] + term[4] + term[5];
-      group_next[3*g+2] = term[6] + term[7] + term[8];
-    end
-  end
-
-  always @(*) begin
-    for (g = 0; g < 4; g = g + 1) begin
-      norm_next[g*NW+:NW] = group_reg[3*g] + group_reg[3*g+1] + group_reg[3*g+2];
-    end
-  end
-
   always @(posedge clk) begin
-    for (n = 0; n < 32; n = n + 1) square_reg[n] <= square_next[n];
     sigma_square_reg <= sigma_square_next;
-    for (n = 0; n < 12; n = n + 1) group_reg[n] <= group_next[n];
-    norm_reg <= norm_next;
+    norm_reg <= norm_all;
   end
 
-  wire unused_square = ^{square_reg[0][H_SQ_SHIFT-1:0], square_reg[1][H_SQ_SHIFT-1:0], sigma_square_reg[SIGMA_SQ_SHIFT-1:0]};
+  wire unused_sigma_square = ^sigma_square_reg[SIGMA_SQ_SHIFT-1:0];
+
+  generate
+    for (c = 0; c < MAX_STREAMS; c = c + 1) begin : g_norm
+      reg [PW-1:0] square_reg[0:2*MAX_RX-1];
+      reg [PW-1:0] square_next[0:2*MAX_RX-1];
+      reg [NW-1:0] group_reg[0:2];
+      reg [NW-1:0] group_next[0:2];
+      reg [NW-1:0] term[0:8];
+      reg signed [SW-1:0] sample;
+      integer t;
+
+      always @(*) begin
+        for (t = 0; t < 2 * MAX_RX; t = t + 1) begin
+          sample = hold_h_reg[(8*c+t)*SW+:SW];
+          square_next[t] = sample * sample;
+        end
+      end
+
+      always @(*) begin
+        for (t = 0; t < 8; t = t + 1) begin
+          if (t < 2 * MAX_RX)
+            term[t] = {{(NW - PW + H_SQ_SHIFT) {1'b0}}, square_reg[t][PW-1:H_SQ_SHIFT]};
+          else term[t] = {NW{1'b0}};
+        end
+        term[8] = sigma_term;
+        group_next[0] = term[0] + term[1] + term[2];
+        group_next[1] = term[3] + term[4] + term[5];
+        group_next[2] = term[6] + term[7] + term[8];
+      end
+
+      always @(posedge clk) begin
+        for (t = 0; t < 2 * MAX_RX; t = t + 1) square_reg[t] <= square_next[t];
+        for (t = 0; t < 3; t = t + 1) group_reg[t] <= group_next[t];
+      end
+
+      assign norm_all[c*NW+:NW] = group_reg[0] + group_reg[1] + group_reg[2];
+
+      wire unused_square = ^square_reg[0][H_SQ_SHIFT-1:0];
+    end
+  endgenerate
 
   // COLUMN STEPS
-  wire [4*7*CW-1:0] step1_rows;
-  wire [4*6*CW-1:0] step2_rows;
-  wire [4*5*CW-1:0] step3_rows;
-  wire [4*4*CW-1:0] step4_rows;
-  wire [3*NW-1:0] step1_norms;
-  wire [2*NW-1:0] step2_norms;
-  wire [NW-1:0] step3_norms;
-  wire [NW-1:0] step4_norms;
-  wire [5:0] step1_cols;
-  wire [3:0] step2_cols;
-  wire [1:0] step3_cols;
-  wire [1:0] step4_cols;
-  wire [SIGMA_W-1:0] step_sigma[1:4];
-  wire [1:0] step_nss[1:4];
-  wire [SIDE_W-1:0] step_side[1:4];
-  wire [1:0] pivot[0:3];
-  wire [QW-1:0] diag[0:3];
-  wire [3*CW-1:0] rrow0;
-  wire [2*CW-1:0] rrow1;
-  wire [CW-1:0] rrow2;
-  wire [CW-1:0] rrow3;
-  wire [4*CW-1:0] brow[0:3];
+  // Step k delivers row k of R and B; its results wait until the last step of a full build
+  // would end, so the latency does not depend on MAX_STREAMS.
+  localparam TAIL_FRAMES = (4 - MAX_STREAMS) * STEP_FRAMES;
+  localparam [7:0] FIRST_COLS = 8'b11_10_01_00;
 
-  hl_qrd_step #(
-      .STEP  (0),
-      .SIDE_W(SIDE_W)
-  ) u_step0 (
-      .clk     (clk),
-      .rst_n   (rst_n),
-      .phase_i (phase_reg),
-      .rows_i  (step0_rows),
-      .norms_i (norm_reg),
-      .cols_i  (8'b11_10_01_00),
-      .sigma_i (step0_sigma),
-      .nss_m1_i(step0_nss),
-      .side_i  (step0_side),
-      .rows_o  (step1_rows),
-      .norms_o (step1_norms),
-      .cols_o  (step1_cols),
-      .pivot_o (pivot[0]),
-      .sigma_o (step_sigma[1]),
-      .nss_m1_o(step_nss[1]),
-      .side_o  (step_side[1]),
-      .diag_o  (diag[0]),
-      .rrow_o  (rrow0),
-      .brow_o  (brow[0])
-  );
+  wire [      1:0] perm     [0:3];
+  wire [      5:0] late_cols[0:3];  // column of each rrow slot, two bits per slot
+  wire [   QW-1:0] late_diag[0:3];
+  wire [ 3*CW-1:0] late_rrow[0:3];
+  wire [NB*CW-1:0] late_brow[0:3];
 
-  hl_qrd_step #(
-      .STEP  (1),
-      .SIDE_W(SIDE_W)
-  ) u_step1 (
-      .clk     (clk),
-      .rst_n   (rst_n),
-      .phase_i (phase_reg),
-      .rows_i  (step1_rows),
-      .norms_i (step1_norms),
-      .cols_i  (step1_cols),
-      .sigma_i (step_sigma[1]),
-      .nss_m1_i(step_nss[1]),
-      .side_i  (step_side[1]),
-      .rows_o  (step2_rows),
-      .norms_o (step2_norms),
-      .cols_o  (step2_cols),
-      .pivot_o (pivot[1]),
-      .sigma_o (step_sigma[2]),
-      .nss_m1_o(step_nss[2]),
-      .side_o  (step_side[2]),
-      .diag_o  (diag[1]),
-      .rrow_o  (rrow1),
-      .brow_o  (brow[1])
-  );
+  generate
+    for (k = 0; k < MAX_STREAMS; k = k + 1) begin : g_step
+      localparam NA = MAX_STREAMS - k;
+      localparam NO = (NA > 1) ? NA - 1 : 1;  // slots of the outgoing buses
+      localparam DONE_W = 2 + 2 * NO + QW + NO * CW + NB * CW;
+      wire [  4*(NA+NB)*CW-1:0] rows_in;
+      wire [         NA*NW-1:0] norms_in;
+      wire [          NA*2-1:0] cols_in;
+      wire [       SIGMA_W-1:0] sigma_in;
+      wire [               1:0] nss_in;
+      wire [        SIDE_W-1:0] side_in;
+      wire [4*(NA-1+NB)*CW-1:0] rows_out;
+      wire [         NO*NW-1:0] norms_out;
+      wire [          NO*2-1:0] cols_out;
+      wire [       SIGMA_W-1:0] sigma_out;
+      wire [               1:0] nss_out;
+      wire [        SIDE_W-1:0] side_out;
+      wire [               1:0] pivot;
+      wire [            QW-1:0] diag;
+      wire [         NO*CW-1:0] rrow;
+      wire [         NB*CW-1:0] brow;
+      wire [        DONE_W-1:0] done;
+      wire [          NO*2-1:0] done_cols;
+      wire [         NO*CW-1:0] done_rrow;
 
-  hl_qrd_step #(
-      .STEP  (2),
-      .SIDE_W(SIDE_W)
-  ) u_step2 (
-      .clk     (clk),
-      .rst_n   (rst_n),
-      .phase_i (phase_reg),
-      .rows_i  (step2_rows),
-      .norms_i (step2_norms),
-      .cols_i  (step2_cols),
-      .sigma_i (step_sigma[2]),
-      .nss_m1_i(step_nss[2]),
-      .side_i  (step_side[2]),
-      .rows_o  (step3_rows),
-      .norms_o (step3_norms),
-      .cols_o  (step3_cols),
-      .pivot_o (pivot[2]),
-      .sigma_o (step_sigma[3]),
-      .nss_m1_o(step_nss[3]),
-      .side_o  (step_side[3]),
-      .diag_o  (diag[2]),
-      .rrow_o  (rrow2),
-      .brow_o  (brow[2])
-  );
+      if (k == 0) begin : g_first
+        assign rows_in  = step0_rows;
+        assign norms_in = norm_reg;
+        assign cols_in  = FIRST_COLS[NA*2-1:0];
+        assign sigma_in = step0_sigma;
+        assign nss_in   = step0_nss;
+        assign side_in  = step0_side;
+      end else begin : g_later
+        assign rows_in  = g_step[k-1].rows_out;
+        assign norms_in = g_step[k-1].norms_out;
+        assign cols_in  = g_step[k-1].cols_out;
+        assign sigma_in = g_step[k-1].sigma_out;
+        assign nss_in   = g_step[k-1].nss_out;
+        assign side_in  = g_step[k-1].side_out;
+      end
 
-  hl_qrd_step #(
-      .STEP  (3),
-      .SIDE_W(SIDE_W)
-  ) u_step3 (
-      .clk     (clk),
-      .rst_n   (rst_n),
-      .phase_i (phase_reg),
-      .rows_i  (step3_rows),
-      .norms_i (step3_norms),
-      .cols_i  (step3_cols),
-      .sigma_i (step_sigma[3]),
-      .nss_m1_i(step_nss[3]),
-      .side_i  (step_side[3]),
-      .rows_o  (step4_rows),
-      .norms_o (step4_norms),
-      .cols_o  (step4_cols),
-      .pivot_o (pivot[3]),
-      .sigma_o (step_sigma[4]),
-      .nss_m1_o(step_nss[4]),
-      .side_o  (step_side[4]),
-      .diag_o  (diag[3]),
-      .rrow_o  (rrow3),
-      .brow_o  (brow[3])
-  );
+      hl_qrd_step #(
+          .STEP       (k),
+          .SIDE_W     (SIDE_W),
+          .MAX_STREAMS(MAX_STREAMS),
+          .MAX_RX     (MAX_RX)
+      ) u_step (
+          .clk     (clk),
+          .rst_n   (rst_n),
+          .phase_i (phase_reg),
+          .rows_i  (rows_in),
+          .norms_i (norms_in),
+          .cols_i  (cols_in),
+          .sigma_i (sigma_in),
+          .nss_m1_i(nss_in),
+          .side_i  (side_in),
+          .rows_o  (rows_out),
+          .norms_o (norms_out),
+          .cols_o  (cols_out),
+          .pivot_o (pivot),
+          .sigma_o (sigma_out),
+          .nss_m1_o(nss_out),
+          .side_o  (side_out),
+          .diag_o  (diag),
+          .rrow_o  (rrow),
+          .brow_o  (brow)
+      );
+
+      // FINISHED ROW
+      if (k < 3) begin : g_wait
+        hl_qrd_fdelay #(
+            .WIDTH (DONE_W),
+            .FRAMES((3 - k) * STEP_FRAMES)
+        ) u_done (
+            .clk   (clk),
+            .rst_n (rst_n),
+            .load_i(phase_reg == 2'd0),
+            .data_i({pivot, cols_out, diag, rrow, brow}),
+            .data_o(done)
+        );
+      end else begin : g_now
+        assign done = {pivot, cols_out, diag, rrow, brow};
+      end
+
+      assign {perm[k], done_cols, late_diag[k], done_rrow, late_brow[k]} = done;
+      assign late_cols[k] = {{(6 - 2 * NO) {1'b0}}, done_cols};
+      assign late_rrow[k] = {{((3 - NO) * CW) {1'b0}}, done_rrow};
+    end
+
+    for (k = MAX_STREAMS; k < 4; k = k + 1) begin : g_absent
+      assign perm[k]      = 2'd0;
+      assign late_cols[k] = 6'd0;
+      assign late_diag[k] = {QW{1'b0}};
+      assign late_rrow[k] = {(3 * CW) {1'b0}};
+      assign late_brow[k] = {(NB * CW) {1'b0}};
+    end
+  endgenerate
 
   // Rows past the last step are the zeroed sigma rows.
-  wire unused_tail = ^{step4_rows, step4_norms, step4_cols, rrow3};
+  wire unused_tail = ^{g_step[MAX_STREAMS-1].rows_out, g_step[MAX_STREAMS-1].norms_out};
 
-  // FINISHED ROWS
-  localparam DONE0_W = 2 + 6 + QW + 3 * CW + 4 * CW;
-  localparam DONE1_W = 2 + 4 + QW + 2 * CW + 4 * CW;
-  localparam DONE2_W = 2 + 2 + QW + CW + 4 * CW;
+  // SIDE DATA
+  wire [SIGMA_W-1:0] late_sigma;
+  wire [1:0] late_nss;
+  wire [SIDE_W-1:0] late_side;
 
-  wire [1:0] late_pivot[0:2];
-  wire [5:0] late_cols0;
-  wire [3:0] late_cols1;
-  wire [1:0] late_cols2;
-  wire [QW-1:0] late_diag[0:2];
-  wire [3*CW-1:0] late_rrow0;
-  wire [2*CW-1:0] late_rrow1;
-  wire [CW-1:0] late_rrow2;
-  wire [4*CW-1:0] late_brow[0:2];
-
-  hl_qrd_fdelay #(
-      .WIDTH (DONE0_W),
-      .FRAMES(3 * STEP_FRAMES)
-  ) u_done0 (
-      .clk   (clk),
-      .rst_n (rst_n),
-      .load_i(phase_reg == 2'd0),
-      .data_i({pivot[0], step1_cols, diag[0], rrow0, brow[0]}),
-      .data_o({late_pivot[0], late_cols0, late_diag[0], late_rrow0, late_brow[0]})
-  );
-
-  hl_qrd_fdelay #(
-      .WIDTH (DONE1_W),
-      .FRAMES(2 * STEP_FRAMES)
-  ) u_done1 (
-      .clk   (clk),
-      .rst_n (rst_n),
-      .load_i(phase_reg == 2'd0),
-      .data_i({pivot[1], step2_cols, diag[1], rrow1, brow[1]}),
-      .data_o({late_pivot[1], late_cols1, late_diag[1], late_rrow1, late_brow[1]})
-  );
-
-  hl_qrd_fdelay #(
-      .WIDTH (DONE2_W),
-      .FRAMES(STEP_FRAMES)
-  ) u_done2 (
-      .clk   (clk),
-      .rst_n (rst_n),
-      .load_i(phase_reg == 2'd0),
-      .data_i({pivot[2], step3_cols, diag[2], rrow2, brow[2]}),
-      .data_o({late_pivot[2], late_cols2, late_diag[2], late_rrow2, late_brow[2]})
-  );
+  generate
+    if (TAIL_FRAMES > 0) begin : g_tail
+      hl_qrd_fdelay #(
+          .WIDTH (SIGMA_W + 2 + SIDE_W),
+          .FRAMES(TAIL_FRAMES)
+      ) u_tail (
+          .clk(clk),
+          .rst_n(rst_n),
+          .load_i(phase_reg == 2'd0),
+          .data_i({
+            g_step[MAX_STREAMS-1].sigma_out,
+            g_step[MAX_STREAMS-1].nss_out,
+            g_step[MAX_STREAMS-1].side_out
+          }),
+          .data_o({late_sigma, late_nss, late_side})
+      );
+    end else begin : g_no_tail
+      assign late_sigma = g_step[MAX_STREAMS-1].sigma_out;
+      assign late_nss   = g_step[MAX_STREAMS-1].nss_out;
+      assign late_side  = g_step[MAX_STREAMS-1].side_out;
+    end
+  endgenerate
 
   // OUTPUT ASSEMBLY
-  // Off-diagonal entry (i, j) is the entry of row i whose column is perm[j].
-  wire [1:0] perm[0:3];
-  assign perm[0] = late_pivot[0];
-  assign perm[1] = late_pivot[1];
-  assign perm[2] = late_pivot[2];
-  assign perm[3] = pivot[3];
-
+  // Off-diagonal entry (i, j) is the entry of row i whose column is perm[j]; the row before
+  // the last has a single entry left.
   reg [`HL_QR_MAT_W-1:0] r_next;
   reg [`HL_QR_MAT_W-1:0] b_next;
-  integer i, j;
+  integer i, j, e;
   always @(*) begin
     r_next = {`HL_QR_MAT_W{1'b0}};
-    r_next[0*CW+:QW] = late_diag[0];
-    r_next[5*CW+:QW] = late_diag[1];
-    r_next[10*CW+:QW] = late_diag[2];
-    r_next[15*CW+:QW] = diag[3];
-    for (j = 1; j < 4; j = j + 1) begin
-      for (i = 0; i < 3; i = i + 1) begin
-        if (late_cols0[2*i+:2] == perm[j]) r_next[j*CW+:CW] = late_rrow0[i*CW+:CW];
+    b_next = {`HL_QR_MAT_W{1'b0}};
+    for (i = 0; i < MAX_STREAMS; i = i + 1) begin
+      r_next[5*i*CW+:QW]    = late_diag[i];
+      b_next[4*i*CW+:NB*CW] = late_brow[i];
+    end
+    for (i = 0; i + 2 < MAX_STREAMS; i = i + 1) begin
+      for (j = i + 1; j < MAX_STREAMS; j = j + 1) begin
+        for (e = 0; e + i + 1 < MAX_STREAMS; e = e + 1) begin
+          if (late_cols[i][2*e+:2] == perm[j]) r_next[(4*i+j)*CW+:CW] = late_rrow[i][e*CW+:CW];
+        end
       end
     end
-    for (j = 2; j < 4; j = j + 1) begin
-      for (i = 0; i < 2; i = i + 1) begin
-        if (late_cols1[2*i+:2] == perm[j]) r_next[(4+j)*CW+:CW] = late_rrow1[i*CW+:CW];
-      end
-    end
-    r_next[11*CW+:CW] = late_rrow2;
-    b_next = {brow[3], late_brow[2], late_brow[1], late_brow[0]};
+    r_next[(5*MAX_STREAMS-9)*CW+:CW] = late_rrow[MAX_STREAMS-2][0+:CW];
   end
 
-  wire unused_cols2 = ^late_cols2;
+  wire unused_late = ^{late_cols[MAX_STREAMS-2], late_cols[MAX_STREAMS-1], late_rrow[MAX_STREAMS-1]};
 
   reg [`HL_QR_MAT_W-1:0] out_r_reg;
   reg [`HL_QR_MAT_W-1:0] out_b_reg;
@@ -423,9 +411,9 @@ module hl_qrd_core (
       out_r_next     = r_next;
       out_b_next     = b_next;
       out_perm_next  = {perm[3], perm[2], perm[1], perm[0]};
-      out_sigma_next = step_sigma[4];
-      out_nss_next   = step_nss[4];
-      out_side_next  = step_side[4];
+      out_sigma_next = late_sigma;
+      out_nss_next   = late_nss;
+      out_side_next  = late_side;
     end
   end
 
@@ -454,7 +442,7 @@ module hl_qrd_core (
     out_count_next = out_count_reg - {1'b0, out_pend_reg && !out_fire};
     if (phase_reg == 2'd0) begin
       out_pend_next  = valid_chain_reg[VALID_FRAMES-1];
-      out_count_next = step_side[4][SIDE_W-1-:2];
+      out_count_next = late_side[SIDE_W-1-:2];
     end
   end
 

@@ -2,28 +2,30 @@
 `include "hl_defs.vh"
 
 module hl_qrd_step #(
-    parameter STEP   = 0,
-    parameter SIDE_W = 1
+    parameter STEP        = 0,
+    parameter SIDE_W      = 1,
+    parameter MAX_STREAMS = 4,
+    parameter MAX_RX      = 4
 ) (
-    input  wire                                          clk,
-    input  wire                                          rst_n,
-    input  wire [                                   1:0] phase_i,
-    input  wire [             4*(8-STEP)*2*`HL_QR_W-1:0] rows_i,
-    input  wire [               (4-STEP)*`HL_NORM_W-1:0] norms_i,
-    input  wire [                        (4-STEP)*2-1:0] cols_i,
-    input  wire [                       `HL_SIGMA_W-1:0] sigma_i,
-    input  wire [                                   1:0] nss_m1_i,
-    input  wire [                            SIDE_W-1:0] side_i,
-    output wire [             4*(7-STEP)*2*`HL_QR_W-1:0] rows_o,
-    output wire [((STEP<3)?(3-STEP) : 1)*`HL_NORM_W-1:0] norms_o,
-    output wire [         ((STEP<3)?(3-STEP) : 1)*2-1:0] cols_o,
-    output wire [                                   1:0] pivot_o,
-    output wire [                       `HL_SIGMA_W-1:0] sigma_o,
-    output wire [                                   1:0] nss_m1_o,
-    output wire [                            SIDE_W-1:0] side_o,
-    output wire [                          `HL_QR_W-1:0] diag_o,
-    output wire [((STEP<3)?(3-STEP) : 1)*2*`HL_QR_W-1:0] rrow_o,
-    output wire [                      4*2*`HL_QR_W-1:0] brow_o
+    input  wire                                                                  clk,
+    input  wire                                                                  rst_n,
+    input  wire [                                                           1:0] phase_i,
+    input  wire [                    4*(MAX_STREAMS-STEP+MAX_RX)*2*`HL_QR_W-1:0] rows_i,
+    input  wire [                             (MAX_STREAMS-STEP)*`HL_NORM_W-1:0] norms_i,
+    input  wire [                                      (MAX_STREAMS-STEP)*2-1:0] cols_i,
+    input  wire [                                               `HL_SIGMA_W-1:0] sigma_i,
+    input  wire [                                                           1:0] nss_m1_i,
+    input  wire [                                                    SIDE_W-1:0] side_i,
+    output wire [                  4*(MAX_STREAMS-1-STEP+MAX_RX)*2*`HL_QR_W-1:0] rows_o,
+    output wire [((STEP+1<MAX_STREAMS)?(MAX_STREAMS-1-STEP) : 1)*`HL_NORM_W-1:0] norms_o,
+    output wire [         ((STEP+1<MAX_STREAMS)?(MAX_STREAMS-1-STEP) : 1)*2-1:0] cols_o,
+    output wire [                                                           1:0] pivot_o,
+    output wire [                                               `HL_SIGMA_W-1:0] sigma_o,
+    output wire [                                                           1:0] nss_m1_o,
+    output wire [                                                    SIDE_W-1:0] side_o,
+    output wire [                                                  `HL_QR_W-1:0] diag_o,
+    output wire [((STEP+1<MAX_STREAMS)?(MAX_STREAMS-1-STEP) : 1)*2*`HL_QR_W-1:0] rrow_o,
+    output wire [                                         MAX_RX*2*`HL_QR_W-1:0] brow_o
 );
 
   // Every tone enters at local time 0 on phase 0 and leaves at local time 80, also phase 0.
@@ -32,214 +34,57 @@ module hl_qrd_step #(
   localparam CW = 2 * QW;
   localparam NW = `HL_NORM_W;
   localparam ITER = `HL_QR_ITER;
-  localparam NA = 4 - STEP;  // column slots at entry, pivot first after the reorder
-  localparam NR = 3 - STEP;  // column slots left after this step
-  localparam NI = NA + 4;  // entries of an entry row: column slots, then B
-  localparam NE = NR + 4;  // rotated entries of a row
-  localparam ROW_W = NI * CW;
+  localparam NA = MAX_STREAMS - STEP;  // column slots at entry, pivot first after the reorder
+  localparam NR = NA - 1;  // column slots left after this step
+  localparam NB = MAX_RX;  // B entries of a row, one per receive chain
+  localparam NE = NR + NB;  // rotated entries of a row
   localparam OROW_W = NE * CW;
   localparam UNITS = (2 * NE + 3) / 4;  // rotation units per Givens step
   localparam PB_W = QW + NE * CW;  // phase result: real pivot entry, then rotated entries
-  localparam PV_W = NA * 2 + NA * NW + 4 * ROW_W;
 
   // Givens step m starts at local time 18 + 13m, so the four of a tone use one vectoring unit.
   localparam integer GIVENS_START = 2;
   localparam [1:0] GIVENS_PHASE = 2'd2;
 
-  // INPUT CAPTURE
-  wire [PV_W-1:0] in_bundle;
+  // KNOWN ZEROS
+  // Before Givens step m, row k holds B columns 0 to k + m only and its partner no more than
+  // 0 to k + m + 1, so a pair in a higher column is zero on both sides. Such entries are not
+  // stored and a rotation unit whose pairs are all zero is not built.
+  function integer out_b;  // live B columns of the row leaving Givens step m, a prefix
+    input integer m;
+    out_b = (NB < STEP + 2 + m) ? NB : STEP + 2 + m;
+  endfunction
 
-  hl_qrd_fdelay #(
-      .WIDTH (PV_W),
-      .FRAMES(1)
-  ) u_in (
-      .clk   (clk),
-      .rst_n (rst_n),
-      .load_i(phase_i == 2'd0),
-      .data_i({cols_i, norms_i, rows_i}),
-      .data_o(in_bundle)
+  // PIVOT AND PHASE STEPS
+  wire [  PB_W-1:0] row_k_late;
+  wire [3*PB_W-1:0] partner_bus;
+  wire [  PB_W-1:0] partner     [0:2];
+  wire [ NA*NW-1:0] pv_norms;
+  wire [  NA*2-1:0] pv_cols;
+
+  hl_qrd_phase #(
+      .STEP       (STEP),
+      .MAX_STREAMS(MAX_STREAMS),
+      .MAX_RX     (MAX_RX)
+  ) u_phase (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .phase_i  (phase_i),
+      .rows_i   (rows_i),
+      .norms_i  (norms_i),
+      .cols_i   (cols_i),
+      .nss_m1_i (nss_m1_i),
+      .row_k_o  (row_k_late),
+      .partner_o(partner_bus),
+      .norms_o  (pv_norms),
+      .cols_o   (pv_cols)
   );
 
-  // PIVOT SELECTION
-  wire signed [NW-1:0] norm_in [0:3];
-  wire        [   3:0] present;
+  assign partner[0] = partner_bus[0+:PB_W];
+  assign partner[1] = partner_bus[PB_W+:PB_W];
+  assign partner[2] = partner_bus[2*PB_W+:PB_W];
 
-  genvar s;
-  generate
-    for (s = 0; s < 4; s = s + 1) begin : g_present
-      localparam integer RANK_SUM = STEP + s;
-      localparam [2:0] COL_RANK = RANK_SUM[2:0];
-      if (s < NA) begin : g_slot
-        assign norm_in[s] = norms_i[s*NW+:NW];
-        if (RANK_SUM == 0) begin : g_first
-          assign present[s] = 1'b1;
-        end else begin : g_later
-          assign present[s] = ({1'b0, nss_m1_i} >= COL_RANK);
-        end
-      end else begin : g_none
-        assign norm_in[s] = {NW{1'b0}};
-        assign present[s] = 1'b0;
-      end
-    end
-  endgenerate
-
-  wire                unused_present = present[0];
-
-  // Present slots form a prefix, so a present high slot implies a present low slot.
-  wire                take_one = present[1] && (norm_in[1] < norm_in[0]);
-  wire                take_three = present[3] && (norm_in[3] < norm_in[2]);
-
-  reg                 pick_low_reg;
-  reg                 pick_high_reg;
-  reg                 present_high_reg;
-  reg signed [NW-1:0] norm_low_reg;
-  reg signed [NW-1:0] norm_high_reg;
-  reg        [   1:0] pivot_slot_reg;
-  reg                 pick_low_next;
-  reg                 pick_high_next;
-  reg                 present_high_next;
-  reg signed [NW-1:0] norm_low_next;
-  reg signed [NW-1:0] norm_high_next;
-  reg        [   1:0] pivot_slot_next;
-
-  always @(*) begin
-    pick_low_next     = take_one;
-    pick_high_next    = take_three;
-    present_high_next = present[2];
-    norm_low_next     = take_one ? norm_in[1] : norm_in[0];
-    norm_high_next    = take_three ? norm_in[3] : norm_in[2];
-    if (present_high_reg && (norm_high_reg < norm_low_reg)) pivot_slot_next = {1'b1, pick_high_reg};
-    else pivot_slot_next = {1'b0, pick_low_reg};
-  end
-
-  always @(posedge clk) begin
-    pick_low_reg     <= pick_low_next;
-    pick_high_reg    <= pick_high_next;
-    present_high_reg <= present_high_next;
-    norm_low_reg     <= norm_low_next;
-    norm_high_reg    <= norm_high_next;
-    pivot_slot_reg   <= pivot_slot_next;
-  end
-
-  // PIVOT REORDER
-  // New slot 0 takes the pivot, later slots keep their order.
-  wire [PV_W-1:0] pv_next;
-  wire [PV_W-1:0] pv_bundle;
-  genvar r, j;
-  generate
-    for (j = 0; j < NA; j = j + 1) begin : g_slot_order
-      localparam [1:0] SLOT = j;
-      wire [1:0] source = (j == 0) ? pivot_slot_reg : ((pivot_slot_reg >= SLOT) ? SLOT - 2'd1 : SLOT);
-
-      assign pv_next[4*ROW_W+NA*NW+j*2+:2] = in_bundle[4*ROW_W+NA*NW+source*2+:2];
-      assign pv_next[4*ROW_W+j*NW+:NW]     = in_bundle[4*ROW_W+source*NW+:NW];
-      for (r = 0; r < 4; r = r + 1) begin : g_row
-        assign pv_next[r*ROW_W+j*CW+:CW] = in_bundle[r*ROW_W+source*CW+:CW];
-      end
-    end
-    for (r = 0; r < 4; r = r + 1) begin : g_row_b
-      assign pv_next[r*ROW_W+NA*CW+:4*CW] = in_bundle[r*ROW_W+NA*CW+:4*CW];
-    end
-  endgenerate
-
-  hl_qrd_fdelay #(
-      .WIDTH (PV_W),
-      .FRAMES(1)
-  ) u_pv (
-      .clk   (clk),
-      .rst_n (rst_n),
-      .load_i(phase_i == 2'd2),
-      .data_i(pv_next),
-      .data_o(pv_bundle)
-  );
-
-  // PHASE STEPS
-  // Row r of the step is vectored at local time 3 + r and its rotations follow one cycle later.
-  wire [      1:0] phase_row = phase_i + 2'd1;
-  wire [ROW_W-1:0] phase_in = pv_bundle[phase_row*ROW_W+:ROW_W];
-  wire [   QW-1:0] phase_x;
-  wire             phase_flip;
-  wire [ ITER-1:0] phase_dir;
-  reg              phase_flip_reg;
-  reg  [ ITER-1:0] phase_dir_reg;
-  reg  [   QW-1:0] phase_x_reg;
-  wire [ PB_W-1:0] phase_out;
-
-  hl_cordic_vec u_phase_vec (
-      .clk   (clk),
-      .x_i   (phase_in[0+:QW]),
-      .y_i   (phase_in[QW+:QW]),
-      .x_o   (phase_x),
-      .flip_o(phase_flip),
-      .dir_o (phase_dir)
-  );
-
-  always @(posedge clk) begin
-    phase_flip_reg <= phase_flip;
-    phase_dir_reg  <= phase_dir;
-    phase_x_reg    <= phase_x;
-  end
-
-  assign phase_out[0+:QW] = phase_x_reg;
-
-  genvar e;
-  generate
-    for (e = 0; e < NE; e = e + 1) begin : g_phase_rot
-      hl_cordic_rot u_rot (
-          .clk   (clk),
-          .u_i   (phase_in[(e+1)*CW+:QW]),
-          .v_i   (phase_in[(e+1)*CW+QW+:QW]),
-          .flip_i(phase_flip_reg),
-          .dir_i (phase_dir_reg),
-          .u_o   (phase_out[QW+e*CW+:QW]),
-          .v_o   (phase_out[QW+e*CW+QW+:QW])
-      );
-    end
-  endgenerate
-
-  // PHASE RESULTS
-  // Rows leave the phase units at local time 16 + r and wait for their Givens step.
-  wire [PB_W-1:0] row_k;
-  wire [PB_W-1:0] row_k_late;
-  wire [PB_W-1:0] partner[0:2];
-
-  hl_qrd_fdelay #(
-      .WIDTH (PB_W),
-      .FRAMES(1)
-  ) u_row_k (
-      .clk   (clk),
-      .rst_n (rst_n),
-      .load_i(phase_i == 2'd0),
-      .data_i(phase_out),
-      .data_o(row_k)
-  );
-
-  hl_qrd_fdelay #(
-      .WIDTH (PB_W),
-      .FRAMES(1)
-  ) u_row_k_late (
-      .clk   (clk),
-      .rst_n (rst_n),
-      .load_i(phase_i == 2'd1),
-      .data_i(row_k),
-      .data_o(row_k_late)
-  );
-
-  generate
-    for (r = 0; r < 3; r = r + 1) begin : g_partner_wait
-      localparam [1:0] LOAD_PHASE = r + 1;
-      hl_qrd_fdelay #(
-          .WIDTH (PB_W),
-          .FRAMES(3 * r + 1)
-      ) u_wait (
-          .clk   (clk),
-          .rst_n (rst_n),
-          .load_i(phase_i == LOAD_PHASE),
-          .data_i(phase_out),
-          .data_o(partner[r])
-      );
-    end
-  endgenerate
+  genvar s, j, e;
 
   // SIGMA
   wire [`HL_SIGMA_W-1:0] sigma_mid;
@@ -354,40 +199,45 @@ module hl_qrd_step #(
       localparam [1:0] START_PHASE = START_SUM[1:0];
       wire [1:0] slot = phase_i - START_PHASE;
       for (s = 0; s < UNITS; s = s + 1) begin : g_unit
-        wire [QW-1:0] pick_k[0:3];
-        wire [QW-1:0] pick_row[0:3];
-        wire [QW-1:0] operand_k;
-        for (j = 0; j < 4; j = j + 1) begin : g_pick
-          localparam ENTRY = 2 * s + j / 2;
-          localparam PART = j % 2;
-          if (ENTRY < NE && m < 3) begin : g_real
-            assign pick_k[j]   = row_k_late[QW+ENTRY*CW+PART*QW+:QW];
-            assign pick_row[j] = partner[(m<3)?m : 0][QW+ENTRY*CW+PART*QW+:QW];
-          end else if (ENTRY < NE) begin : g_sigma_row
-            assign pick_k[j]   = row_k_late[QW+ENTRY*CW+PART*QW+:QW];
-            assign pick_row[j] = {QW{1'b0}};
-          end else begin : g_idle
-            assign pick_k[j]   = {QW{1'b0}};
-            assign pick_row[j] = {QW{1'b0}};
+        if (2 * s >= NR + out_b(m)) begin : g_zero
+          assign rot_k_out[m*UNITS+s]   = {QW{1'b0}};
+          assign rot_row_out[m*UNITS+s] = {QW{1'b0}};
+        end else begin : g_live
+          wire [QW-1:0] pick_k[0:3];
+          wire [QW-1:0] pick_row[0:3];
+          wire [QW-1:0] operand_k;
+          for (j = 0; j < 4; j = j + 1) begin : g_pick
+            localparam ENTRY = 2 * s + j / 2;
+            localparam PART = j % 2;
+            if (ENTRY < NE && m < 3) begin : g_real
+              assign pick_k[j]   = row_k_late[QW+ENTRY*CW+PART*QW+:QW];
+              assign pick_row[j] = partner[(m<3)?m : 0][QW+ENTRY*CW+PART*QW+:QW];
+            end else if (ENTRY < NE) begin : g_sigma_row
+              assign pick_k[j]   = row_k_late[QW+ENTRY*CW+PART*QW+:QW];
+              assign pick_row[j] = {QW{1'b0}};
+            end else begin : g_idle
+              assign pick_k[j]   = {QW{1'b0}};
+              assign pick_row[j] = {QW{1'b0}};
+            end
           end
-        end
 
-        if (m == 0) begin : g_first
-          assign operand_k = pick_k[slot];
-        end else begin : g_chain
-          wire unused_pick_k = ^{pick_k[0], pick_k[1], pick_k[2], pick_k[3]};
-          assign operand_k = rot_k_out[(m-1)*UNITS+s];
-        end
+          if (m == 0) begin : g_first
+            assign operand_k = pick_k[slot];
+          end else begin : g_chain
+            wire unused_pick_k = ^{pick_k[0], pick_k[1], pick_k[2], pick_k[3]};
+            assign operand_k = rot_k_out[(m-1)*UNITS+s];
+          end
 
-        hl_cordic_rot u_rot (
-            .clk   (clk),
-            .u_i   (operand_k),
-            .v_i   (pick_row[slot]),
-            .flip_i(flip_bank_reg[m]),
-            .dir_i (dir_bank_reg[m]),
-            .u_o   (rot_k_out[m*UNITS+s]),
-            .v_o   (rot_row_out[m*UNITS+s])
-        );
+          hl_cordic_rot u_rot (
+              .clk   (clk),
+              .u_i   (operand_k),
+              .v_i   (pick_row[slot]),
+              .flip_i(flip_bank_reg[m]),
+              .dir_i (dir_bank_reg[m]),
+              .u_o   (rot_k_out[m*UNITS+s]),
+              .v_o   (rot_row_out[m*UNITS+s])
+          );
+        end
       end
     end
   endgenerate
@@ -404,13 +254,16 @@ module hl_qrd_step #(
 
   generate
     for (m = 0; m < 4; m = m + 1) begin : g_gather
+      localparam LIVE_W = (NR + out_b(m)) * CW;
       for (e = 0; e < NE; e = e + 1) begin : g_entry
         for (j = 0; j < 2; j = j + 1) begin : g_part
           localparam integer TAKE_SUM = 3 + m + 2 * (e % 2) + j;
           localparam [1:0] TAKE_PHASE = TAKE_SUM[1:0];
           always @(*) begin
-            gather_row_next[m][e*CW+j*QW+:QW] = (phase_i == TAKE_PHASE) ?
-                rot_row_out[m*UNITS+e/2] : gather_row_reg[m][e*CW+j*QW+:QW];
+            if (e * CW < LIVE_W)
+              gather_row_next[m][e*CW+j*QW+:QW] = (phase_i == TAKE_PHASE) ?
+                  rot_row_out[m*UNITS+e/2] : gather_row_reg[m][e*CW+j*QW+:QW];
+            else gather_row_next[m][e*CW+j*QW+:QW] = {QW{1'b0}};
           end
           if (m == 3) begin : g_k
             always @(*) begin
@@ -425,15 +278,20 @@ module hl_qrd_step #(
       localparam [1:0] WHOLE_PHASE = WHOLE_SUM[1:0];
       localparam WAIT_FRAMES = (m == 0) ? 12 : (m == 1) ? 8 : (m == 2) ? 5 : 2;
       hl_qrd_fdelay #(
-          .WIDTH (OROW_W),
+          .WIDTH (LIVE_W),
           .FRAMES(WAIT_FRAMES)
       ) u_next_row (
           .clk   (clk),
           .rst_n (rst_n),
           .load_i(phase_i == WHOLE_PHASE),
-          .data_i(gather_row_reg[m]),
-          .data_o(next_row[m])
+          .data_i(gather_row_reg[m][0+:LIVE_W]),
+          .data_o(next_row[m][0+:LIVE_W])
       );
+
+      if (LIVE_W < OROW_W) begin : g_zero_lanes
+        assign next_row[m][OROW_W-1:LIVE_W] = {(OROW_W - LIVE_W) {1'b0}};
+        wire unused_gather = ^gather_row_reg[m][OROW_W-1:LIVE_W];
+      end
     end
   endgenerate
 
@@ -465,7 +323,7 @@ module hl_qrd_step #(
   );
 
   assign rows_o = {next_row[3], next_row[2], next_row[1], next_row[0]};
-  assign brow_o = final_k[NR*CW+:4*CW];
+  assign brow_o = final_k[NR*CW+:NB*CW];
 
   // SIDE DATA
   wire [NA*2-1:0] cols_late;
@@ -488,7 +346,7 @@ module hl_qrd_step #(
       .clk   (clk),
       .rst_n (rst_n),
       .load_i(phase_i == 2'd2),
-      .data_i(pv_bundle[4*ROW_W+NA*NW+:NA*2]),
+      .data_i(pv_cols),
       .data_o(cols_late)
   );
 
@@ -523,7 +381,7 @@ module hl_qrd_step #(
           .clk   (clk),
           .rst_n (rst_n),
           .load_i(phase_i == 2'd2),
-          .data_i(pv_bundle[4*ROW_W+NW+:NR*NW]),
+          .data_i(pv_norms[NW+:NR*NW]),
           .data_o(norm_old)
       );
 
@@ -565,6 +423,7 @@ module hl_qrd_step #(
       end
 
       wire unused_full = ^full[SQ_SHIFT-1:0];
+      wire unused_pivot_norm = ^pv_norms[0+:NW];
 
       hl_qrd_fdelay #(
           .WIDTH (NR * NW),
@@ -580,7 +439,7 @@ module hl_qrd_step #(
       assign cols_o = cols_late[2+:NR*2];
       assign rrow_o = final_k[0+:NR*CW];
     end else begin : g_no_norm
-      wire unused_last = ^{final_k, cols_late, pv_bundle[4*ROW_W+:NA*NW]};
+      wire unused_last = ^{final_k, cols_late, pv_norms};
       assign norms_o = {NW{1'b0}};
       assign cols_o  = 2'b00;
       assign rrow_o  = {CW{1'b0}};

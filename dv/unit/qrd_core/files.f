@@ -6,6 +6,7 @@ rtl/hl_cordic_gain.v
 rtl/hl_cordic_vec.v
 rtl/hl_cordic_rot.v
 rtl/hl_qrd_fdelay.v
+rtl/hl_qrd_phase.v
 rtl/hl_qrd_step.v
 rtl/hl_qrd_core.v
 dv/unit/qrd_core/tb_qrd_core.sv

@@ -21,7 +21,7 @@ def matrix(word):
     return m
 
 
-def main():
+def main(streams=4):
     build = sys.argv[1]
     channels = [line.split() for line in open(os.path.join(build, "qrd_h.txt"))]
     outputs = [line.split() for line in open(os.path.join(build, "qrd_out.txt"))]
@@ -41,9 +41,11 @@ def main():
         b = matrix(int(out[2], 16))
         perm_word = int(out[3], 16)
         perm = [(perm_word >> (2 * i)) & 3 for i in range(4)]
-        hp = h[:, perm]
-        q1 = b.conj().T
-        worst = max(worst, np.abs(q1 @ r - hp).max())
+        # Sorted streams below the build limit span H[:, perm[:streams]] on their own.
+        n = streams
+        hp = h[:, perm[:n]]
+        q1 = b[:n, :].conj().T
+        worst = max(worst, np.abs(q1 @ r[:n, :n] - hp).max())
         checked += 1
     print("FIGURE qrd_core_max_element_error %.3e over %d tones (%.2f LSB of Q1.15)" %
           (worst, checked, worst * 2 ** 15))

@@ -147,7 +147,7 @@ def random_raw(rng, scale):
     return [[[int(rng.gauss(0, scale)) for _ in range(2)] for _ in range(4)] for _ in range(4)]
 
 
-def make_cases(rng):
+def make_cases(rng, streams, lanes):
     cases = []
 
     def add(raw, nss, nrx, sigma, real=1, last=0, clamp=0):
@@ -157,67 +157,67 @@ def make_cases(rng):
 
     # random tones over every geometry
     for n in range(600):
-        nss = rng.randint(1, 4)
-        nrx = rng.randint(1, 4)
+        nss = rng.randint(1, streams)
+        nrx = rng.randint(1, lanes)
         if rng.random() < 0.7:
-            nrx = max(nrx, nss)
+            nrx = min(lanes, max(nrx, nss))
         sigma = rng.choice([rng.randint(0, 4000), rng.randint(0, 70000), rng.randint(0, SIGMA_MAX)])
         add(random_raw(rng, rng.choice([200, 3000, 12000])), nss, nrx, sigma)
 
     # sigma corners
     for sigma in (0, 1, SIGMA_MAX, SIGMA_MAX - 1):
-        for nss in range(1, 5):
-            add(random_raw(rng, 8000), nss, 4, sigma, clamp=int(sigma == SIGMA_MAX))
+        for nss in range(1, streams + 1):
+            add(random_raw(rng, 8000), nss, lanes, sigma, clamp=int(sigma == SIGMA_MAX))
 
     # full-scale entries
-    for nss in range(1, 5):
+    for nss in range(1, streams + 1):
         raw = [[[rng.choice([-32768, 32767]) for _ in range(2)] for _ in range(4)] for _ in range(4)]
-        add(raw, nss, 4, SIGMA_MAX, clamp=1)
-        add(raw, nss, 4, 0)
+        add(raw, nss, lanes, SIGMA_MAX, clamp=1)
+        add(raw, nss, lanes, 0)
 
     # rank-deficient channels
     for n in range(40):
-        nss = rng.randint(2, 4)
+        nss = rng.randint(2, streams)
         raw = random_raw(rng, 6000)
         src = rng.randrange(nss)
         dst = rng.choice([c for c in range(nss) if c != src])
         g = rng.choice([1, -1, 2])
         for r in range(4):
             raw[r][dst] = [g * v // 2 if g == 2 else g * v for v in raw[r][src]]
-        add(raw, nss, 4, rng.choice([0, 0, 5, 300]))
+        add(raw, nss, lanes, rng.choice([0, 0, 5, 300]))
 
     # zero columns and zero channels
     for n in range(30):
-        nss = rng.randint(1, 4)
+        nss = rng.randint(1, streams)
         raw = random_raw(rng, 6000)
         for c in rng.sample(range(4), rng.randint(1, 4)):
             for r in range(4):
                 raw[r][c] = [0, 0]
-        add(raw, nss, rng.randint(1, 4), rng.choice([0, 77, 40000]))
-    for nss in range(1, 5):
-        add(random_raw(rng, 0), nss, 4, 0)
-        add(random_raw(rng, 0), nss, 4, 1000)
+        add(raw, nss, rng.randint(1, lanes), rng.choice([0, 77, 40000]))
+    for nss in range(1, streams + 1):
+        add(random_raw(rng, 0), nss, lanes, 0)
+        add(random_raw(rng, 0), nss, lanes, 1000)
 
     # equal norms for tie breaks
     for n in range(10):
         v = rng.randint(8000, 30000)
         raw = [[[v if r == c else 0, 0] for c in range(4)] for r in range(4)]
-        add(raw, 4, 4, rng.randint(0, 500))
+        add(raw, streams, lanes, rng.randint(0, 500))
 
     # set-closing bundles carry no data
     for n in range(12):
         idx = rng.randrange(len(cases))
-        cases.insert(idx, dict(h=random_raw(rng, 20000), nss=rng.randint(1, 4), nrx=rng.randint(1, 4),
+        cases.insert(idx, dict(h=random_raw(rng, 20000), nss=rng.randint(1, streams), nrx=rng.randint(1, lanes),
                                sigma=rng.randint(0, SIGMA_MAX), exp=rng.randint(0, 15), clamp=0,
                                real=0, last=1))
     return cases
 
 
-def main():
+def main(streams=4, lanes=4):
     build = sys.argv[1]
     os.makedirs(build, exist_ok=True)
     rng = random.Random(20240611)
-    cases = make_cases(rng)
+    cases = make_cases(rng, streams, lanes)
     fin = open(os.path.join(build, "qrd_in.hex"), "w")
     fexp = open(os.path.join(build, "qrd_exp.hex"), "w")
     fh = open(os.path.join(build, "qrd_h.txt"), "w")
@@ -231,6 +231,9 @@ def main():
         for r in range(4):
             for c in range(4):
                 re, im = h[r][c]
+                # entries of absent streams and lanes carry noise, which the build must ignore
+                if r >= lanes or c >= streams:
+                    re, im = rng.randrange(-32768, 32768), rng.randrange(-32768, 32768)
                 v = ((im & 0xFFFF) << 16) | (re & 0xFFFF)
                 hbits |= v << ((4 * c + r) * 32)
         word = gap

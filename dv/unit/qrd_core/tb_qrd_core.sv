@@ -1,7 +1,10 @@
 `timescale 1ns / 1ps
 `include "hl_defs.vh"
 
-module tb_qrd_core;
+module tb_qrd_core #(
+    parameter MAX_STREAMS = 4,
+    parameter MAX_RX = 4
+);
 
   localparam MAX_CASES = 1024;
   localparam IN_W = 3 + 2 + 2 + 1 + 4 + 17 + 512 + 11 + 1 + 1 + 1;
@@ -38,7 +41,10 @@ module tb_qrd_core;
   wire out_clamp;
   wire [1:0] out_nss_m1;
 
-  hl_qrd_core dut (
+  hl_qrd_core #(
+      .MAX_STREAMS(MAX_STREAMS),
+      .MAX_RX     (MAX_RX)
+  ) dut (
       .clk         (clk),
       .rst_n       (rst_n),
       .in_valid_i  (in_valid),
@@ -141,6 +147,13 @@ module tb_qrd_core;
       errors++;
       if (errors < 10) $display("ERROR case %0d side fields differ", n);
     end
+    // Fields of streams and lanes the build lacks must be zero.
+    for (int k = 0; k < 16; k++) begin
+      if (k / 4 >= MAX_STREAMS || k % 4 >= MAX_STREAMS) r_exp[k*52+:52] = '0;
+      if (k / 4 >= MAX_STREAMS || k % 4 >= MAX_RX) b_exp[k*52+:52] = '0;
+    end
+    for (int i = MAX_STREAMS; i < 4; i++) perm_exp[2*i+:2] = '0;
+
     if (real_exp) begin
       for (int k = 0; k < 16; k++) begin
         if (out_r[k*52+:52] !== r_exp[k*52+:52]) begin
