@@ -1,7 +1,9 @@
 // Linear detection of one received vector: yt, gains, back-substitution and lattice estimate.
 `include "hl_defs.vh"
 
-module hl_lin (
+module hl_lin #(
+    parameter MAX_STREAMS = 4
+) (
     input  wire                    clk,
     input  wire                    rst_n,
     input  wire                    vec_valid_i,
@@ -19,15 +21,27 @@ module hl_lin (
 
   // A vector arrives at most every second cycle, so most units take the real
   // part of a vector, or a first stream, in one cycle and the rest in the next.
+  localparam NS = MAX_STREAMS;
   localparam LATENCY = 18;
   localparam STREAMS = 4;
   localparam PAIRS = 6;
   localparam HALF_W = 6;
   localparam SIDE_W = `HL_MOD_W + 2;
   localparam YW = `HL_Y_W;
-  localparam RW = `HL_R_W;
-  localparam GL_LANE_W = `HL_SCALE_W + 2 * `HL_MOD_W + 2 * `HL_SINR_W;
+  localparam YT_W = `HL_Y_W + `HL_RINV_W - 15;  // Q17.16
+  localparam XW = `HL_X_W;
+  localparam RW = `HL_RTIL_W;
+  localparam GL_UNITS = (NS + 1) / 2;
+  localparam GL_LANE_W = `HL_SCALE_W + GL_UNITS * (`HL_MOD_W + `HL_SINR_W);
   localparam GL_DELAY = LATENCY - 5;
+
+  // Higher stream of the pair (0,1) (0,2) (0,3) (1,2) (1,3) (2,3)
+  function integer pair_top;
+    input integer pair;
+    begin
+      pair_top = (pair == 0) ? 1 : (pair == 1 || pair == 3) ? 2 : 3;
+    end
+  endfunction
 
   integer i;
   genvar g;
@@ -54,16 +68,16 @@ module hl_lin (
   wire [STREAMS*`HL_MOD_W-1:0] mods = vec_ctx_i[`HL_CTX_MW_LSB+`HL_MW_MOD_LSB+:STREAMS*`HL_MOD_W];
   wire [`HL_SCALE_W-1:0] scale = vec_ctx_i[`HL_CTX_MW_LSB+`HL_MW_SCALE_LSB+:`HL_SCALE_W];
   wire [1:0] nss_m1 = vec_ctx_i[`HL_CTX_NSS_LSB+:2];
-  wire [`HL_PERM_W-1:0] perm = vec_rgrp_i[`HL_RGRP_PERM_LSB+:`HL_PERM_W];
+  wire [2*NS-1:0] perm = vec_rgrp_i[`HL_RGRP_PERM_LSB+:2*NS];
   wire sic = det == `HL_DET_SIC;
 
-  reg [STREAMS*`HL_MOD_W-1:0] modp;
-  reg [STREAMS*`HL_UNB_W-1:0] unb;
-  reg [STREAMS*`HL_SINR_W-1:0] sinr;
-  reg [STREAMS-1:0] used;
+  reg [NS*`HL_MOD_W-1:0] modp;
+  reg [NS*`HL_UNB_W-1:0] unb;
+  reg [NS*`HL_SINR_W-1:0] sinr;
+  reg [NS-1:0] used;
 
   always @(*) begin
-    for (i = 0; i < STREAMS; i = i + 1) begin
+    for (i = 0; i < NS; i = i + 1) begin
       modp[i*`HL_MOD_W+:`HL_MOD_W] = mods[perm[2*i+:2]*`HL_MOD_W+:`HL_MOD_W];
       used[i] = i <= nss_m1;
       if (sic) begin
@@ -78,132 +92,95 @@ module hl_lin (
 
   // INPUT CAPTURE
   // Second halves for cycle 1; streams 2 and 0 of the gains again for cycle 2.
-  reg [        STREAMS*YW-1:0] yr_im_c1_reg;
-  reg [        STREAMS*YW-1:0] yr_im_c1_next;
-  reg [STREAMS*`HL_RINV_W-1:0] rinv_c1_reg;
-  reg [STREAMS*`HL_RINV_W-1:0] rinv_c1_next;
-  reg [          PAIRS*RW-1:0] r_im_c1_reg;
-  reg [          PAIRS*RW-1:0] r_im_c1_next;
-  reg [ STREAMS*`HL_UNB_W-1:0] unb_c1_reg;
-  reg [ STREAMS*`HL_UNB_W-1:0] unb_c1_next;
-  reg [ STREAMS*`HL_MOD_W-1:0] mod_c1_reg;
-  reg [ STREAMS*`HL_MOD_W-1:0] mod_c1_next;
-  reg [           STREAMS-1:0] used_c1_reg;
-  reg [           STREAMS-1:0] used_c1_next;
+  reg [             NS*YW-1:0] yr_im_c1_reg;
+  reg [             NS*YW-1:0] yr_im_c1_next;
+  reg [     NS*`HL_RINV_W-1:0] rinv_c1_reg;
+  reg [     NS*`HL_RINV_W-1:0] rinv_c1_next;
+  reg [      NS*`HL_UNB_W-1:0] unb_c1_reg;
+  reg [      NS*`HL_UNB_W-1:0] unb_c1_next;
+  reg [      NS*`HL_MOD_W-1:0] mod_c1_reg;
+  reg [      NS*`HL_MOD_W-1:0] mod_c1_next;
+  reg [                NS-1:0] used_c1_reg;
+  reg [                NS-1:0] used_c1_next;
   reg                          sic_c1_reg;
   reg                          sic_c1_next;
-  reg [      2*`HL_SINR_W-1:0] sinr_c1_reg;
-  reg [      2*`HL_SINR_W-1:0] sinr_c1_next;
-  reg [        `HL_PERM_W-1:0] perm_c1_reg;
-  reg [        `HL_PERM_W-1:0] perm_c1_next;
-  reg [       2*`HL_UNB_W-1:0] unb_c2_reg;
-  reg [       2*`HL_UNB_W-1:0] unb_c2_next;
-  reg [       2*`HL_MOD_W-1:0] mod_c2_reg;
-  reg [       2*`HL_MOD_W-1:0] mod_c2_next;
-  reg [                   1:0] used_c2_reg;
-  reg [                   1:0] used_c2_next;
-  reg                          sic_c2_reg;
-  reg                          sic_c2_next;
+  reg [`HL_SINR_W*GL_UNITS-1:0] sinr_c1_reg;
+  reg [`HL_SINR_W*GL_UNITS-1:0] sinr_c1_next;
+  reg [ `HL_MOD_W*GL_UNITS-1:0] mod_gl_c1_reg;
+  reg [ `HL_MOD_W*GL_UNITS-1:0] mod_gl_c1_next;
+  reg [            2*NS-1:0] perm_c1_reg;
+  reg [            2*NS-1:0] perm_c1_next;
 
   always @(*) begin
-    for (i = 0; i < STREAMS; i = i + 1) begin
+    for (i = 0; i < NS; i = i + 1) begin
       yr_im_c1_next[i*YW+:YW] = vec_yr_i[2*i*YW+YW+:YW];
     end
-    for (i = 0; i < PAIRS; i = i + 1) begin
-      r_im_c1_next[i*RW+:RW] = vec_rgrp_i[`HL_RGRP_RTIL_LSB+2*i*RW+RW+:RW];
-    end
-    rinv_c1_next = vec_rgrp_i[`HL_RGRP_RINV_LSB+:STREAMS*`HL_RINV_W];
+    rinv_c1_next = vec_rgrp_i[`HL_RGRP_RINV_LSB+:NS*`HL_RINV_W];
     unb_c1_next  = unb;
     mod_c1_next  = modp;
     used_c1_next = used;
     sic_c1_next  = sic;
-    sinr_c1_next = sinr[2*`HL_SINR_W-1:0];
+    sinr_c1_next = sinr[0+:`HL_SINR_W*GL_UNITS];
+    mod_gl_c1_next = modp[0+:`HL_MOD_W*GL_UNITS];
     perm_c1_next = perm;
-    unb_c2_next  = {unb_c1_reg[2*`HL_UNB_W+:`HL_UNB_W], unb_c1_reg[0+:`HL_UNB_W]};
-    mod_c2_next  = {mod_c1_reg[2*`HL_MOD_W+:`HL_MOD_W], mod_c1_reg[0+:`HL_MOD_W]};
-    used_c2_next = {used_c1_reg[2], used_c1_reg[0]};
-    sic_c2_next  = sic_c1_reg;
   end
 
   always @(posedge clk) begin
     yr_im_c1_reg <= yr_im_c1_next;
     rinv_c1_reg  <= rinv_c1_next;
-    r_im_c1_reg  <= r_im_c1_next;
     unb_c1_reg   <= unb_c1_next;
     mod_c1_reg   <= mod_c1_next;
     used_c1_reg  <= used_c1_next;
     sic_c1_reg   <= sic_c1_next;
     sinr_c1_reg  <= sinr_c1_next;
+    mod_gl_c1_reg <= mod_gl_c1_next;
     perm_c1_reg  <= perm_c1_next;
-    unb_c2_reg   <= unb_c2_next;
-    mod_c2_reg   <= mod_c2_next;
-    used_c2_reg  <= used_c2_next;
-    sic_c2_reg   <= sic_c2_next;
   end
 
+  wire unused_yr = ^vec_yr_i;
+  wire unused_rgrp = ^vec_rgrp_i;
+
   // SCALED SAMPLES
-  // Real parts at cycle 0 from the ports, imaginary parts at cycle 1.
-  wire [STREAMS*YW-1:0] yt_lane;
-  wire [   STREAMS-1:0] yt_sat;
+  // Real parts at cycle 0 from the ports, imaginary parts at cycle 1. Only
+  // the saturated copy of the top stream is used, as x of the top level.
+  wire [NS*YT_W-1:0] yt_lane;
+  wire [  NS*XW-1:0] x_lane;
 
   generate
-    for (g = 0; g < STREAMS; g = g + 1) begin : g_yt
-      hl_lin_yt u_yt (
+    for (g = 0; g < NS; g = g + 1) begin : g_yt
+      hl_lin_yt #(
+          .YT_W(YT_W)
+      ) u_yt (
           .clk(clk),
           .y_i(vld[1] ? yr_im_c1_reg[g*YW+:YW] : vec_yr_i[2*g*YW+:YW]),
           .rinv_i(vld[1] ? rinv_c1_reg[g*`HL_RINV_W+:`HL_RINV_W]
               : vec_rgrp_i[`HL_RGRP_RINV_LSB+g*`HL_RINV_W+:`HL_RINV_W]),
           .used_i(vld[1] ? used_c1_reg[g] : used[g]),
-          .yt_o(yt_lane[g*YW+:YW]),
-          .sat_o(yt_sat[g])
+          .yt_o(yt_lane[g*YT_W+:YT_W]),
+          .x_o(x_lane[g*XW+:XW])
       );
     end
   endgenerate
 
-  // The flag of the real parts at cycle 3 joins that of the imaginary parts.
-  reg sat_c4_reg;
-  reg sat_c4_next;
-  reg sat_c5_reg;
-  reg sat_c5_next;
-
-  always @(*) begin
-    sat_c4_next = |yt_sat;
-    sat_c5_next = sat_c4_reg | (|yt_sat);
-  end
-
-  always @(posedge clk) begin
-    sat_c4_reg <= sat_c4_next;
-    sat_c5_reg <= sat_c5_next;
-  end
-
-  wire sat_c18;
-
-  hl_lin_delay #(
-      .WIDTH(1),
-      .DEPTH(LATENCY - 5)
-  ) u_sat_delay (
-      .clk(clk),
-      .d_i(sat_c5_reg),
-      .q_o(sat_c18)
-  );
+  wire unused_x = ^x_lane[0+:(NS-1)*XW];
 
   // YT SIGNS
   // Held until the next vector, so the tree search may sample them late.
-  reg [STREAMS-1:0] yt_re_sign_reg;
-  reg [STREAMS-1:0] yt_re_sign_next;
-  reg [2*STREAMS-1:0] yt_sign_reg;
-  reg [2*STREAMS-1:0] yt_sign_next;
+  reg [NS-1:0] yt_re_sign_reg;
+  reg [NS-1:0] yt_re_sign_next;
+  reg [2*NS-1:0] yt_sign_reg;
+  reg [2*NS-1:0] yt_sign_next;
 
   always @(*) begin
     yt_re_sign_next = yt_re_sign_reg;
     yt_sign_next = yt_sign_reg;
-    for (i = 0; i < STREAMS; i = i + 1) begin
+    for (i = 0; i < NS; i = i + 1) begin
       if (vld[3]) begin
-        yt_re_sign_next[i] = yt_lane[i*YW+YW-1];
+        yt_re_sign_next[i] = yt_lane[i*YT_W+YT_W-1];
       end
       if (vld[4]) begin
         yt_sign_next[2*i] = yt_re_sign_reg[i];
-        yt_sign_next[2*i+1] = yt_lane[i*YW+YW-1];
+        yt_sign_next[2*i+1] = yt_lane[i*YT_W+YT_W-1];
       end
     end
   end
@@ -213,82 +190,137 @@ module hl_lin (
     yt_sign_reg <= yt_sign_next;
   end
 
-  assign yt_sign_o = yt_sign_reg;
+  assign yt_sign_o = {{(2 * (STREAMS - NS)) {1'b0}}, yt_sign_reg};
 
   // LATTICE GAINS
-  // Unit a takes stream 3 at cycle 1 and stream 2 at cycle 2, unit b streams 1 and 0.
-  wire [`HL_UNB_W-1:0] gu_unb[0:1];
-  wire [`HL_MOD_W-1:0] gu_mod[0:1];
-  wire [SIDE_W-1:0] gu_side[0:1];
+  // Unit a takes stream 3 at cycle 1 and stream 2 at cycle 2, unit b streams
+  // 1 and 0; a build of two streams has no unit a.
   wire [`HL_GU_W+SIDE_W-1:0] gain_lane[0:1];
+  reg  [`HL_UNB_W-1:0] unb_c2_reg[0:1];
+  reg  [`HL_UNB_W-1:0] unb_c2_next[0:1];
+  reg  [`HL_MOD_W-1:0] mod_c2_reg[0:1];
+  reg  [`HL_MOD_W-1:0] mod_c2_next[0:1];
+  reg                  used_c2_reg[0:1];
+  reg                  used_c2_next[0:1];
+  reg                  sic_c2_reg;
+  reg                  sic_c2_next;
+
+  always @(*) begin
+    sic_c2_next = sic_c1_reg;
+  end
+
+  always @(posedge clk) begin
+    sic_c2_reg <= sic_c2_next;
+  end
 
   generate
     for (g = 0; g < 2; g = g + 1) begin : g_gain
-      wire [`HL_A_W-1:0] a_unused;
-      wire [`HL_INVA_W-2:0] ia;
-      wire [19:0] a2m_unused;
-      wire [2:0] a2e_unused;
-      wire [HALF_W-1:0] half_unused;
-      wire bpsk_unused;
-      wire [`HL_GU_W-1:0] gu;
-      wire [SIDE_W-1:0] side;
+      localparam FIRST = 3 - 2 * g;
+      localparam SECOND = 2 - 2 * g;
 
-      assign gu_unb[g] = vld[2] ? unb_c2_reg[(1-g)*`HL_UNB_W+:`HL_UNB_W]
-          : unb_c1_reg[(3-2*g)*`HL_UNB_W+:`HL_UNB_W];
-      assign gu_mod[g] = vld[2] ? mod_c2_reg[(1-g)*`HL_MOD_W+:`HL_MOD_W]
-          : mod_c1_reg[(3-2*g)*`HL_MOD_W+:`HL_MOD_W];
-      assign gu_side[g] = vld[2] ? {sic_c2_reg, used_c2_reg[1-g], gu_mod[g]}
-          : {sic_c1_reg, used_c1_reg[3-2*g], gu_mod[g]};
+      if (SECOND < NS) begin : g_unit
+        wire [`HL_UNB_W-1:0] unb_in;
+        wire [`HL_MOD_W-1:0] mod_in;
+        wire used_in;
+        wire [`HL_A_W-1:0] a_unused;
+        wire [`HL_INVA_W-2:0] ia;
+        wire [19:0] a2m_unused;
+        wire [2:0] a2e_unused;
+        wire [HALF_W-1:0] half_unused;
+        wire bpsk_unused;
+        wire [`HL_GU_W-1:0] gu;
+        wire [SIDE_W-1:0] side;
 
-      hl_lin_const #(
-          .HALF_W(HALF_W)
-      ) u_const (
-          .mod_i (gu_mod[g]),
-          .a_o   (a_unused),
-          .ia_o  (ia),
-          .a2m_o (a2m_unused),
-          .a2e_o (a2e_unused),
-          .half_o(half_unused),
-          .bpsk_o(bpsk_unused)
-      );
+        always @(*) begin
+          unb_c2_next[g]  = unb_c1_reg[SECOND*`HL_UNB_W+:`HL_UNB_W];
+          mod_c2_next[g]  = mod_c1_reg[SECOND*`HL_MOD_W+:`HL_MOD_W];
+          used_c2_next[g] = used_c1_reg[SECOND];
+        end
 
-      wire unused_const = ^{a_unused, a2m_unused, a2e_unused, half_unused, bpsk_unused};
+        always @(posedge clk) begin
+          unb_c2_reg[g]  <= unb_c2_next[g];
+          mod_c2_reg[g]  <= mod_c2_next[g];
+          used_c2_reg[g] <= used_c2_next[g];
+        end
 
-      hl_lin_gain #(
-          .SIDE_W(SIDE_W)
-      ) u_gain (
-          .clk   (clk),
-          .unb_i (gu_unb[g]),
-          .ia_i  (ia),
-          .side_i(gu_side[g]),
-          .gu_o  (gu),
-          .side_o(side)
-      );
+        if (FIRST < NS) begin : g_first
+          assign unb_in = vld[2] ? unb_c2_reg[g] : unb_c1_reg[FIRST*`HL_UNB_W+:`HL_UNB_W];
+          assign mod_in = vld[2] ? mod_c2_reg[g] : mod_c1_reg[FIRST*`HL_MOD_W+:`HL_MOD_W];
+          assign used_in = vld[2] ? used_c2_reg[g] : used_c1_reg[FIRST];
+        end else begin : g_second_only
+          assign unb_in = unb_c2_reg[g];
+          assign mod_in = mod_c2_reg[g];
+          assign used_in = used_c2_reg[g];
+        end
 
-      assign gain_lane[g] = {side, gu};
+        hl_lin_const #(
+            .HALF_W(HALF_W)
+        ) u_const (
+            .mod_i (mod_in),
+            .a_o   (a_unused),
+            .ia_o  (ia),
+            .a2m_o (a2m_unused),
+            .a2e_o (a2e_unused),
+            .half_o(half_unused),
+            .bpsk_o(bpsk_unused)
+        );
+
+        wire unused_const = ^{a_unused, a2m_unused, a2e_unused, half_unused, bpsk_unused};
+
+        hl_lin_gain #(
+            .SIDE_W(SIDE_W)
+        ) u_gain (
+            .clk   (clk),
+            .unb_i (unb_in),
+            .ia_i  (ia),
+            .side_i({vld[2] ? sic_c2_reg : sic_c1_reg, used_in, mod_in}),
+            .gu_o  (gu),
+            .side_o(side)
+        );
+
+        assign gain_lane[g] = {side, gu};
+      end else begin : g_no_unit
+        assign gain_lane[g] = {(`HL_GU_W + SIDE_W) {1'b0}};
+      end
     end
   endgenerate
 
   // BACK-SUBSTITUTION
-  reg [PAIRS*RW-1:0] r_lane;
+  // rtil of the pairs of present streams, real parts at cycle 0, imaginary at 1.
+  reg  [PAIRS*RW-1:0] r_im_c1_reg;
+  reg  [PAIRS*RW-1:0] r_im_c1_next;
+  reg  [PAIRS*RW-1:0] r_lane;
 
   always @(*) begin
+    r_im_c1_next = {PAIRS * RW{1'b0}};
+    r_lane = {PAIRS * RW{1'b0}};
     for (i = 0; i < PAIRS; i = i + 1) begin
-      if (vld[1]) begin
-        r_lane[i*RW+:RW] = r_im_c1_reg[i*RW+:RW];
-      end else begin
-        r_lane[i*RW+:RW] = vec_rgrp_i[`HL_RGRP_RTIL_LSB+2*i*RW+:RW];
+      if (pair_top(i) < NS) begin
+        r_im_c1_next[i*RW+:RW] = vec_rgrp_i[`HL_RGRP_RTIL_LSB+2*i*RW+RW+:RW];
+        if (vld[1]) begin
+          r_lane[i*RW+:RW] = r_im_c1_reg[i*RW+:RW];
+        end else begin
+          r_lane[i*RW+:RW] = vec_rgrp_i[`HL_RGRP_RTIL_LSB+2*i*RW+:RW];
+        end
       end
     end
   end
 
+  always @(posedge clk) begin
+    r_im_c1_reg <= r_im_c1_next;
+  end
+
   hl_lin_bsub #(
-      .HALF_W(HALF_W),
-      .SIDE_W(SIDE_W)
+      .MAX_STREAMS(NS),
+      .YT_W       (YT_W),
+      .HALF_W     (HALF_W),
+      .SIDE_W     (SIDE_W)
   ) u_bsub (
       .clk     (clk),
+      .rst_n   (rst_n),
       .vld_i   (vld),
       .yt_i    (yt_lane),
+      .x_top_i (x_lane[(NS-1)*XW+:XW]),
       .r_i     (r_lane),
       .gain_a_i(gain_lane[0]),
       .gain_b_i(gain_lane[1]),
@@ -296,12 +328,32 @@ module hl_lin (
   );
 
   // LLR GAINS
-  // Streams 3 and 2 pass the register file at cycle 0, streams 1 and 0 with
-  // the permutation at cycle 1, and come out at cycles 13 and 14.
-  wire [GL_LANE_W-1:0] gl_in = vld[1]
-      ? {perm_c1_reg, mod_c1_reg[0+:2*`HL_MOD_W], sinr_c1_reg}
-      : {scale, modp[2*`HL_MOD_W+:2*`HL_MOD_W], sinr[2*`HL_SINR_W+:2*`HL_SINR_W]};
+  // With four streams, 3 and 2 pass the register file at cycle 0 and 1 and 0
+  // with the permutation at cycle 1; with two, stream 1 then stream 0. They
+  // come out at cycles 13 and 14.
+  localparam GL_HI = GL_UNITS;  // first stream of cycle 0
+  localparam TAG_LSB = GL_UNITS * (`HL_SINR_W + `HL_MOD_W);
+
+  reg [GL_LANE_W-1:0] gl_in;
   wire [GL_LANE_W-1:0] gl_lane;
+
+  always @(*) begin
+    gl_in = {GL_LANE_W{1'b0}};
+    if (vld[1]) begin
+      gl_in[TAG_LSB+:2*NS] = perm_c1_reg;
+      gl_in[GL_UNITS*`HL_SINR_W+:GL_UNITS*`HL_MOD_W] = mod_gl_c1_reg;
+      gl_in[0+:GL_UNITS*`HL_SINR_W] = sinr_c1_reg;
+    end else begin
+      gl_in[TAG_LSB+:`HL_SCALE_W] = scale;
+      for (i = 0; i < GL_UNITS; i = i + 1) begin
+        if (GL_HI + i < NS) begin
+          gl_in[GL_UNITS*`HL_SINR_W+i*`HL_MOD_W+:`HL_MOD_W] =
+              modp[(GL_HI+i)*`HL_MOD_W+:`HL_MOD_W];
+          gl_in[i*`HL_SINR_W+:`HL_SINR_W] = sinr[(GL_HI+i)*`HL_SINR_W+:`HL_SINR_W];
+        end
+      end
+    end
+  end
 
   hl_lin_rdelay #(
       .WIDTH(GL_LANE_W),
@@ -312,8 +364,6 @@ module hl_lin (
       .d_i  (gl_in),
       .q_o  (gl_lane)
   );
-
-  localparam TAG_LSB = 2 * `HL_SINR_W + 2 * `HL_MOD_W;
 
   reg [`HL_SCALE_W-1:0] scale_c14_reg;
   reg [`HL_SCALE_W-1:0] scale_c14_next;
@@ -327,41 +377,53 @@ module hl_lin (
   end
 
   wire [`HL_SCALE_W-1:0] gl_scale = vld[GL_DELAY+1] ? scale_c14_reg : gl_lane[TAG_LSB+:`HL_SCALE_W];
-  wire [`HL_GL_W-1:0] gl_lane_out[0:1];
+  wire [`HL_GL_W-1:0] gl_lane_out[0:GL_UNITS-1];
 
   generate
-    for (g = 0; g < 2; g = g + 1) begin : g_gl
+    for (g = 0; g < GL_UNITS; g = g + 1) begin : g_gl
       hl_lin_gl u_gl (
           .clk    (clk),
           .sinr_i (gl_lane[g*`HL_SINR_W+:`HL_SINR_W]),
           .scale_i(gl_scale),
-          .mod_i  (gl_lane[2*`HL_SINR_W+g*`HL_MOD_W+:`HL_MOD_W]),
+          .mod_i  (gl_lane[GL_UNITS*`HL_SINR_W+g*`HL_MOD_W+:`HL_MOD_W]),
           .gl_o   (gl_lane_out[g])
       );
     end
   endgenerate
 
-  reg [2*`HL_GL_W-1:0] gl_hi_reg;
-  reg [2*`HL_GL_W-1:0] gl_hi_next;
+  reg [GL_UNITS*`HL_GL_W-1:0] gl_hi_reg;
+  reg [GL_UNITS*`HL_GL_W-1:0] gl_hi_next;
+  reg [`HL_EST_GL_W-1:0] gl_all;
 
   always @(*) begin
-    gl_hi_next = {gl_lane_out[1], gl_lane_out[0]};
+    gl_all = {`HL_EST_GL_W{1'b0}};
+    for (i = 0; i < GL_UNITS; i = i + 1) begin
+      gl_hi_next[i*`HL_GL_W+:`HL_GL_W] = gl_lane_out[i];
+      gl_all[i*`HL_GL_W+:`HL_GL_W] = gl_lane_out[i];
+      if (GL_HI + i < NS) begin
+        gl_all[(GL_HI+i)*`HL_GL_W+:`HL_GL_W] = gl_hi_reg[i*`HL_GL_W+:`HL_GL_W];
+      end
+    end
   end
 
   always @(posedge clk) begin
     gl_hi_reg <= gl_hi_next;
   end
 
-  assign est_gl_o = {gl_hi_reg, gl_lane_out[1], gl_lane_out[0]};
+  assign est_gl_o = gl_all;
+
+  wire [2*NS-1:0] perm_out;
 
   hl_lin_delay #(
-      .WIDTH(`HL_PERM_W),
+      .WIDTH(2 * NS),
       .DEPTH(LATENCY - GL_DELAY - 1)
   ) u_perm_delay (
       .clk(clk),
-      .d_i(gl_lane[TAG_LSB+:`HL_PERM_W]),
-      .q_o(est_perm_o)
+      .d_i(gl_lane[TAG_LSB+:2*NS]),
+      .q_o(perm_out)
   );
+
+  assign est_perm_o = {{(2 * (STREAMS - NS)) {1'b0}}, perm_out};
 
   // CONTEXT ALIGNMENT
   hl_lin_rdelay #(
@@ -375,7 +437,6 @@ module hl_lin (
   );
 
   assign est_valid_o = vld[LATENCY];
-  assign ev_sat_rot_o = vld[LATENCY] & (est_ctx_o[`HL_CTX_SATR_BIT] | sat_c18)
-      & ~est_ctx_o[`HL_CTX_ERR_BIT];
+  assign ev_sat_rot_o = vld[LATENCY] & est_ctx_o[`HL_CTX_SATR_BIT] & ~est_ctx_o[`HL_CTX_ERR_BIT];
 
 endmodule

@@ -1,69 +1,91 @@
-// Back-substitution of four levels for MMSE and MMSE-SIC, stream 3 first, one part per cycle.
+// Back-substitution of up to four levels for MMSE and MMSE-SIC, last stream first, one part per cycle.
 `include "hl_defs.vh"
 
 module hl_lin_bsub #(
+    parameter MAX_STREAMS = 4,
+    parameter YT_W = 33,
     parameter HALF_W = 6,
     parameter SIDE_W = 5
 ) (
-    input  wire                       clk,
-    input  wire [               18:0] vld_i,     // vld_i[k]: a vector entered k cycles ago
-    input  wire [      4*`HL_Y_W-1:0] yt_i,      // real parts at 3, imaginary parts at 4
-    input  wire [      6*`HL_R_W-1:0] r_i,       // real parts at 0, imaginary parts at 1
-    input  wire [`HL_GU_W+SIDE_W-1:0] gain_a_i,  // stream 3 at 2, stream 2 at 3
-    input  wire [`HL_GU_W+SIDE_W-1:0] gain_b_i,  // stream 1 at 2, stream 0 at 3
-    output wire [    `HL_EST_U_W-1:0] u_o        // at 18
+    input  wire                        clk,
+    input  wire                        rst_n,
+    input  wire [                18:0] vld_i,     // vld_i[k]: a vector entered k cycles ago
+    input  wire [MAX_STREAMS*YT_W-1:0] yt_i,      // real parts at 3, imaginary parts at 4
+    input  wire [         `HL_X_W-1:0] x_top_i,   // sat(yt, 20) of the top stream, as yt_i
+    input  wire [    6*`HL_RTIL_W-1:0] r_i,       // real parts at 0, imaginary parts at 1
+    input  wire [ `HL_GU_W+SIDE_W-1:0] gain_a_i,  // stream 3 at 2, stream 2 at 3
+    input  wire [ `HL_GU_W+SIDE_W-1:0] gain_b_i,  // stream 1 at 2, stream 0 at 3
+    output wire [     `HL_EST_U_W-1:0] u_o        // at 18
 );
 
+  localparam NS = MAX_STREAMS;
+  localparam TOP = NS - 1;
   localparam XW = `HL_X_W;
-  localparam RW = `HL_R_W;
+  localparam RW = `HL_RTIL_W;
   localparam UW = `HL_U_W;
-  localparam T_W = XW + 9;  // yt less three P * s terms
-  localparam S_W = HALF_W + 1;  // decisions up to 63
-  localparam ACC_W = 2 * XW + 2;  // three rtil * x terms
   localparam MMSE_FRAC = 16;
+  localparam T_W = `HL_SICP_W + HALF_W + 3;  // yt less three P * s terms
+  localparam S_W = HALF_W + 1;  // decisions up to 63
+  // yt << 16 less the six rtil * x products of one part reaches 1.25 * 2^48
+  // at the largest yr, rinv, rtil and x, which needs 50 bits.
+  localparam ACC_W = YT_W + MMSE_FRAC + 1;
   localparam CTL_W = `HL_GU_W + SIDE_W;
   localparam MOD_LSB = `HL_GU_W;
   localparam USED_BIT = `HL_GU_W + `HL_MOD_W;
   localparam SIC_BIT = USED_BIT + 1;
 
-  // Level l takes the real part of t at cycle 3 + 4 * (3 - l).
-  localparam C3 = 3;
-  localparam C2 = 7;
-  localparam C1 = 11;
-  localparam C0 = 15;
+  // Level l takes the real part of t at cycle 3 + 4 * (3 - l) in every build,
+  // so a build with fewer streams starts late and holds yt until then.
+  localparam SKIP = 4 * (3 - TOP);
+
+  function integer start;
+    input integer level;
+    begin
+      start = 3 + 4 * (3 - level);
+    end
+  endfunction
 
   // Pair order of rtil: (0,1) (0,2) (0,3) (1,2) (1,3) (2,3)
-  localparam P01 = 0;
-  localparam P02 = 1;
-  localparam P03 = 2;
-  localparam P12 = 3;
-  localparam P13 = 4;
-  localparam P23 = 5;
+  function integer pair_index;
+    input integer i;
+    input integer j;
+    begin
+      pair_index = i * (7 - i) / 2 + j - i - 1;
+    end
+  endfunction
 
   genvar g;
+  genvar h;
 
   // LEVEL CONTROL
   // Each level holds gu, modulation, use and detector for its two cycles.
-  wire [CTL_W-1:0] gain_a_c6;
+  // The gains of streams 1 and 0 share a register-file delay with rtil of
+  // pair (0,1), which is held two cycles to line up with them.
   wire [CTL_W-1:0] gain_b_c10;
   wire [CTL_W-1:0] gain_b_c14;
+  wire [CTL_W-1:0] ctl_load[0:3];
+  reg  [CTL_W-1:0] ctl_reg [0:NS-1];
+  reg  [CTL_W-1:0] ctl_next[0:NS-1];
+  wire [   RW-1:0] r01_c2;
+  wire [   RW-1:0] r01_c10;
 
   hl_lin_delay #(
-      .WIDTH(CTL_W),
-      .DEPTH(3)
-  ) u_gain_a_delay (
+      .WIDTH(RW),
+      .DEPTH(2)
+  ) u_r01_delay (
       .clk(clk),
-      .d_i(gain_a_i),
-      .q_o(gain_a_c6)
+      .d_i(r_i[0+:RW]),
+      .q_o(r01_c2)
   );
 
-  hl_lin_delay #(
-      .WIDTH(CTL_W),
+  hl_lin_rdelay #(
+      .WIDTH(CTL_W + RW),
       .DEPTH(8)
-  ) u_gain_b_delay (
-      .clk(clk),
-      .d_i(gain_b_i),
-      .q_o(gain_b_c10)
+  ) u_level1_rdelay (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .d_i  ({r01_c2, gain_b_i}),
+      .q_o  ({r01_c10, gain_b_c10})
   );
 
   hl_lin_delay #(
@@ -75,29 +97,46 @@ module hl_lin_bsub #(
       .q_o(gain_b_c14)
   );
 
-  reg [CTL_W-1:0] ctl_reg [0:3];
-  reg [CTL_W-1:0] ctl_next[0:3];
-
-  always @(*) begin
-    ctl_next[3] = vld_i[C3-1] ? gain_a_i : ctl_reg[3];
-    ctl_next[2] = vld_i[C2-1] ? gain_a_c6 : ctl_reg[2];
-    ctl_next[1] = vld_i[C1-1] ? gain_b_c10 : ctl_reg[1];
-    ctl_next[0] = vld_i[C0-1] ? gain_b_c14 : ctl_reg[0];
-  end
-
-  always @(posedge clk) begin
-    ctl_reg[0] <= ctl_next[0];
-    ctl_reg[1] <= ctl_next[1];
-    ctl_reg[2] <= ctl_next[2];
-    ctl_reg[3] <= ctl_next[3];
-  end
-
-  wire [`HL_A_W-1:0] a_lvl[0:3];
-  wire [HALF_W-1:0] half_lvl[0:3];
-  wire bpsk_lvl[0:3];
+  assign ctl_load[0] = gain_b_c14;
+  assign ctl_load[1] = gain_b_c10;
+  assign ctl_load[3] = gain_a_i;
 
   generate
-    for (g = 0; g < 4; g = g + 1) begin : g_const
+    if (NS > 2) begin : g_gain_a
+      hl_lin_delay #(
+          .WIDTH(CTL_W),
+          .DEPTH(3)
+      ) u_gain_a_delay (
+          .clk(clk),
+          .d_i(gain_a_i),
+          .q_o(ctl_load[2])
+      );
+    end else begin : g_no_gain_a
+      assign ctl_load[2] = {CTL_W{1'b0}};
+      wire unused_gain_a = ^gain_a_i;
+    end
+
+    for (g = 0; g < NS; g = g + 1) begin : g_ctl
+      always @(*) begin
+        ctl_next[g] = vld_i[start(g)-1] ? ctl_load[g] : ctl_reg[g];
+      end
+
+      always @(posedge clk) begin
+        ctl_reg[g] <= ctl_next[g];
+      end
+    end
+
+    if (NS < 4) begin : g_unused_ctl
+      wire unused_ctl = ^ctl_load[3];
+    end
+  endgenerate
+
+  wire [`HL_A_W-1:0] a_lvl   [0:NS-1];
+  wire [ HALF_W-1:0] half_lvl[0:NS-1];
+  wire               bpsk_lvl[0:NS-1];
+
+  generate
+    for (g = 0; g < NS; g = g + 1) begin : g_const
       wire [`HL_INVA_W-2:0] ia_unused;
       wire [19:0] a2m_unused;
       wire [2:0] a2e_unused;
@@ -118,95 +157,71 @@ module hl_lin_bsub #(
     end
   endgenerate
 
-  // RTIL ALIGNMENT
-  // The pairs of level l see their real part one cycle before the level starts.
-  wire [3*RW-1:0] r3_lane;
-  wire [2*RW-1:0] r2_lane;
-  wire [  RW-1:0] r1_lane;
+  // TOP LEVEL INPUTS
+  // The top level takes yt, and its pairs x = sat(yt, 20); pairs with the top
+  // stream start from yt of the lower streams, shifted for MMSE so that the
+  // later shift rounds: (yt << 16) + 2^15 - 1 - sum, then >> 16.
+  wire [NS*YT_W-1:0] yt_top;
+  wire [     XW-1:0] x_top;
 
-  hl_lin_delay #(
-      .WIDTH(3 * RW),
-      .DEPTH(C3 - 1)
-  ) u_r3_delay (
-      .clk(clk),
-      .d_i({r_i[P23*RW+:RW], r_i[P13*RW+:RW], r_i[P03*RW+:RW]}),
-      .q_o(r3_lane)
-  );
+  generate
+    if (SKIP > 0) begin : g_yt_delay
+      hl_lin_delay #(
+          .WIDTH(NS * YT_W + XW),
+          .DEPTH(SKIP)
+      ) u_yt_delay (
+          .clk(clk),
+          .d_i({x_top_i, yt_i}),
+          .q_o({x_top, yt_top})
+      );
+    end else begin : g_yt_direct
+      assign yt_top = yt_i;
+      assign x_top  = x_top_i;
+    end
+  endgenerate
 
-  hl_lin_delay #(
-      .WIDTH(2 * RW),
-      .DEPTH(C2 - 1)
-  ) u_r2_delay (
-      .clk(clk),
-      .d_i({r_i[P12*RW+:RW], r_i[P02*RW+:RW]}),
-      .q_o(r2_lane)
-  );
-
-  hl_lin_delay #(
-      .WIDTH(RW),
-      .DEPTH(C1 - 1)
-  ) u_r1_delay (
-      .clk(clk),
-      .d_i(r_i[P01*RW+:RW]),
-      .q_o(r1_lane)
-  );
-
-  // LEVEL INPUTS
-  // Level 3 takes yt; the later levels take t from the last pair of the level above.
-  wire [ T_W-1:0] t_lvl[0:3];
-  wire [   T_W*2-1:0] t_pair[0:2];
-  wire [2*ACC_W-1:0] out01;
-  wire [2*ACC_W-1:0] out12;
-  wire [2*ACC_W-1:0] out23;
-
-  assign t_lvl[3]  = {{(T_W - XW) {yt_i[3*XW+XW-1]}}, yt_i[3*XW+:XW]};
-  assign t_pair[2] = {out23[ACC_W+:T_W], out23[0+:T_W]};
-  assign t_pair[1] = {out12[ACC_W+:T_W], out12[0+:T_W]};
-  assign t_pair[0] = {out01[ACC_W+:T_W], out01[0+:T_W]};
-  assign t_lvl[2]  = vld_i[C2+1] ? t_pair[2][T_W+:T_W] : t_pair[2][0+:T_W];
-  assign t_lvl[1]  = vld_i[C1+1] ? t_pair[1][T_W+:T_W] : t_pair[1][0+:T_W];
-  assign t_lvl[0]  = vld_i[C0+1] ? t_pair[0][T_W+:T_W] : t_pair[0][0+:T_W];
-
-  wire unused_pair_top = ^{out01[ACC_W-1:T_W], out01[2*ACC_W-1:ACC_W+T_W],
-                           out12[ACC_W-1:T_W], out12[2*ACC_W-1:ACC_W+T_W],
-                           out23[ACC_W-1:T_W], out23[2*ACC_W-1:ACC_W+T_W]};
-
-  // Level 3 starts from yt of streams 0 to 2 at cycle 4, shifted for MMSE so
-  // that the later shift rounds: (yt << 16) + 2^15 - 1 - sum, then >> 16.
-  reg [3*XW-1:0] yt_c4_reg;
-  reg [3*XW-1:0] yt_c4_next;
+  reg [TOP*YT_W-1:0] yt_re_reg;
+  reg [TOP*YT_W-1:0] yt_re_next;
 
   always @(*) begin
-    yt_c4_next = yt_i[3*XW-1:0];
+    yt_re_next = yt_top[TOP*YT_W-1:0];
   end
 
   always @(posedge clk) begin
-    yt_c4_reg <= yt_c4_next;
+    yt_re_reg <= yt_re_next;
   end
 
-  wire [2*ACC_W-1:0] base3[0:2];
+  wire [2*ACC_W-1:0] base_top[0:TOP-1];
 
   generate
-    for (g = 0; g < 3; g = g + 1) begin : g_base
-      wire [XW-1:0] y_re = yt_c4_reg[g*XW+:XW];
-      wire [XW-1:0] y_im = yt_i[g*XW+:XW];
-      wire sic = ctl_reg[3][SIC_BIT];
-      wire [ACC_W-1:0] b_re = sic ? {{(ACC_W - XW) {y_re[XW-1]}}, y_re}
-          : {{(ACC_W - XW - MMSE_FRAC) {y_re[XW-1]}}, y_re, {1'b0, {(MMSE_FRAC - 1) {1'b1}}}};
-      wire [ACC_W-1:0] b_im = sic ? {{(ACC_W - XW) {y_im[XW-1]}}, y_im}
-          : {{(ACC_W - XW - MMSE_FRAC) {y_im[XW-1]}}, y_im, {1'b0, {(MMSE_FRAC - 1) {1'b1}}}};
-      assign base3[g] = {b_im, b_re};
+    for (g = 0; g < TOP; g = g + 1) begin : g_base
+      wire [YT_W-1:0] y_re = yt_re_reg[g*YT_W+:YT_W];
+      wire [YT_W-1:0] y_im = yt_top[g*YT_W+:YT_W];
+      wire sic = ctl_reg[TOP][SIC_BIT];
+      wire [ACC_W-1:0] b_re = sic ? {{(ACC_W - YT_W) {y_re[YT_W-1]}}, y_re}
+          : {{(ACC_W - YT_W - MMSE_FRAC) {y_re[YT_W-1]}}, y_re, {1'b0, {(MMSE_FRAC - 1) {1'b1}}}};
+      wire [ACC_W-1:0] b_im = sic ? {{(ACC_W - YT_W) {y_im[YT_W-1]}}, y_im}
+          : {{(ACC_W - YT_W - MMSE_FRAC) {y_im[YT_W-1]}}, y_im, {1'b0, {(MMSE_FRAC - 1) {1'b1}}}};
+      assign base_top[g] = {b_im, b_re};
     end
   endgenerate
 
   // ESTIMATES
-  wire [ UW-1:0] u_lane[0:3];
-  wire [S_W-1:0] s_lane[0:3];
-  localparam [4*5-1:0] START = {5'd3, 5'd7, 5'd11, 5'd15};
+  // Below the top, t of level l comes from the last pair of level l + 1.
+  wire [2*ACC_W-1:0] pair_out[0:15];  // pair (i, j) at 4 * i + j
+  wire [    T_W-1:0] t_lvl   [0:NS-1];
+  wire [     UW-1:0] u_lane  [0:NS-1];
+  wire [    S_W-1:0] s_lane  [0:NS-1];
 
   generate
-    for (g = 0; g < 4; g = g + 1) begin : g_est
-      localparam C = START[g*5+:5];
+    for (g = 0; g < NS; g = g + 1) begin : g_est
+      if (g == TOP) begin : g_top
+        assign t_lvl[g] = {{(T_W - YT_W) {yt_top[g*YT_W+YT_W-1]}}, yt_top[g*YT_W+:YT_W]};
+      end else begin : g_below
+        wire [2*ACC_W-1:0] last = pair_out[4*g+g+1];
+        assign t_lvl[g] = vld_i[start(g)+1] ? last[ACC_W+:T_W] : last[0+:T_W];
+        wire unused_last = ^{last[ACC_W-1:T_W], last[2*ACC_W-1:ACC_W+T_W]};
+      end
 
       hl_lin_est #(
           .T_W   (T_W),
@@ -219,170 +234,155 @@ module hl_lin_bsub #(
           .half_i(half_lvl[g]),
           .bpsk_i(bpsk_lvl[g]),
           .used_i(ctl_reg[g][USED_BIT]),
-          .im_i  (vld_i[C+1]),
+          .im_i  (vld_i[start(g)+1]),
           .u_o   (u_lane[g]),
           .s_o   (s_lane[g])
       );
     end
   endgenerate
 
-  // LEVEL 3 PAIRS
-  wire [2*ACC_W-1:0] out03;
-  wire [2*ACC_W-1:0] out13;
+  // PAIRS
+  // Pair (i, j) takes x, A and the decision of level j and passes its sum on
+  // to pair (i, j - 1); the last pair of a level gives t of level j - 1.
+  wire [2*RW-1:0] r2_c6;
 
-  hl_lin_pair #(
-      .ACC_W(ACC_W),
-      .T_W  (T_W),
-      .S_W  (S_W),
-      .LAST (0)
-  ) u_pair03 (
-      .clk   (clk),
-      .ph_i  (vld_i[C3+:4]),
-      .sic_i (ctl_reg[3][SIC_BIT]),
-      .r_i   (r3_lane[0*RW+:RW]),
-      .a_i   (a_lvl[3]),
-      .x_i   (t_lvl[3][XW-1:0]),
-      .base_i(base3[0]),
-      .s_i   (s_lane[3]),
-      .acc_o (out03)
-  );
+  generate
+    if (NS > 2) begin : g_r2_rdelay
+      hl_lin_rdelay #(
+          .WIDTH(2 * RW),
+          .DEPTH(start(2) - 1)
+      ) u_r2_rdelay (
+          .clk  (clk),
+          .rst_n(rst_n),
+          .d_i  ({r_i[pair_index(1, 2)*RW+:RW], r_i[pair_index(0, 2)*RW+:RW]}),
+          .q_o  (r2_c6)
+      );
+    end else begin : g_no_r2
+      assign r2_c6 = {2 * RW{1'b0}};
+      wire unused_r2 = ^r2_c6;
+    end
 
-  hl_lin_pair #(
-      .ACC_W(ACC_W),
-      .T_W  (T_W),
-      .S_W  (S_W),
-      .LAST (0)
-  ) u_pair13 (
-      .clk   (clk),
-      .ph_i  (vld_i[C3+:4]),
-      .sic_i (ctl_reg[3][SIC_BIT]),
-      .r_i   (r3_lane[1*RW+:RW]),
-      .a_i   (a_lvl[3]),
-      .x_i   (t_lvl[3][XW-1:0]),
-      .base_i(base3[1]),
-      .s_i   (s_lane[3]),
-      .acc_o (out13)
-  );
+    for (h = 1; h < NS; h = h + 1) begin : g_level
+      for (g = 0; g < h; g = g + 1) begin : g_pair
+        wire [RW-1:0] r_lane;
 
-  hl_lin_pair #(
-      .ACC_W(ACC_W),
-      .T_W  (T_W),
-      .S_W  (S_W),
-      .LAST (1)
-  ) u_pair23 (
-      .clk   (clk),
-      .ph_i  (vld_i[C3+:4]),
-      .sic_i (ctl_reg[3][SIC_BIT]),
-      .r_i   (r3_lane[2*RW+:RW]),
-      .a_i   (a_lvl[3]),
-      .x_i   (t_lvl[3][XW-1:0]),
-      .base_i(base3[2]),
-      .s_i   (s_lane[3]),
-      .acc_o (out23)
-  );
+        if (h == 1) begin : g_r_level1
+          assign r_lane = r01_c10;
+        end else if (h == 2) begin : g_r_level2
+          assign r_lane = r2_c6[g*RW+:RW];
+        end else begin : g_r_flops
+          hl_lin_delay #(
+              .WIDTH(RW),
+              .DEPTH(start(h) - 1)
+          ) u_r_delay (
+              .clk(clk),
+              .d_i(r_i[pair_index(g, h)*RW+:RW]),
+              .q_o(r_lane)
+          );
+        end
 
-  // LEVEL 2 PAIRS
-  wire [2*ACC_W-1:0] out02;
+        wire [2*ACC_W-1:0] base;
+        wire [     XW-1:0] x_lane;
 
-  hl_lin_pair #(
-      .ACC_W(ACC_W),
-      .T_W  (T_W),
-      .S_W  (S_W),
-      .LAST (0)
-  ) u_pair02 (
-      .clk   (clk),
-      .ph_i  (vld_i[C2+:4]),
-      .sic_i (ctl_reg[2][SIC_BIT]),
-      .r_i   (r2_lane[0*RW+:RW]),
-      .a_i   (a_lvl[2]),
-      .x_i   (t_lvl[2][XW-1:0]),
-      .base_i(out03),
-      .s_i   (s_lane[2]),
-      .acc_o (out02)
-  );
+        if (h == TOP) begin : g_base_top
+          assign base   = base_top[g];
+          assign x_lane = x_top;
+        end else begin : g_base_pair
+          assign base   = pair_out[4*g+h+1];
+          assign x_lane = t_lvl[h][XW-1:0];
+        end
 
-  hl_lin_pair #(
-      .ACC_W(ACC_W),
-      .T_W  (T_W),
-      .S_W  (S_W),
-      .LAST (1)
-  ) u_pair12 (
-      .clk   (clk),
-      .ph_i  (vld_i[C2+:4]),
-      .sic_i (ctl_reg[2][SIC_BIT]),
-      .r_i   (r2_lane[1*RW+:RW]),
-      .a_i   (a_lvl[2]),
-      .x_i   (t_lvl[2][XW-1:0]),
-      .base_i(out13),
-      .s_i   (s_lane[2]),
-      .acc_o (out12)
-  );
+        hl_lin_pair #(
+            .ACC_W(ACC_W),
+            .T_W  (T_W),
+            .S_W  (S_W),
+            .LAST (g == h - 1)
+        ) u_pair (
+            .clk   (clk),
+            .ph_i  (vld_i[start(h)+:4]),
+            .sic_i (ctl_reg[h][SIC_BIT]),
+            .r_i   (r_lane),
+            .a_i   (a_lvl[h]),
+            .x_i   (x_lane),
+            .base_i(base),
+            .s_i   (s_lane[h]),
+            .acc_o (pair_out[4*g+h])
+        );
+      end
+    end
 
-  // LEVEL 1 PAIR
-  hl_lin_pair #(
-      .ACC_W(ACC_W),
-      .T_W  (T_W),
-      .S_W  (S_W),
-      .LAST (1)
-  ) u_pair01 (
-      .clk   (clk),
-      .ph_i  (vld_i[C1+:4]),
-      .sic_i (ctl_reg[1][SIC_BIT]),
-      .r_i   (r1_lane),
-      .a_i   (a_lvl[1]),
-      .x_i   (t_lvl[1][XW-1:0]),
-      .base_i(out02),
-      .s_i   (s_lane[1]),
-      .acc_o (out01)
-  );
+    // rtil of pairs with a stream at or above MAX_STREAMS
+    for (h = NS; h < 4; h = h + 1) begin : g_absent_level
+      for (g = 0; g < h; g = g + 1) begin : g_absent_pair
+        wire unused_r = ^r_i[pair_index(g, h)*RW+:RW];
+      end
+    end
+  endgenerate
 
-  // Level 0 feeds no later level.
+  // Level 0 feeds no pair.
   wire unused_level0 = ^{s_lane[0], a_lvl[0], ctl_reg[0][SIC_BIT]};
 
   // ESTIMATE ALIGNMENT
   // Each lane carries the real part, then the imaginary part one cycle later.
-  wire [UW-1:0] u_im_c18[0:3];
-  reg [UW-1:0] u_re_reg[0:3];
-  reg [UW-1:0] u_re_next[0:3];
+  wire [UW-1:0] u_im_c18[0:NS-1];
+  reg  [UW-1:0] u_re_reg[0:NS-1];
+  reg  [`HL_EST_U_W-1:0] u_all;
 
   assign u_im_c18[0] = u_lane[0];
 
+  // With four streams, stream 3 is held four cycles and then shares a
+  // register-file delay with stream 2.
   generate
-    for (g = 1; g < 4; g = g + 1) begin : g_u_delay
-      hl_lin_delay #(
-          .WIDTH(UW),
-          .DEPTH(4 * g)
-      ) u_u_delay (
-          .clk(clk),
-          .d_i(u_lane[g]),
-          .q_o(u_im_c18[g])
-      );
+    for (g = 1; g < NS; g = g + 1) begin : g_u_delay
+      if (NS == 4 && g == 3) begin : g_u_shared
+        wire [UW-1:0] u3_c10;
+
+        hl_lin_delay #(
+            .WIDTH(UW),
+            .DEPTH(4)
+        ) u_u3_delay (
+            .clk(clk),
+            .d_i(u_lane[3]),
+            .q_o(u3_c10)
+        );
+
+        hl_lin_rdelay #(
+            .WIDTH(2 * UW),
+            .DEPTH(8)
+        ) u_u_rdelay (
+            .clk  (clk),
+            .rst_n(rst_n),
+            .d_i  ({u3_c10, u_lane[2]}),
+            .q_o  ({u_im_c18[3], u_im_c18[2]})
+        );
+      end else if (!(NS == 4 && g == 2)) begin : g_u_flops
+        hl_lin_delay #(
+            .WIDTH(UW),
+            .DEPTH(4 * g)
+        ) u_u_delay (
+            .clk(clk),
+            .d_i(u_lane[g]),
+            .q_o(u_im_c18[g])
+        );
+      end
+    end
+
+    for (g = 0; g < NS; g = g + 1) begin : g_u_out
+      always @(posedge clk) begin
+        u_re_reg[g] <= u_im_c18[g];
+      end
     end
   endgenerate
 
+  integer k;
+
   always @(*) begin
-    u_re_next[0] = u_im_c18[0];
-    u_re_next[1] = u_im_c18[1];
-    u_re_next[2] = u_im_c18[2];
-    u_re_next[3] = u_im_c18[3];
+    u_all = {`HL_EST_U_W{1'b0}};
+    for (k = 0; k < NS; k = k + 1) begin
+      u_all[2*UW*k+:2*UW] = {u_im_c18[k], u_re_reg[k]};
+    end
   end
 
-  always @(posedge clk) begin
-    u_re_reg[0] <= u_re_next[0];
-    u_re_reg[1] <= u_re_next[1];
-    u_re_reg[2] <= u_re_next[2];
-    u_re_reg[3] <= u_re_next[3];
-  end
-
-  assign u_o = {
-    u_im_c18[3],
-    u_re_reg[3],
-    u_im_c18[2],
-    u_re_reg[2],
-    u_im_c18[1],
-    u_re_reg[1],
-    u_im_c18[0],
-    u_re_reg[0]
-  };
+  assign u_o = u_all;
 
 endmodule

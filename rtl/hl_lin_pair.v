@@ -1,16 +1,16 @@
-// Coupling of stream j into stream i < j: acc - rtil * x for MMSE, acc - P * s with P = sat(rnd(rtil * A, 16), 20) for SIC.
+// Coupling of stream j into stream i < j: acc - rtil * x for MMSE, acc - P * s with P = sat(rnd(rtil * A, 16), 27) for SIC.
 `include "hl_defs.vh"
 
 module hl_lin_pair #(
-    parameter ACC_W = 42,
-    parameter T_W   = 29,
+    parameter ACC_W = 50,
+    parameter T_W   = 36,
     parameter S_W   = 7,
     parameter LAST  = 0    // the result is t of stream i rather than a partial sum
 ) (
     input  wire               clk,
     input  wire [        3:0] ph_i,    // cycles c to c + 3 of a vector, c of the real part of x
     input  wire               sic_i,   // held at c and c + 1
-    input  wire [`HL_R_W-1:0] r_i,     // real part at c - 1, imaginary part at c
+    input  wire [`HL_RTIL_W-1:0] r_i,  // real part at c - 1, imaginary part at c
     input  wire [`HL_A_W-1:0] a_i,     // at c
     input  wire [`HL_X_W-1:0] x_i,     // real part at c, imaginary part at c + 1
     input  wire [2*ACC_W-1:0] base_i,  // at c + 1
@@ -18,23 +18,25 @@ module hl_lin_pair #(
     output wire [2*ACC_W-1:0] acc_o    // at c + 4 and c + 5
 );
 
-  localparam RW = `HL_R_W;
+  localparam RW = `HL_RTIL_W;
   localparam XW = `HL_X_W;
+  localparam PW = `HL_SICP_W;
   localparam MUL_W = RW + XW;
   localparam MMSE_FRAC = 16;
   localparam P_FRAC = 16;
   localparam P_W = MUL_W - P_FRAC;
-  localparam SM_W = RW + S_W;
+  localparam SM_W = PW + S_W;
   localparam signed [MUL_W-1:0] P_HALF = 1 <<< (P_FRAC - 1);
-  localparam signed [P_W-1:0] R_MAX = (1 <<< (RW - 1)) - 1;
-  localparam signed [P_W-1:0] R_MIN = -R_MAX;
+  localparam signed [P_W-1:0] P_MAX = (1 <<< (PW - 1)) - 1;
+  localparam signed [P_W-1:0] P_MIN = -P_MAX;
   localparam Q_W = ACC_W - MMSE_FRAC;
   localparam signed [Q_W-1:0] X_MAX = (1 <<< (XW - 1)) - 1;
   localparam signed [Q_W-1:0] X_MIN = -X_MAX;
 
   // PRODUCTS
   // Product a is rtil_re * x_re then rtil_im * x_im, product b is
-  // rtil_im * x_re then rtil_re * x_im; for SIC both take A at cycle c.
+  // rtil_im * x_re then rtil_re * x_im; for SIC both take A at cycle c, and
+  // the rounding half of P is added in the multiplier.
   reg [RW-1:0] r_c1_reg;
   reg [RW-1:0] r_c1_next;
   reg [RW-1:0] r_c2_reg;
@@ -52,6 +54,7 @@ module hl_lin_pair #(
 
   wire signed [   XW-1:0] mul_x = sic_i ? {{(XW - `HL_A_W) {1'b0}}, a_i} : x_i;
   wire signed [   RW-1:0] mul_rb = ph_i[1] ? r_c2_reg : r_i;
+  wire signed [MUL_W-1:0] mul_half = sic_i ? P_HALF : {MUL_W{1'b0}};
 
   reg signed  [MUL_W-1:0] prod_a_reg;
   reg signed  [MUL_W-1:0] prod_a_next;
@@ -65,8 +68,8 @@ module hl_lin_pair #(
   reg                     sic_c3_next;
 
   always @(*) begin
-    prod_a_next = $signed(r_c1_reg) * mul_x;
-    prod_b_next = mul_rb * mul_x;
+    prod_a_next = $signed(r_c1_reg) * mul_x + mul_half;
+    prod_b_next = mul_rb * mul_x + mul_half;
     sic_c1_next = sic_i;
     sic_c2_next = sic_c1_reg;
     sic_c3_next = sic_c2_reg;
@@ -81,38 +84,32 @@ module hl_lin_pair #(
   end
 
   // SCALED COUPLING FOR SIC
-  reg signed [MUL_W-1:0] p_round_re;
-  reg signed [MUL_W-1:0] p_round_im;
-  reg signed [RW-1:0] p_re_reg;
-  reg signed [RW-1:0] p_re_next;
-  reg signed [RW-1:0] p_im_reg;
-  reg signed [RW-1:0] p_im_next;
+  reg signed [PW-1:0] p_re_reg;
+  reg signed [PW-1:0] p_re_next;
+  reg signed [PW-1:0] p_im_reg;
+  reg signed [PW-1:0] p_im_next;
 
-  function [RW-1:0] sat_p;
+  function [PW-1:0] sat_p;
     input signed [P_W-1:0] value;
     begin
-      if (value > R_MAX) begin
-        sat_p = R_MAX[RW-1:0];
-      end else if (value < R_MIN) begin
-        sat_p = R_MIN[RW-1:0];
+      if (value > P_MAX) begin
+        sat_p = P_MAX[PW-1:0];
+      end else if (value < P_MIN) begin
+        sat_p = P_MIN[PW-1:0];
       end else begin
-        sat_p = value[RW-1:0];
+        sat_p = value[PW-1:0];
       end
     end
   endfunction
 
   always @(*) begin
-    p_round_re = prod_a_reg + P_HALF;
-    p_round_im = prod_b_reg + P_HALF;
-    p_re_next  = p_re_reg;
-    p_im_next  = p_im_reg;
+    p_re_next = p_re_reg;
+    p_im_next = p_im_reg;
     if (ph_i[1]) begin
-      p_re_next = sat_p(p_round_re[MUL_W-1:P_FRAC]);
-      p_im_next = sat_p(p_round_im[MUL_W-1:P_FRAC]);
+      p_re_next = sat_p(prod_a_reg[MUL_W-1:P_FRAC]);
+      p_im_next = sat_p(prod_b_reg[MUL_W-1:P_FRAC]);
     end
   end
-
-  wire unused_p_fraction = ^{p_round_re[P_FRAC-1:0], p_round_im[P_FRAC-1:0]};
 
   always @(posedge clk) begin
     p_re_reg <= p_re_next;

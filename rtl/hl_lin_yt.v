@@ -1,13 +1,15 @@
-// Scaling of rotated samples by the inverse diagonal, yt = sat(rnd(yr * rinv, 16), 20), one part per cycle.
+// Scaling of rotated samples by the inverse diagonal, yt = rnd(yr * rinv, 16) in Q17.16, one part per cycle.
 `include "hl_defs.vh"
 
-module hl_lin_yt (
+module hl_lin_yt #(
+    parameter YT_W = `HL_Y_W + `HL_RINV_W - 15
+) (
     input  wire                  clk,
     input  wire [   `HL_Y_W-1:0] y_i,
     input  wire [`HL_RINV_W-1:0] rinv_i,
     input  wire                  used_i,
-    output wire [   `HL_Y_W-1:0] yt_o,
-    output wire                  sat_o
+    output wire [      YT_W-1:0] yt_o,
+    output wire [   `HL_X_W-1:0] x_o     // yt saturated to 20 bits
 );
 
   localparam YW = `HL_Y_W;
@@ -16,10 +18,11 @@ module hl_lin_yt (
   localparam PP_W = YW + HI_W + 1;
   localparam PROD_W = YW + `HL_RINV_W + 1;
   localparam FRAC = 16;
-  localparam SUM_W = PROD_W - FRAC;
+  localparam SUM_W = YT_W;
   localparam signed [PROD_W-1:0] HALF = 1 <<< (FRAC - 1);
-  localparam signed [SUM_W-1:0] Y_MAX = (1 <<< (YW - 1)) - 1;
-  localparam signed [SUM_W-1:0] Y_MIN = -Y_MAX;
+  localparam XW = `HL_X_W;
+  localparam signed [SUM_W-1:0] X_MAX = (1 <<< (XW - 1)) - 1;
+  localparam signed [SUM_W-1:0] X_MIN = -X_MAX;
 
   // PARTIAL PRODUCTS
   reg signed [PP_W-1:0] pp_lo_reg;
@@ -51,7 +54,7 @@ module hl_lin_yt (
   always @(*) begin
     prod = ({{(PROD_W - PP_W) {pp_hi_reg[PP_W-1]}}, pp_hi_reg} <<< LO_W)
         + {{(PROD_W - PP_W) {pp_lo_reg[PP_W-1]}}, pp_lo_reg} + HALF;
-    sum_next = prod[PROD_W-1:FRAC];
+    sum_next = prod[FRAC+:SUM_W];
     used_sum_next = used_pp_reg;
   end
 
@@ -62,34 +65,33 @@ module hl_lin_yt (
     used_sum_reg <= used_sum_next;
   end
 
-  // SATURATION
+  // WIDE VALUE AND SATURATED COPY
   // An unused stream leaves zero, so that it adds nothing to the substitution.
-  reg [YW-1:0] yt_reg;
-  reg [YW-1:0] yt_next;
-  reg          sat_reg;
-  reg          sat_next;
+  reg [SUM_W-1:0] yt_reg;
+  reg [SUM_W-1:0] yt_next;
+  reg [   XW-1:0] x_reg;
+  reg [   XW-1:0] x_next;
 
   always @(*) begin
-    sat_next = 1'b0;
+    yt_next = sum_reg;
     if (!used_sum_reg) begin
-      yt_next = {YW{1'b0}};
-    end else if (sum_reg > Y_MAX) begin
-      yt_next  = Y_MAX[YW-1:0];
-      sat_next = 1'b1;
-    end else if (sum_reg < Y_MIN) begin
-      yt_next  = Y_MIN[YW-1:0];
-      sat_next = 1'b1;
+      yt_next = {SUM_W{1'b0}};
+      x_next  = {XW{1'b0}};
+    end else if (sum_reg > X_MAX) begin
+      x_next = X_MAX[XW-1:0];
+    end else if (sum_reg < X_MIN) begin
+      x_next = X_MIN[XW-1:0];
     end else begin
-      yt_next = sum_reg[YW-1:0];
+      x_next = sum_reg[XW-1:0];
     end
   end
 
   always @(posedge clk) begin
-    yt_reg  <= yt_next;
-    sat_reg <= sat_next;
+    yt_reg <= yt_next;
+    x_reg  <= x_next;
   end
 
-  assign yt_o  = yt_reg;
-  assign sat_o = sat_reg;
+  assign yt_o = yt_reg;
+  assign x_o  = x_reg;
 
 endmodule

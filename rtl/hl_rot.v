@@ -2,7 +2,9 @@
 `include "hl_defs.vh"
 
 module hl_rot #(
-    parameter BANK_TONES = 2048
+    parameter BANK_TONES = 2048,
+    parameter MAX_STREAMS = 4,
+    parameter MAX_RX = 4
 ) (
     input wire clk,
     input wire rst_n,
@@ -57,25 +59,59 @@ module hl_rot #(
   localparam SW = `HL_SAMPLE_W;
   localparam YW = `HL_Y_W;
   localparam QE_W = 2 * `HL_QH_W;  // complex qh entry
-  localparam YE_W = 2 * YW;  // complex normalized sample
-  localparam LANES = `HL_LANES;
-  localparam HALF_Q_W = 2 * LANES * QE_W;  // qh rows of two streams
-  localparam HALF_Y_W = 2 * YE_W;  // yr of two streams
-  localparam PAIRS = 8;
-  localparam SUMS = 4;
+  localparam MS = MAX_STREAMS;
+  localparam MR = MAX_RX;
+  localparam SLOTS = (MS + 1) / 2;  // streams per cycle
+  localparam UNITS = SLOTS * MR;
   localparam DEPTH = 8;  // handshake to vec_valid_o
-  localparam PROD_W = 39;
-  localparam PAIR_W = PROD_W + 1;
-  localparam SUM_W = PROD_W + 2;
-  localparam SHIFT_W = 32;
+  localparam M_W = SW;  // scaled sample before the common shift
+  localparam LANE_W = 3 * M_W + 2 + 4;  // m_re, m_im - m_re, m_re + m_im, two correction signs
+  localparam K_W = 35;
+  localparam S_W = 37;
+  localparam C_W = 22;
   localparam ROUND_SHIFT = 16;
-  localparam V_W = SUM_W - ROUND_SHIFT;
+  localparam SH_W = S_W + 16;
+  localparam V_W = SH_W - ROUND_SHIFT;
+  localparam SHIFT_W = 32;
   localparam signed [SHIFT_W-1:0] YN_MAX = (1 << (YW - 1)) - 1;
   localparam signed [V_W-1:0] YR_MAX = (1 << (YW - 1)) - 1;
-  localparam signed [SUM_W-1:0] ROUND = 1 << (ROUND_SHIFT - 1);
+  localparam signed [SH_W-1:0] ROUND = 1 << (ROUND_SHIFT - 1);
   localparam [SW-1:0] S_MIN = {1'b1, {(SW - 1) {1'b0}}};
   localparam [SW-1:0] S_POS_FULL = {1'b0, {(SW - 1) {1'b1}}};
   localparam [SW-1:0] S_NEG_FULL = {1'b1, {(SW - 2) {1'b0}}, 1'b1};
+
+  // Record fields of streams at or above MAX_STREAMS are not carried.
+  function [`HL_RGRP_W-1:0] rgrp_mask;
+    input integer streams;
+    integer i;
+    integer j;
+    integer p;
+    begin
+      rgrp_mask = {`HL_RGRP_W{1'b1}};
+      p = 0;
+      for (i = 0; i < 4; i = i + 1) begin
+        if (i >= streams) begin
+          rgrp_mask[`HL_RGRP_RDIAG_LSB+i*`HL_R_W+:`HL_R_W] = {`HL_R_W{1'b0}};
+          rgrp_mask[`HL_RGRP_RINV_LSB+i*`HL_RINV_W+:`HL_RINV_W] = {`HL_RINV_W{1'b0}};
+          rgrp_mask[`HL_RGRP_SINRM_LSB+i*`HL_SINR_W+:`HL_SINR_W] = {`HL_SINR_W{1'b0}};
+          rgrp_mask[`HL_RGRP_UNBM_LSB+i*`HL_UNB_W+:`HL_UNB_W] = {`HL_UNB_W{1'b0}};
+          rgrp_mask[`HL_RGRP_SINRS_LSB+i*`HL_SINR_W+:`HL_SINR_W] = {`HL_SINR_W{1'b0}};
+          rgrp_mask[`HL_RGRP_UNBS_LSB+i*`HL_UNB_W+:`HL_UNB_W] = {`HL_UNB_W{1'b0}};
+          rgrp_mask[`HL_RGRP_PERM_LSB+i*2+:2] = 2'd0;
+          rgrp_mask[`HL_RGRP_RANK_LSB+i] = 1'b0;
+        end
+        for (j = i + 1; j < 4; j = j + 1) begin
+          if (j >= streams) begin
+            rgrp_mask[`HL_RGRP_RTIL_LSB+p*2*`HL_RTIL_W+:2*`HL_RTIL_W] = {2 * `HL_RTIL_W{1'b0}};
+            rgrp_mask[`HL_RGRP_ROFF_LSB+p*2*`HL_ROFF_W+:2*`HL_ROFF_W] = {2 * `HL_ROFF_W{1'b0}};
+          end
+          p = p + 1;
+        end
+      end
+    end
+  endfunction
+
+  localparam [`HL_RGRP_W-1:0] RGRP_MASK = rgrp_mask(MS);
 
   // ADMISSION
   wire [CTX_W-1:0] adm_ctx;
@@ -138,28 +174,38 @@ module hl_rot #(
   // CONTEXT PIPE
   reg [CTX_W-1:0] ctx_reg[1:DEPTH-1];
   reg [CTX_W-1:0] ctx_next[1:DEPTH-1];
-  reg [`HL_AXIS_DATA_W-1:0] y_reg;
-  reg [`HL_AXIS_DATA_W-1:0] y_next;
+  reg [32*MR-1:0] y_reg;
+  reg [32*MR-1:0] y_next;
   reg sat_in_reg;
   reg sat_in_next;
   wire [`HL_EXP_W-1:0] q_exp = q_data_i[`HL_QGRP_EXP_LSB+:`HL_EXP_W];
   wire [GEO_W-1:0] nrx_m1 = ctx_reg[1][`HL_CTX_NRX_LSB+:GEO_W];
   wire err_1 = ctx_reg[1][`HL_CTX_ERR_BIT] | (ctx_reg[1][`HL_CTX_TAGGED_BIT] & ~q_written_i);
-  reg [LANES*YE_W-1:0] yn;
-  reg sat_norm;
-  reg sat_input;
-  reg [SW-1:0] sample;
-  reg [SHIFT_W-1:0] wide;
   integer r;
   integer part;
   integer stage;
 
   // INPUT CLAMP AND NORMALIZATION
+  // yn = sat(y << (exp + 1), 20) is kept as m << (exp + 1) - c, with m = y or,
+  // where yn saturates, m = +-2^(18 - exp) and c = +-1. The shift is common to
+  // every lane, so it is applied once to the lane sum.
+  reg [MR*LANE_W-1:0] lane;
+  reg [M_W-1:0] m_part[0:1];
+  reg [1:0] c_part[0:1];
+  reg sat_norm;
+  reg sat_input;
+  reg [SW-1:0] sample;
+  reg [SHIFT_W-1:0] wide;
+  reg over;
+  reg under;
+  wire [18:0] sat_m = 19'h40000 >> q_exp;  // used only for exp of 4 and above
+  wire unused_sat_m = ^sat_m[18:M_W];
+
   always @(*) begin
     sat_norm = 1'b0;
     sat_input = 1'b0;
-    yn = {LANES * YE_W{1'b0}};
-    for (r = 0; r < LANES; r = r + 1) begin
+    lane = {MR * LANE_W{1'b0}};
+    for (r = 0; r < MR; r = r + 1) begin
       for (part = 0; part < 2; part = part + 1) begin
         sample = y_reg[2*SW*r+SW*part+:SW];
         if (sample == S_MIN) begin
@@ -172,21 +218,30 @@ module hl_rot #(
           sat_input = 1'b1;
         end
         wide = {{(SHIFT_W - SW - 1) {sample[SW-1]}}, sample, 1'b0} << q_exp;
-        if ($signed(wide) > YN_MAX) begin
-          yn[YE_W*r+YW*part+:YW] = YN_MAX[YW-1:0];
-          sat_norm = 1'b1;
-        end else if ($signed(wide) < -YN_MAX) begin
-          yn[YE_W*r+YW*part+:YW] = -YN_MAX[YW-1:0];
-          sat_norm = 1'b1;
+        over = $signed(wide) > YN_MAX;
+        under = $signed(wide) < -YN_MAX;
+        sat_norm = sat_norm | over | under;
+        if (over) begin
+          m_part[part] = sat_m[M_W-1:0];
+        end else if (under) begin
+          m_part[part] = -sat_m[M_W-1:0];
         end else begin
-          yn[YE_W*r+YW*part+:YW] = wide[YW-1:0];
+          m_part[part] = sample;
         end
+        c_part[part] = {under, over | under};
       end
+      lane[LANE_W*r+:LANE_W] = {
+        c_part[1],
+        c_part[0],
+        {m_part[0][M_W-1], m_part[0]} + {m_part[1][M_W-1], m_part[1]},
+        {m_part[1][M_W-1], m_part[1]} - {m_part[0][M_W-1], m_part[0]},
+        m_part[0]
+      };
     end
   end
 
   always @(*) begin
-    y_next = s_rx_tdata;
+    y_next = s_rx_tdata[32*MR-1:0];
     ctx_next[1] = adm_ctx;
     ctx_next[2] = ctx_reg[1];
     ctx_next[2][`HL_CTX_ERR_BIT] = err_1;
@@ -211,119 +266,199 @@ module hl_rot #(
     end
   endgenerate
 
+  wire unused_tdata = ^s_rx_tdata;
+
   assign ev_err_vec_o = valid_reg[2] & ctx_reg[2][`HL_CTX_ERR_BIT];
   assign ev_sat_in_o  = valid_reg[2] & sat_in_reg;
 
   // MULTIPLIER OPERANDS
-  // Rows of streams 0 and 1 go through the multipliers first and rows of
-  // streams 2 and 3 one cycle later, so yn and the second half are held.
-  reg [LANES*YE_W-1:0] yn_reg;
-  reg [LANES*YE_W-1:0] yn_next;
-  reg [  HALF_Q_W-1:0] mul_q_reg;
-  reg [  HALF_Q_W-1:0] mul_q_next;
-  reg [  HALF_Q_W-1:0] hold_q_reg;
-  reg [  HALF_Q_W-1:0] hold_q_next;
+  // The first SLOTS streams go through the multipliers first and the others
+  // one cycle later, so the lanes and the second rows are held.
+  reg [ MR*LANE_W-1:0] lane_reg;
+  reg [ MR*LANE_W-1:0] lane_next;
+  reg [UNITS*QE_W-1:0] mul_q_reg;
+  reg [UNITS*QE_W-1:0] mul_q_next;
+  reg [UNITS*QE_W-1:0] hold_q_reg;
+  reg [UNITS*QE_W-1:0] hold_q_next;
+  reg [`HL_EXP_W-1:0] exp_m_reg;
+  reg [`HL_EXP_W-1:0] exp_m_next;
+  integer j;
 
   always @(*) begin
     if (valid_reg[1]) begin
-      yn_next = yn;
-      mul_q_next = q_data_i[`HL_QGRP_QH_LSB+:HALF_Q_W];
-      hold_q_next = q_data_i[`HL_QGRP_QH_LSB+HALF_Q_W+:HALF_Q_W];
+      lane_next = lane;
+      exp_m_next = q_exp;
+      hold_q_next = {UNITS * QE_W{1'b0}};
+      for (j = 0; j < SLOTS; j = j + 1) begin
+        for (r = 0; r < MR; r = r + 1) begin
+          mul_q_next[QE_W*(j*MR+r)+:QE_W] = q_data_i[`HL_QGRP_QH_LSB+QE_W*(4*j+r)+:QE_W];
+          if (SLOTS + j < MS) begin
+            hold_q_next[QE_W*(j*MR+r)+:QE_W] =
+                q_data_i[`HL_QGRP_QH_LSB+QE_W*(4*(SLOTS+j)+r)+:QE_W];
+          end
+        end
+      end
     end else begin
-      yn_next = yn_reg;
+      lane_next = lane_reg;
+      exp_m_next = exp_m_reg;
       mul_q_next = hold_q_reg;
       hold_q_next = hold_q_reg;
     end
   end
 
   always @(posedge clk) begin
-    yn_reg <= yn_next;
+    lane_reg <= lane_next;
+    exp_m_reg <= exp_m_next;
     mul_q_reg <= mul_q_next;
     hold_q_reg <= hold_q_next;
   end
 
   // COMPLEX PRODUCTS
-  wire [2*LANES*2*PROD_W-1:0] prod;
+  wire [UNITS*3*K_W-1:0] prod;
 
   generate
-    for (g = 0; g < 2 * LANES; g = g + 1) begin : g_mul
+    for (g = 0; g < UNITS; g = g + 1) begin : g_mul
       hl_rot_cmul #(
-          .OUT_W(PROD_W)
+          .M_W(M_W),
+          .K_W(K_W)
       ) u_cmul (
-          .clk(clk),
-          .q_i(mul_q_reg[QE_W*g+:QE_W]),
-          .y_i(yn_reg[YE_W*(g%LANES)+:YE_W]),
-          .p_o(prod[2*PROD_W*g+:2*PROD_W])
+          .clk    (clk),
+          .q_i    (mul_q_reg[QE_W*g+:QE_W]),
+          .m_re_i (lane_reg[LANE_W*(g%MR)+:M_W]),
+          .m_dif_i(lane_reg[LANE_W*(g%MR)+M_W+:M_W+1]),
+          .m_sum_i(lane_reg[LANE_W*(g%MR)+2*M_W+1+:M_W+1]),
+          .k_o    (prod[3*K_W*g+:3*K_W])
       );
     end
   endgenerate
 
-  // LANE SUMS
-  // Pair index s*4 + h*2 + c: stream s of the half, lane pair h, real or imaginary part c.
-  reg [PAIR_W-1:0] pair_reg[0:PAIRS-1];
-  reg [PAIR_W-1:0] pair_next[0:PAIRS-1];
-  reg [SUM_W-1:0] sum_reg[0:SUMS-1];
-  reg [SUM_W-1:0] sum_next[0:SUMS-1];
-  integer s;
-  integer h;
-  integer c;
+  // SATURATION CORRECTION
+  // corr = sum over the lanes of q * c, with c in {-1, 0, 1} per part.
+  reg signed [C_W-1:0] corr_re;
+  reg signed [C_W-1:0] corr_im;
+  reg signed [C_W-1:0] q_re;
+  reg signed [C_W-1:0] q_im;
+  reg [1:0] c_re;
+  reg [1:0] c_im;
+  reg [SLOTS*2*C_W-1:0] corr_k_reg;
+  reg [SLOTS*2*C_W-1:0] corr_k_next;
+  reg [`HL_EXP_W-1:0] exp_k_reg;
+  reg [`HL_EXP_W-1:0] exp_k_next;
 
   always @(*) begin
-    for (s = 0; s < 2; s = s + 1) begin
-      for (h = 0; h < 2; h = h + 1) begin
-        for (c = 0; c < 2; c = c + 1) begin
-          pair_next[s*4+h*2+c] =
-              {{(PAIR_W - PROD_W) {prod[2*PROD_W*(4*s+2*h)+PROD_W*c+PROD_W-1]}},
-               prod[2*PROD_W*(4*s+2*h)+PROD_W*c+:PROD_W]} +
-              {{(PAIR_W - PROD_W) {prod[2*PROD_W*(4*s+2*h+1)+PROD_W*c+PROD_W-1]}},
-               prod[2*PROD_W*(4*s+2*h+1)+PROD_W*c+:PROD_W]};
+    for (j = 0; j < SLOTS; j = j + 1) begin
+      corr_re = {C_W{1'b0}};
+      corr_im = {C_W{1'b0}};
+      for (r = 0; r < MR; r = r + 1) begin
+        q_re = {{(C_W - `HL_QH_W) {mul_q_reg[QE_W*(j*MR+r)+`HL_QH_W-1]}},
+                mul_q_reg[QE_W*(j*MR+r)+:`HL_QH_W]};
+        q_im = {{(C_W - `HL_QH_W) {mul_q_reg[QE_W*(j*MR+r)+QE_W-1]}},
+                mul_q_reg[QE_W*(j*MR+r)+`HL_QH_W+:`HL_QH_W]};
+        c_re = lane_reg[LANE_W*r+3*M_W+2+:2];
+        c_im = lane_reg[LANE_W*r+3*M_W+4+:2];
+        if (c_re[0]) begin
+          corr_re = c_re[1] ? corr_re - q_re : corr_re + q_re;
+          corr_im = c_re[1] ? corr_im - q_im : corr_im + q_im;
+        end
+        if (c_im[0]) begin
+          corr_re = c_im[1] ? corr_re + q_im : corr_re - q_im;
+          corr_im = c_im[1] ? corr_im - q_re : corr_im + q_re;
         end
       end
+      corr_k_next[2*C_W*j+:2*C_W] = {corr_im, corr_re};
     end
-    for (s = 0; s < 2; s = s + 1) begin
-      for (c = 0; c < 2; c = c + 1) begin
-        sum_next[s*2+c] =
-            {{(SUM_W - PAIR_W) {pair_reg[s*4+c][PAIR_W-1]}}, pair_reg[s*4+c]} +
-            {{(SUM_W - PAIR_W) {pair_reg[s*4+2+c][PAIR_W-1]}}, pair_reg[s*4+2+c]} +
-            ROUND;
+    exp_k_next = exp_m_reg;
+  end
+
+  always @(posedge clk) begin
+    corr_k_reg <= corr_k_next;
+    exp_k_reg  <= exp_k_next;
+  end
+
+  // LANE SUMS
+  reg signed [S_W-1:0] sum_re;
+  reg signed [S_W-1:0] sum_im;
+  reg signed [S_W-1:0] k1;
+  reg signed [S_W-1:0] k2;
+  reg signed [S_W-1:0] k3;
+  reg [SLOTS*2*S_W-1:0] sum_reg;
+  reg [SLOTS*2*S_W-1:0] sum_next;
+  reg [SLOTS*2*C_W-1:0] corr_s_reg;
+  reg [SLOTS*2*C_W-1:0] corr_s_next;
+  reg [`HL_EXP_W-1:0] exp_s_reg;
+  reg [`HL_EXP_W-1:0] exp_s_next;
+
+  always @(*) begin
+    for (j = 0; j < SLOTS; j = j + 1) begin
+      sum_re = {S_W{1'b0}};
+      sum_im = {S_W{1'b0}};
+      for (r = 0; r < MR; r = r + 1) begin
+        k1 = {{(S_W - K_W) {prod[3*K_W*(j*MR+r)+K_W-1]}}, prod[3*K_W*(j*MR+r)+:K_W]};
+        k2 = {{(S_W - K_W) {prod[3*K_W*(j*MR+r)+2*K_W-1]}}, prod[3*K_W*(j*MR+r)+K_W+:K_W]};
+        k3 = {{(S_W - K_W) {prod[3*K_W*(j*MR+r)+3*K_W-1]}}, prod[3*K_W*(j*MR+r)+2*K_W+:K_W]};
+        sum_re = sum_re + k1 - k3;
+        sum_im = sum_im + k1 + k2;
+      end
+      sum_next[2*S_W*j+:2*S_W] = {sum_im, sum_re};
+    end
+    corr_s_next = corr_k_reg;
+    exp_s_next  = exp_k_reg;
+  end
+
+  always @(posedge clk) begin
+    sum_reg    <= sum_next;
+    corr_s_reg <= corr_s_next;
+    exp_s_reg  <= exp_s_next;
+  end
+
+  // SHIFT AND ROUND
+  reg signed [SH_W-1:0] shifted;
+  reg [SLOTS*2*V_W-1:0] v_reg;
+  reg [SLOTS*2*V_W-1:0] v_next;
+  integer k;
+
+  always @(*) begin
+    for (k = 0; k < 2 * SLOTS; k = k + 1) begin
+      shifted = {{(SH_W - S_W) {sum_reg[S_W*k+S_W-1]}}, sum_reg[S_W*k+:S_W]} << exp_s_reg;
+      shifted = (shifted <<< 1) - {{(SH_W - C_W) {corr_s_reg[C_W*k+C_W-1]}}, corr_s_reg[C_W*k+:C_W]}
+          + ROUND;
+      v_next[V_W*k+:V_W] = shifted[SH_W-1:ROUND_SHIFT];
+    end
+  end
+
+  wire unused_fraction = ^shifted[ROUND_SHIFT-1:0];
+
+  always @(posedge clk) begin
+    v_reg <= v_next;
+  end
+
+  // SATURATE
+  reg [SLOTS*2*YW-1:0] yr_reg;
+  reg [SLOTS*2*YW-1:0] yr_next;
+  reg [SLOTS-1:0] yr_sat_reg;  // per stream of the half
+  reg [SLOTS-1:0] yr_sat_next;
+  reg signed [V_W-1:0] value;
+
+  always @(*) begin
+    yr_sat_next = {SLOTS{1'b0}};
+    yr_next = {SLOTS * 2 * YW{1'b0}};
+    for (k = 0; k < 2 * SLOTS; k = k + 1) begin
+      value = v_reg[V_W*k+:V_W];
+      if (value > YR_MAX) begin
+        yr_next[YW*k+:YW] = YR_MAX[YW-1:0];
+        yr_sat_next[k>>1] = 1'b1;
+      end else if (value < -YR_MAX) begin
+        yr_next[YW*k+:YW] = -YR_MAX[YW-1:0];
+        yr_sat_next[k>>1] = 1'b1;
+      end else begin
+        yr_next[YW*k+:YW] = value[YW-1:0];
       end
     end
   end
 
-  generate
-    for (g = 0; g < PAIRS; g = g + 1) begin : g_pair
-      always @(posedge clk) begin
-        pair_reg[g] <= pair_next[g];
-      end
-    end
-    for (g = 0; g < SUMS; g = g + 1) begin : g_sum
-      always @(posedge clk) begin
-        sum_reg[g] <= sum_next[g];
-      end
-    end
-  endgenerate
-
-  // ROUND AND SATURATE
-  reg [HALF_Y_W-1:0] half_yr;
-  reg [1:0] half_sat;  // per stream of the half
-  reg signed [V_W-1:0] value;
-  integer k;
-
-  always @(*) begin
-    half_sat = 2'b00;
-    half_yr  = {HALF_Y_W{1'b0}};
-    for (k = 0; k < SUMS; k = k + 1) begin
-      value = sum_reg[k][SUM_W-1:ROUND_SHIFT];
-      if (value > YR_MAX) begin
-        half_yr[YW*k+:YW] = YR_MAX[YW-1:0];
-        half_sat[k>>1] = 1'b1;
-      end else if (value < -YR_MAX) begin
-        half_yr[YW*k+:YW] = -YR_MAX[YW-1:0];
-        half_sat[k>>1] = 1'b1;
-      end else begin
-        half_yr[YW*k+:YW] = value[YW-1:0];
-      end
-    end
+  always @(posedge clk) begin
+    yr_reg <= yr_next;
+    yr_sat_reg <= yr_sat_next;
   end
 
   // R GROUP READ
@@ -333,32 +468,43 @@ module hl_rot #(
   assign r_tone_o = ctx_reg[DEPTH-2][`HL_CTX_TONE_LSB+:`HL_TONE_W];
 
   // VECTOR OUTPUT
-  reg [HALF_Y_W-1:0] first_yr_reg;  // streams 0 and 1, one cycle ahead
-  reg [HALF_Y_W-1:0] first_yr_next;
-  reg [1:0] first_sat_reg;
-  reg [1:0] first_sat_next;
+  reg [SLOTS*2*YW-1:0] first_yr_reg;  // first streams, one cycle ahead
+  reg [SLOTS*2*YW-1:0] first_yr_next;
+  reg [SLOTS-1:0] first_sat_reg;
+  reg [SLOTS-1:0] first_sat_next;
   reg [3:0] present;
+  reg [3:0] stream_sat;
   reg [CTX_W-1:0] out_ctx_reg;
   reg [CTX_W-1:0] out_ctx_next;
   reg [`HL_YR_W-1:0] out_yr_reg;
   reg [`HL_YR_W-1:0] out_yr_next;
+  reg [`HL_YR_W-1:0] yr_all;
   reg [`HL_RGRP_W-1:0] out_rgrp_reg;
   reg [`HL_RGRP_W-1:0] out_rgrp_next;
   wire err_last = ctx_reg[DEPTH-1][`HL_CTX_ERR_BIT];
 
   always @(*) begin
-    first_yr_next = half_yr;
-    first_sat_next = half_sat;
+    first_yr_next = yr_reg;
+    first_sat_next = yr_sat_reg;
+    yr_all = {`HL_YR_W{1'b0}};
+    stream_sat = 4'd0;
+    for (j = 0; j < SLOTS; j = j + 1) begin
+      yr_all[2*YW*j+:2*YW] = first_yr_reg[2*YW*j+:2*YW];
+      stream_sat[j] = first_sat_reg[j];
+      if (SLOTS + j < MS) begin
+        yr_all[2*YW*(SLOTS+j)+:2*YW] = yr_reg[2*YW*j+:2*YW];
+        stream_sat[SLOTS+j] = yr_sat_reg[j];
+      end
+    end
     out_ctx_next = ctx_reg[DEPTH-1];
     present[0] = 1'b1;
     present[1] = ctx_reg[DEPTH-1][`HL_CTX_NSS_LSB+:GEO_W] >= 2'd1;
     present[2] = ctx_reg[DEPTH-1][`HL_CTX_NSS_LSB+:GEO_W] >= 2'd2;
     present[3] = ctx_reg[DEPTH-1][`HL_CTX_NSS_LSB+:GEO_W] == 2'd3;
     out_ctx_next[`HL_CTX_SATR_BIT] = ~err_last &
-        (ctx_reg[DEPTH-1][`HL_CTX_SATR_BIT] | |(first_sat_reg & present[1:0]) |
-         |(half_sat & present[3:2]));
-    out_yr_next = err_last ? {`HL_YR_W{1'b0}} : {half_yr, first_yr_reg};
-    out_rgrp_next = read_done_reg ? r_data_i : {`HL_RGRP_W{1'b0}};
+        (ctx_reg[DEPTH-1][`HL_CTX_SATR_BIT] | |(stream_sat & present));
+    out_yr_next = err_last ? {`HL_YR_W{1'b0}} : yr_all;
+    out_rgrp_next = read_done_reg ? (r_data_i & RGRP_MASK) : {`HL_RGRP_W{1'b0}};
   end
 
   always @(posedge clk) begin

@@ -1,64 +1,44 @@
-// Two-stage complex multiplier of one qh entry by one normalized sample.
+// Three-product complex multiplier of one qh entry by one scaled sample, products registered.
 `include "hl_defs.vh"
 
 module hl_rot_cmul #(
-    parameter OUT_W = 39
+    parameter M_W = 16,  // scaled sample part
+    parameter K_W = 35   // one product
 ) (
     input  wire                  clk,
     input  wire [2*`HL_QH_W-1:0] q_i,
-    input  wire [ 2*`HL_Y_W-1:0] y_i,
-    output wire [   2*OUT_W-1:0] p_o
+    input  wire [       M_W-1:0] m_re_i,
+    input  wire [         M_W:0] m_dif_i,  // m_im - m_re
+    input  wire [         M_W:0] m_sum_i,  // m_re + m_im
+    output wire [     3*K_W-1:0] k_o       // {k3, k2, k1}
 );
 
   localparam QW = `HL_QH_W;
-  localparam YW = `HL_Y_W;
-  localparam MUL_W = QW + YW;
 
-  wire signed [QW-1:0] q_re = q_i[QW-1:0];
-  wire signed [QW-1:0] q_im = q_i[2*QW-1:QW];
-  wire signed [YW-1:0] y_re = y_i[YW-1:0];
-  wire signed [YW-1:0] y_im = y_i[2*YW-1:YW];
+  // With q = a + jb and m = c + jd: re = k1 - k3, im = k1 + k2.
+  wire signed [  QW-1:0] q_re = q_i[QW-1:0];
+  wire signed [  QW-1:0] q_im = q_i[2*QW-1:QW];
+  wire signed [    QW:0] q_sum = {q_re[QW-1], q_re} + {q_im[QW-1], q_im};
 
-  // PARTIAL PRODUCTS
-  reg signed [MUL_W-1:0] re_re_reg;
-  reg signed [MUL_W-1:0] re_re_next;
-  reg signed [MUL_W-1:0] im_im_reg;
-  reg signed [MUL_W-1:0] im_im_next;
-  reg signed [MUL_W-1:0] re_im_reg;
-  reg signed [MUL_W-1:0] re_im_next;
-  reg signed [MUL_W-1:0] im_re_reg;
-  reg signed [MUL_W-1:0] im_re_next;
+  reg signed  [ K_W-1:0] k1_reg;
+  reg signed  [ K_W-1:0] k1_next;
+  reg signed  [ K_W-1:0] k2_reg;
+  reg signed  [ K_W-1:0] k2_next;
+  reg signed  [ K_W-1:0] k3_reg;
+  reg signed  [ K_W-1:0] k3_next;
 
   always @(*) begin
-    re_re_next = q_re * y_re;
-    im_im_next = q_im * y_im;
-    re_im_next = q_re * y_im;
-    im_re_next = q_im * y_re;
+    k1_next = $signed(m_re_i) * q_sum;
+    k2_next = q_re * $signed(m_dif_i);
+    k3_next = q_im * $signed(m_sum_i);
   end
 
   always @(posedge clk) begin
-    re_re_reg <= re_re_next;
-    im_im_reg <= im_im_next;
-    re_im_reg <= re_im_next;
-    im_re_reg <= im_re_next;
+    k1_reg <= k1_next;
+    k2_reg <= k2_next;
+    k3_reg <= k3_next;
   end
 
-  // COMPLEX SUMS
-  reg signed [OUT_W-1:0] p_re_reg;
-  reg signed [OUT_W-1:0] p_re_next;
-  reg signed [OUT_W-1:0] p_im_reg;
-  reg signed [OUT_W-1:0] p_im_next;
-
-  always @(*) begin
-    p_re_next = re_re_reg - im_im_reg;
-    p_im_next = re_im_reg + im_re_reg;
-  end
-
-  always @(posedge clk) begin
-    p_re_reg <= p_re_next;
-    p_im_reg <= p_im_next;
-  end
-
-  assign p_o = {p_im_reg, p_re_reg};
+  assign k_o = {k3_reg, k2_reg, k1_reg};
 
 endmodule

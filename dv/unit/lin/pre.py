@@ -4,6 +4,7 @@ import sys
 
 SEED = 7121
 COUNT = 12000
+YT_W = 33
 
 # CONTEXT AND RECORD LAYOUT
 CTX_W = 61
@@ -14,20 +15,23 @@ CTX_SATR = 60
 MW_MOD = 5
 MW_SCALE = 17
 MW_CLIP = 25
-RGRP_W = 1082
+RGRP_W = 1182
 RDIAG = 0
 RTIL = 80
-RINV = 320
-SINR_M = 416
-UNB_M = 512
-SINR_S = 608
-UNB_S = 704
-ISIG2 = 800
-SIGMA = 824
-PERM = 841
-RANK = 849
-CLAMP = 853
-ROFF = 854
+RINV = 404
+SINR_M = 516
+UNB_M = 612
+SINR_S = 708
+UNB_S = 804
+ISIG2 = 900
+SIGMA = 924
+PERM = 941
+RANK = 949
+CLAMP = 953
+ROFF = 954
+RTIL_W = 27
+RINV_W = 28
+SICP_W = 27
 PAIRS = [(0, 1), (0, 2), (0, 3), (1, 2), (1, 3), (2, 3)]
 
 # modulation: A (Q1.16), IA (Q7.10), A2 (Q1.24), PAM size
@@ -64,21 +68,19 @@ def cmul(a, b):
 
 
 # REFERENCE MODEL
-def detect(vec):
+def detect(vec, yt_limit=None):
+    """yt_limit = 20 gives the former rule yt = sat(rnd(yr * rinv, 16), 20)."""
     nss = vec["nss"]
     perm = vec["perm"]
     sic = vec["det"] == 1
     mods = [vec["mods"][perm[i]] for i in range(4)]
     yt = []
-    yt_sat = False
     for i in range(4):
         parts = []
         for part in vec["yr"][i]:
-            full = rnd(part * vec["rinv"][i], 16)
-            value = sat(full, 20)
-            if value != full and i < nss:
-                yt_sat = True
-            parts.append(value)
+            value = rnd(part * vec["rinv"][i], 16)
+            assert -(1 << (YT_W - 1)) < value < 1 << (YT_W - 1)
+            parts.append(sat(value, yt_limit) if yt_limit else value)
         yt.append(tuple(parts))
     unb = vec["unb_s"] if sic else vec["unb_m"]
     sinr = vec["sinr_s"] if sic else vec["sinr_m"]
@@ -93,7 +95,7 @@ def detect(vec):
             for j in range(i + 1, nss):
                 r = vec["rtil"][(i, j)]
                 a = TABLE[mods[j]][0]
-                p = (sat(rnd(r[0] * a, 16), 20), sat(rnd(r[1] * a, 16), 20))
+                p = (sat(rnd(r[0] * a, 16), SICP_W), sat(rnd(r[1] * a, 16), SICP_W))
                 term = cmul(p, s[j])
                 acc[0] += term[0]
                 acc[1] += term[1]
@@ -111,7 +113,7 @@ def detect(vec):
         if mods[i] == 0:
             dec[1] = 0
         s[i] = tuple(dec)
-    flag = (vec["satr"] or yt_sat) and not vec["err"]
+    flag = vec["satr"] and not vec["err"]
     return u, gl, flag, yt
 
 
@@ -132,9 +134,9 @@ def spread(rng, width, signed):
     return mag
 
 
-def random_vector(rng, index):
+def random_vector(rng, index, max_streams):
     vec = {}
-    vec["nss"] = rng.randint(1, 4)
+    vec["nss"] = rng.randint(1, max_streams)
     vec["det"] = rng.randint(0, 2)
     style = rng.random()
     if style < 0.3:
@@ -150,22 +152,28 @@ def random_vector(rng, index):
     rng.shuffle(perm)
     vec["perm"] = perm
     edge = rng.random() < 0.1
-    full = 1 << 19
     if edge:
-        pick = lambda: rng.choice([full - 1, -(full - 1), -full, 0, 1, -1])
-        vec["yr"] = [(pick(), pick()) for _ in range(4)]
-        vec["rtil"] = {pair: (pick(), pick()) for pair in PAIRS}
-        vec["rinv"] = [rng.choice([0, 1, (1 << 24) - 1, 1 << 16]) for _ in range(4)]
+        def pick(width):
+            full = 1 << (width - 1)
+            return rng.choice([full - 1, -(full - 1), -full, 0, 1, -1])
+        vec["yr"] = [(pick(20), pick(20)) for _ in range(4)]
+        vec["rtil"] = {pair: (pick(RTIL_W), pick(RTIL_W)) for pair in PAIRS}
+        vec["rinv"] = [rng.choice([0, 1, (1 << RINV_W) - 1, 1 << 16, 1 << 24]) for _ in range(4)]
         vec["unb_m"] = [rng.choice([0, (1 << 24) - 1, 1 << 16]) for _ in range(4)]
         vec["unb_s"] = [rng.choice([0, (1 << 24) - 1, 1 << 16]) for _ in range(4)]
         vec["sinr_m"] = [rng.choice([0, (1 << 24) - 1, 1024]) for _ in range(4)]
         vec["sinr_s"] = [rng.choice([0, (1 << 24) - 1, 1024]) for _ in range(4)]
+    elif rng.random() < 0.04:
+        extreme_values(rng, vec)
+    elif rng.random() < 0.3:
+        coupled_values(rng, vec)
     elif rng.random() < 0.5:
         lattice_values(rng, vec)
     else:
         vec["yr"] = [(spread(rng, 20, True), spread(rng, 20, True)) for _ in range(4)]
-        vec["rtil"] = {pair: (spread(rng, 20, True), spread(rng, 20, True)) for pair in PAIRS}
-        vec["rinv"] = [spread(rng, 24, False) for _ in range(4)]
+        vec["rtil"] = {pair: (spread(rng, RTIL_W, True), spread(rng, RTIL_W, True))
+                       for pair in PAIRS}
+        vec["rinv"] = [spread(rng, RINV_W, False) for _ in range(4)]
         vec["unb_m"] = [spread(rng, 24, False) for _ in range(4)]
         vec["unb_s"] = [spread(rng, 24, False) for _ in range(4)]
         vec["sinr_m"] = [spread(rng, 24, False) for _ in range(4)]
@@ -185,8 +193,8 @@ def lattice_values(rng, vec):
     for i in range(4):
         pam = TABLE[mods[i]][3]
         sym.append([TABLE[mods[i]][0] * (2 * rng.randrange(pam) - pam + 1) for _ in range(2)])
-    vec["rtil"] = {pair: (rng.randint(-1 << 17, 1 << 17), rng.randint(-1 << 17, 1 << 17))
-                   for pair in PAIRS}
+    span = 1 << rng.choice([17, 17, 21])
+    vec["rtil"] = {pair: (rng.randint(-span, span), rng.randint(-span, span)) for pair in PAIRS}
     noise = rng.choice([0, 1 << 10, 1 << 13, 1 << 15])
     vec["yr"] = []
     for i in range(4):
@@ -198,6 +206,68 @@ def lattice_values(rng, vec):
         vec["yr"].append(tuple(sat(p + rng.randint(-noise, noise), 20) for p in part))
     vec["rinv"] = [rng.randint(1 << 15, 1 << 17) if rng.random() < 0.2 else 1 << 16
                    for _ in range(4)]
+    for key in ("unb_m", "unb_s"):
+        vec[key] = [(1 << 16) + rng.randint(0, 1 << 15) for _ in range(4)]
+    for key in ("sinr_m", "sinr_s"):
+        vec[key] = [rng.randint(1 << 10, 1 << 20) for _ in range(4)]
+
+
+def coupled_values(rng, vec):
+    # Strongly coupled streams behind a small diagonal: yt = yr * rinv runs
+    # far past 8 while x, yt less the coupling, stays near the lattice.
+    mods = [vec["mods"][vec["perm"][i]] for i in range(4)]
+    sym = []
+    for i in range(4):
+        pam = TABLE[mods[i]][3]
+        sym.append([TABLE[mods[i]][0] * (2 * rng.randrange(pam) - pam + 1) for _ in range(2)])
+    span = 1 << rng.choice([20, 22, 24, 25])
+    vec["rtil"] = {pair: (rng.randint(-span, span), rng.randint(-span, span)) for pair in PAIRS}
+    noise = rng.choice([0, 1 << 8, 1 << 12])
+    vec["yr"] = []
+    vec["rinv"] = []
+    for i in range(4):
+        part = [sym[i][0], sym[i][1]]
+        for j in range(i + 1, 4):
+            term = cmul(vec["rtil"][(i, j)], sym[j])
+            part[0] += term[0] >> 16
+            part[1] += term[1] >> 16
+        part = [p + rng.randint(-noise, noise) for p in part]
+        peak = max(abs(p) for p in part)
+        reach = rng.randint(1 << 17, (1 << 19) - 1)
+        rinv = min((1 << RINV_W) - 1, max(1 << 16, -(-(peak << 16) // reach)))
+        vec["rinv"].append(rinv)
+        vec["yr"].append(tuple(sat(((p << 16) + (rinv >> 1)) // rinv, 20) for p in part))
+    for key in ("unb_m", "unb_s"):
+        vec[key] = [(1 << 16) + rng.randint(0, 1 << 15) for _ in range(4)]
+    for key in ("sinr_m", "sinr_s"):
+        vec[key] = [rng.randint(1 << 10, 1 << 20) for _ in range(4)]
+
+
+def sign(value):
+    return -1 if value < 0 else 1
+
+
+def extreme_values(rng, vec):
+    # Largest yt with every coupling term of one part against it, so that the
+    # MMSE sum reaches (2^31 + 6 * 2^45 / 2^16) * 2^16 before the shift.
+    full = (1 << 19) - 1
+    top = (1 << (RTIL_W - 1)) - 1
+    vec["yr"] = [(rng.choice([full, -full]), rng.choice([full, -full])) for _ in range(4)]
+    vec["rinv"] = [(1 << RINV_W) - 1] * 4
+    vec["rtil"] = {}
+    x = [None] * 4
+    for i in range(3, -1, -1):
+        yt = [rnd(part * vec["rinv"][i], 16) for part in vec["yr"][i]]
+        acc = [0, 0]
+        for j in range(i + 1, 4):
+            if rng.random() < 0.5:
+                r = (-sign(yt[0]) * sign(x[j][0]) * top, sign(yt[0]) * sign(x[j][1]) * top)
+            else:
+                r = (-sign(yt[1]) * sign(x[j][1]) * top, -sign(yt[1]) * sign(x[j][0]) * top)
+            vec["rtil"][(i, j)] = r
+            term = cmul(r, x[j])
+            acc = [acc[0] + term[0], acc[1] + term[1]]
+        x[i] = (sat(yt[0] - rnd(acc[0], 16), 20), sat(yt[1] - rnd(acc[1], 16), 20))
     for key in ("unb_m", "unb_s"):
         vec[key] = [(1 << 16) + rng.randint(0, 1 << 15) for _ in range(4)]
     for key in ("sinr_m", "sinr_s"):
@@ -225,7 +295,7 @@ def pack_rgrp(vec):
     word = 0
     for i in range(4):
         word |= vec["rdiag"][i] << (RDIAG + 20 * i)
-        word |= vec["rinv"][i] << (RINV + 24 * i)
+        word |= vec["rinv"][i] << (RINV + RINV_W * i)
         word |= vec["sinr_m"][i] << (SINR_M + 24 * i)
         word |= vec["unb_m"][i] << (UNB_M + 24 * i)
         word |= vec["sinr_s"][i] << (SINR_S + 24 * i)
@@ -233,7 +303,7 @@ def pack_rgrp(vec):
         word |= vec["perm"][i] << (PERM + 2 * i)
     for n, pair in enumerate(PAIRS):
         r = vec["rtil"][pair]
-        word |= (to_bits(r[0], 20) | to_bits(r[1], 20) << 20) << (RTIL + 40 * n)
+        word |= (to_bits(r[0], RTIL_W) | to_bits(r[1], RTIL_W) << RTIL_W) << (RTIL + 2 * RTIL_W * n)
     tail = vec["tail"]
     word |= (tail & ((1 << 24) - 1)) << ISIG2
     word |= ((tail >> 24) & ((1 << 17) - 1)) << SIGMA
@@ -250,27 +320,42 @@ def pack_yr(vec):
     return word
 
 
-def main():
-    out = sys.argv[1]
+def main(out, max_streams=4):
     os.makedirs(out, exist_ok=True)
     rng = random.Random(SEED)
     stim = []
     expect = []
+    wide = {False: 0, True: 0}
+    changed = {False: 0, True: 0}
     for index in range(COUNT):
-        vec = random_vector(rng, index)
+        vec = random_vector(rng, index, max_streams)
         u, gl, flag, yt = detect(vec)
+        nss = vec["nss"]
+        if any(abs(part) >= 1 << 19 for i in range(nss) for part in yt[i]):
+            sic = vec["det"] == 1
+            wide[sic] += 1
+            if detect(vec, 20)[0][:nss] != u[:nss]:
+                changed[sic] += 1
         word = pack_ctx(vec) | pack_yr(vec) << CTX_W | pack_rgrp(vec) << (CTX_W + 160)
         stim.append("%0*x" % ((CTX_W + 160 + RGRP_W + 3) // 4, word))
         uword = 0
         glword = 0
         for i in range(4):
             uword |= (to_bits(u[i][0], 18) | to_bits(u[i][1], 18) << 18) << (36 * i)
-            glword |= gl[i] << (24 * i)
-        permword = sum(p << (2 * i) for i, p in enumerate(vec["perm"]))
+            if i < max_streams:
+                glword |= gl[i] << (24 * i)
+        permword = sum(p << (2 * i) for i, p in enumerate(vec["perm"]) if i < max_streams)
         mask = (1 << vec["nss"]) - 1
         exp = uword | glword << 144 | permword << 240 | mask << 248 | int(flag) << 252
         exp |= signs(yt, vec["nss"]) << 253
         expect.append("%066x" % exp)
+    # Vectors whose yt would have saturated, and those among them whose
+    # estimates the former 20-bit yt would have changed.
+    print("FIGURE lin_wide_yt_vectors mmse %d sic %d" % (wide[False], wide[True]))
+    print("FIGURE lin_wide_yt_changed mmse %d sic %d" % (changed[False], changed[True]))
+    if min(changed.values()) < 100:
+        print("too few vectors where the wide yt matters")
+        sys.exit(1)
     with open(os.path.join(out, "lin_stim.hex"), "w") as handle:
         handle.write("\n".join(stim) + "\n")
     with open(os.path.join(out, "lin_expect.hex"), "w") as handle:
@@ -280,4 +365,4 @@ def main():
 
 
 if __name__ == "__main__":
-    main()
+    main(sys.argv[1])

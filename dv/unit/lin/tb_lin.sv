@@ -1,6 +1,8 @@
 `include "hl_defs.vh"
 
-module tb_lin;
+module tb_lin #(
+    parameter int MaxStreams = 4
+);
 
   localparam int Seed = 4409;
   localparam int MaxVectors = 20000;
@@ -29,7 +31,9 @@ module tb_lin;
   wire                     ev_sat_rot;
   wire  [             7:0] yt_sign;
 
-  hl_lin u_dut (
+  hl_lin #(
+      .MAX_STREAMS(MaxStreams)
+  ) u_dut (
       .clk         (clk),
       .rst_n       (rst_n),
       .vec_valid_i (vec_valid),
@@ -86,6 +90,8 @@ module tb_lin;
         fail($sformatf("vector %0d yt_sign_o %b expected %b under mask %b", index, yt_sign,
                        exp[260:253], mask));
       if ((yt_sign & mask) != 8'd0) negative_seen++;
+      if ((yt_sign & ~sign_mask(4'((1 << MaxStreams) - 1))) !== 8'd0)
+        fail($sformatf("vector %0d yt_sign_o %b on an absent stream", index, yt_sign));
       sign_checked++;
     end
   end
@@ -111,6 +117,8 @@ module tb_lin;
         if (est_gl !== exp[239:144])
           fail($sformatf("vector %0d gl %h expected %h", index, est_gl, exp[239:144]));
         for (int i = 0; i < 4; i++) begin
+          if (i >= MaxStreams && est_u[36*i+:36] !== '0)
+            fail($sformatf("vector %0d absent stream %0d u %h", index, i, est_u[36*i+:36]));
           if (mask[i] && est_u[36*i+:36] !== exp[36*i+:36]) begin
             fail($sformatf(
                  "vector %0d stream %0d u %h expected %h", index, i, est_u[36*i+:36], exp[36*i+:36]

@@ -1,6 +1,9 @@
 `include "hl_defs.vh"
 
-module tb_rot;
+module tb_rot #(
+    parameter int MaxStreams = 4,
+    parameter int MaxRx = 4
+);
 
   localparam int TONES = 256;
   localparam int CYCLES = 120000;
@@ -61,7 +64,9 @@ module tb_rot;
   always #5 clk = ~clk;
 
   hl_rot #(
-      .BANK_TONES(TONES)
+      .BANK_TONES (TONES),
+      .MAX_STREAMS(MaxStreams),
+      .MAX_RX     (MaxRx)
   ) dut (
       .clk          (clk),
       .rst_n        (rst_n),
@@ -205,6 +210,34 @@ module tb_rot;
     end
   endtask
 
+  // Fields of streams at or above MaxStreams are not carried by a reduced build.
+  function automatic logic [`HL_RGRP_W-1:0] record_mask();
+    logic [`HL_RGRP_W-1:0] mask;
+    int pair;
+    mask = '1;
+    pair = 0;
+    for (int i = 0; i < 4; i++) begin
+      for (int j = i + 1; j < 4; j++) begin
+        if (j >= MaxStreams) begin
+          mask[`HL_RGRP_RTIL_LSB+54*pair+:54] = '0;
+          mask[`HL_RGRP_ROFF_LSB+38*pair+:38] = '0;
+        end
+        pair++;
+      end
+      if (i >= MaxStreams) begin
+        mask[`HL_RGRP_RDIAG_LSB+20*i+:20] = '0;
+        mask[`HL_RGRP_RINV_LSB+28*i+:28] = '0;
+        mask[`HL_RGRP_SINRM_LSB+24*i+:24] = '0;
+        mask[`HL_RGRP_UNBM_LSB+24*i+:24] = '0;
+        mask[`HL_RGRP_SINRS_LSB+24*i+:24] = '0;
+        mask[`HL_RGRP_UNBS_LSB+24*i+:24] = '0;
+        mask[`HL_RGRP_PERM_LSB+2*i+:2] = '0;
+        mask[`HL_RGRP_RANK_LSB+i] = 1'b0;
+      end
+    end
+    return mask;
+  endfunction
+
   // MODE REGISTERS
   logic [31:0] act_mode;
   logic [31:0] pend_mode;
@@ -340,7 +373,7 @@ module tb_rot;
         v = (acc[p] + 32768) >>> 16;
         s = sat(v, 20);
         if (s != v && i <= nss_m1) satr = 1;
-        yr[40*i+20*p+:20] = s[19:0];
+        yr[40*i+20*p+:20] = (i < MaxStreams) ? s[19:0] : 20'd0;
       end
     end
   endtask
@@ -479,7 +512,7 @@ module tb_rot;
         expect_err.push_back(cyc + 2);
       end else begin
         model_vector(s_rx_tdata, nrx_m1, nss_m1, qmem[e_bank][tone], v.yr, satr, satin);
-        v.rgrp = rmem[e_bank][tone];
+        v.rgrp = rmem[e_bank][tone] & record_mask();
         if (satin) begin
           cov_sat_in++;
           expect_sat_in.push_back(cyc + 2);
@@ -602,8 +635,8 @@ module tb_rot;
         if (bst[b] == FREE) begin
           bst[b] = WRITING;
           bset[b] = next_set;
-          bnss[b] = rnd(4);
-          bnrx[b] = rnd(4);
+          bnss[b] = rnd(MaxStreams);
+          bnrx[b] = rnd(MaxRx);
           write_left[b] = 10 + rnd(300);
           next_set = (next_set + 1 + ((rnd(8) == 0) ? rnd(3) : 0)) % 16;
           fill_bank(b);
