@@ -3,7 +3,8 @@
 `include "hl_enum.vh"
 
 module hl_kbest #(
-    parameter K_MAX = 16
+    parameter K_MAX = 16,
+    parameter MAX_STREAMS = 4
 ) (
     input  wire                          clk,
     input  wire                          rst_n,
@@ -36,6 +37,9 @@ module hl_kbest #(
   localparam ROOT_LEVEL_WAIT = ROOT_IN - `HL_ENUM_LEVEL_LAT - CONST_AT;
   localparam SIDE_LAT = ROOT_OUT + LEVEL_LAT;
   localparam RAM_DELAY_MAX = 64;
+  localparam LAST_SLOT = MAX_STREAMS - 1;
+  localparam [2:0] STREAMS_BUILT = MAX_STREAMS[2:0];
+  localparam MISSING_LAT = (3 - LAST_SLOT) * LEVEL_LAT;
 
   localparam MW = `HL_MET_W;
   localparam SW = `HL_SYM_W;
@@ -202,17 +206,32 @@ module hl_kbest #(
   // STREAMS WITH A ZERO SPACING
   reg [3:0] gzero;
   reg [1:0] gzero_slot;
+  reg [4*GW-1:0] g_built;
 
   always @(*) begin
+    g_built = {4 * GW{1'b0}};
+    g_built[0+:MAX_STREAMS*GW] = g_all[0+:MAX_STREAMS*GW];
     for (e = 0; e < 4; e = e + 1) begin
       gzero_slot = nss_m1 - e[1:0];
-      gzero[e] = e <= nss_m1 && g_all[gzero_slot*GW+:GW] == {GW{1'b0}};
+      gzero[e] = e < MAX_STREAMS && e <= nss_m1 && {1'b0, gzero_slot} < STREAMS_BUILT
+          && g_built[gzero_slot*GW+:GW] == {GW{1'b0}};
     end
   end
+
+  // Constants of the slots a smaller build lacks are left unused.
+  localparam PAIRS_BUILT = MAX_STREAMS * (MAX_STREAMS - 1) / 2;
+
+  generate
+    if (MAX_STREAMS < 4) begin : g_slots_unused
+      wire unused_slots = ^{g_all[4*GW-1:MAX_STREAMS*GW], mod_slot[4*MODW-1:MAX_STREAMS*MODW],
+          yr_slot[4*2*YW-1:MAX_STREAMS*2*YW], coef[6*2*OW-1:PAIRS_BUILT*2*OW]};
+    end
+  endgenerate
 
   // LEVELS
   // Each slot keeps its constants in a delay line until one cycle before its
   // level starts. Slot 2 also carries the zero-spacing flags to the side path.
+  // A build with fewer streams has levels up to slot MAX_STREAMS - 1 only.
   reg [K_MAX-1:0] root_live_reg;
   reg [K_MAX-1:0] root_live_next;
   reg [K_MAX*MW-1:0] root_metric_reg;
@@ -221,13 +240,13 @@ module hl_kbest #(
   reg [K_MAX*SW-1:0] root_path_next;
 
   generate
-    for (s = 1; s < 4; s = s + 1) begin : g_level
+    for (s = 1; s < MAX_STREAMS; s = s + 1) begin : g_level
       localparam EXTRA_W = (s == 2) ? 4 : 0;
       localparam CW = const_width(s);
       localparam START = ROOT_OUT + (s - 1) * LEVEL_LAT;
       localparam WAIT = START - CONST_AT;
       localparam IN_W = s * SW;
-      localparam OUT_SYMS = (s == 3) ? 4 : s + 1;
+      localparam OUT_SYMS = (s == LAST_SLOT) ? 4 : s + 1;
       wire [CW-1:0] cline_in;
       wire [CW-1:0] cline;
       wire [2*YW-1:0] yr;
@@ -306,7 +325,7 @@ module hl_kbest #(
       hl_kbest_level #(
           .K_MAX(K_MAX),
           .SLOT (s),
-          .LAST (s == 3)
+          .LAST (s == LAST_SLOT)
       ) u_level (
           .clk            (clk),
           .rst_n          (rst_n),
@@ -357,9 +376,10 @@ module hl_kbest #(
   // OUTPUTS
   reg list_valid_reg;
   reg list_valid_next;
+  wire last_valid;
 
   always @(*) begin
-    list_valid_next = g_level[3].valid_out;
+    list_valid_next = last_valid;
   end
 
   always @(posedge clk) begin
@@ -371,9 +391,64 @@ module hl_kbest #(
   end
 
   assign list_valid_o = list_valid_reg;
-  assign list_live_o = g_level[3].list_live;
-  assign list_metric_o = g_level[3].list_metric;
-  assign list_path_o = g_level[3].list_path;
+
+  // MISSING LEVELS
+  // The list of the last built level waits in a delay line for the levels the
+  // build lacks, so it leaves at the same cycle in every build.
+  localparam BUILT_W = MAX_STREAMS * SW;
+  localparam WAIT_LIST_W = K_MAX * (1 + MW + BUILT_W);
+
+  generate
+    if (MAX_STREAMS == 4) begin : g_all_levels
+      assign last_valid = g_level[3].valid_out;
+      assign list_live_o = g_level[3].list_live;
+      assign list_metric_o = g_level[3].list_metric;
+      assign list_path_o = g_level[3].list_path;
+    end else begin : g_missing_levels
+      wire [K_MAX*`HL_PATH_W-1:0] last_path = g_level[LAST_SLOT].list_path;
+      reg [WAIT_LIST_W-1:0] wait_in;
+      wire [WAIT_LIST_W-1:0] wait_out;
+      reg [K_MAX*`HL_PATH_W-1:0] path_out;
+      reg [MISSING_LAT-1:0] wait_valid_reg;
+      reg [MISSING_LAT-1:0] wait_valid_next;
+
+      always @(*) begin
+        for (e = 0; e < K_MAX; e = e + 1) begin
+          wait_in[e*BUILT_W+:BUILT_W] = last_path[e*`HL_PATH_W+:BUILT_W];
+          path_out[e*`HL_PATH_W+:`HL_PATH_W] = {`HL_PATH_W{1'b0}};
+          path_out[e*`HL_PATH_W+:BUILT_W] = wait_out[e*BUILT_W+:BUILT_W];
+        end
+        wait_in[K_MAX*BUILT_W+:K_MAX*(1+MW)] = {g_level[LAST_SLOT].list_live,
+            g_level[LAST_SLOT].list_metric};
+        wait_valid_next = {wait_valid_reg[0+:MISSING_LAT-1], g_level[LAST_SLOT].valid_out};
+      end
+
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          wait_valid_reg <= {MISSING_LAT{1'b0}};
+        end else begin
+          wait_valid_reg <= wait_valid_next;
+        end
+      end
+
+      hl_lin_rdelay #(
+          .WIDTH(WAIT_LIST_W),
+          .DEPTH(MISSING_LAT)
+      ) u_list_rdelay (
+          .clk  (clk),
+          .rst_n(rst_n),
+          .d_i  (wait_in),
+          .q_o  (wait_out)
+      );
+
+      wire unused_path = ^last_path;
+
+      assign last_valid = wait_valid_reg[MISSING_LAT-1];
+      assign list_live_o = wait_out[K_MAX*(BUILT_W+MW)+:K_MAX];
+      assign list_metric_o = wait_out[K_MAX*BUILT_W+:K_MAX*MW];
+      assign list_path_o = path_out;
+    end
+  endgenerate
 
   // SIDE FIELDS
   // The zero-spacing flags join the record fields halfway, where the
@@ -392,7 +467,23 @@ module hl_kbest #(
       .q_o  (side_mid)
   );
 
-  wire [3:0] gzero_mid = g_level[2].cline[const_width(2)-1-:4];
+  wire [3:0] gzero_mid;
+
+  generate
+    if (MAX_STREAMS > 2) begin : g_gzero_level
+      assign gzero_mid = g_level[2].cline[const_width(2)-1-:4];
+    end else begin : g_gzero_line
+      hl_lin_rdelay #(
+          .WIDTH(4),
+          .DEPTH(SIDE_LAT - CONST_AT)
+      ) u_gzero_rdelay (
+          .clk  (clk),
+          .rst_n(rst_n),
+          .d_i  (gzero),
+          .q_o  (gzero_mid)
+      );
+    end
+  endgenerate
 
   hl_lin_rdelay #(
       .WIDTH(SIDE_W + 4),

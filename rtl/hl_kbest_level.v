@@ -282,7 +282,7 @@ module hl_kbest_level #(
   reg [PIW-1:0] entry_parent;
   reg [SW-1:0] entry_sym;
   reg [IN_W-1:0] entry_above;
-  reg [(SLOT+1)*SW-1:0] entry_slots;
+  reg [4*SW-1:0] entry_slots;
   reg [OUT_W-1:0] entry_path;
   reg entry_live;
   reg [1:0] slot_of;
@@ -300,18 +300,21 @@ module hl_kbest_level #(
         entry_above = entry_above
             | (parent_paths[q*IN_W+:IN_W] & {IN_W{entry_parent == q[PIW-1:0]}});
       end
-      entry_slots = {entry_sym, entry_above};
+      entry_slots = {4 * SW{1'b0}};
+      entry_slots[0+:(SLOT+1)*SW] = {entry_sym, entry_above};
       if (LAST) begin
+        // A build with fewer streams ends its search early and keeps the
+        // paths of the streams it lacks at zero.
         for (q = 0; q < OUT_SYMS; q = q + 1) begin
           slot_of = nss_gather - q[1:0];
-          if (q <= nss_gather) begin
+          if (q <= nss_gather && q <= SLOT) begin
             entry_path[q*SW+:SW] = entry_slots[slot_of*SW+:SW];
           end else begin
             entry_path[q*SW+:SW] = {SW{1'b0}};
           end
         end
       end else begin
-        entry_path = entry_slots[OUT_W-1:0];
+        entry_path = entry_slots[0+:OUT_W];
       end
       entry_live = (entry_metric != {MW{1'b1}}) && ((e >> 2) <= ksel_gather);
       if (vld[GATHER_AT+1]) begin

@@ -2,7 +2,8 @@
 `include "hl_defs.vh"
 
 module hl_llr #(
-    parameter K_MAX = 16
+    parameter K_MAX = 16,
+    parameter MAX_STREAMS = 4
 ) (
     input  wire                          clk,
     input  wire                          rst_n,
@@ -35,6 +36,7 @@ module hl_llr #(
   // Axis inputs are registered once and the Q half runs one cycle after the I half.
   localparam LIN_DELAY = LIN_TO_PACK - AXIS_LATENCY - 2;
   localparam STREAMS = 4;
+  localparam MS = MAX_STREAMS;  // streams with LLR hardware
   localparam AXES = 2 * STREAMS;
   localparam SLOTS = 6;
   localparam NB_W = 3;
@@ -43,7 +45,8 @@ module hl_llr #(
   localparam CU = 2 * `HL_U_W;
   localparam LW = `HL_LLR_W;
   localparam AXIS_W = SLOTS * LW;
-  localparam HALF_W = STREAMS * AXIS_W;
+  localparam HALF_W = MS * AXIS_W;
+  localparam BUILT_W = 2 * MS * AXIS_W;
   localparam MOD_FIELD_W = STREAMS * `HL_MOD_W;
 
   integer s;
@@ -72,48 +75,49 @@ module hl_llr #(
   reg [NB_W-1:0] nb;
   reg used;
 
-  reg [CU-1:0] u_reg[0:STREAMS-1];
-  reg [CU-1:0] u_next[0:STREAMS-1];
-  reg [`HL_GL_W-1:0] gl_reg[0:STREAMS-1];
-  reg [`HL_GL_W-1:0] gl_next[0:STREAMS-1];
-  reg [POS_W-1:0] msb_reg[0:STREAMS-1];
-  reg [POS_W-1:0] msb_next[0:STREAMS-1];
-  reg [POS_W-1:0] sign_bits_reg[0:STREAMS-1];
-  reg [POS_W-1:0] sign_bits_next[0:STREAMS-1];
-  reg [SLOTS-1:0] on_i_reg[0:STREAMS-1];
-  reg [SLOTS-1:0] on_i_next[0:STREAMS-1];
-  reg [SLOTS-1:0] on_q_reg[0:STREAMS-1];
-  reg [SLOTS-1:0] on_q_next[0:STREAMS-1];
+  reg [MS*CU-1:0] u_reg;
+  reg [MS*CU-1:0] u_next;
+  reg [MS*`HL_GL_W-1:0] gl_reg;
+  reg [MS*`HL_GL_W-1:0] gl_next;
+  reg [MS*POS_W-1:0] msb_reg;
+  reg [MS*POS_W-1:0] msb_next;
+  reg [MS*POS_W-1:0] sign_bits_reg;
+  reg [MS*POS_W-1:0] sign_bits_next;
+  reg [MS*SLOTS-1:0] on_i_reg;
+  reg [MS*SLOTS-1:0] on_i_next;
+  reg [MS*SLOTS-1:0] on_q_reg;
+  reg [MS*SLOTS-1:0] on_q_next;
   reg [`HL_CLIP_W-1:0] clip_reg;
   reg [`HL_CLIP_W-1:0] clip_next;
   reg first_half_reg;
   reg first_half_next;
 
   always @(*) begin
-    for (s = 0; s < STREAMS; s = s + 1) begin
+    u_next = u_reg;
+    gl_next = gl_reg;
+    msb_next = msb_reg;
+    sign_bits_next = sign_bits_reg;
+    on_i_next = on_i_reg;
+    on_q_next = on_q_reg;
+    for (s = 0; s < MS; s = s + 1) begin
       mod = est_mods[s*`HL_MOD_W+:`HL_MOD_W];
       nb = bits_of(mod);
       used = s[1:0] <= est_nss_m1;
-      u_next[s] = u_reg[s];
-      gl_next[s] = gl_reg[s];
-      msb_next[s] = msb_reg[s];
-      sign_bits_next[s] = sign_bits_reg[s];
-      on_i_next[s] = on_i_reg[s];
-      on_q_next[s] = on_q_reg[s];
       if (est_valid_i) begin
-        u_next[s]  = est_u_i[0+:CU];
-        gl_next[s] = est_gl_i[0+:`HL_GL_W];
-        for (i = 1; i < STREAMS; i = i + 1) begin
+        u_next[s*CU+:CU] = est_u_i[0+:CU];
+        gl_next[s*`HL_GL_W+:`HL_GL_W] = est_gl_i[0+:`HL_GL_W];
+        for (i = 1; i < MS; i = i + 1) begin
           if (est_perm_i[2*i+:2] == s[1:0]) begin
-            u_next[s]  = est_u_i[i*CU+:CU];
-            gl_next[s] = est_gl_i[i*`HL_GL_W+:`HL_GL_W];
+            u_next[s*CU+:CU] = est_u_i[i*CU+:CU];
+            gl_next[s*`HL_GL_W+:`HL_GL_W] = est_gl_i[i*`HL_GL_W+:`HL_GL_W];
           end
         end
         // label MSB, bits of the slice that copy its sign, slots in use
-        msb_next[s] = 6'd1 << (nb - 3'd1);
-        sign_bits_next[s] = ~((6'd1 << (nb - 3'd1)) - 6'd1);
-        on_i_next[s] = ((6'd1 << nb) - 6'd1) & {SLOTS{used}};
-        on_q_next[s] = ((6'd1 << nb) - 6'd1) & {SLOTS{used && (mod != `HL_MOD_BPSK)}};
+        msb_next[s*POS_W+:POS_W] = 6'd1 << (nb - 3'd1);
+        sign_bits_next[s*POS_W+:POS_W] = ~((6'd1 << (nb - 3'd1)) - 6'd1);
+        on_i_next[s*SLOTS+:SLOTS] = ((6'd1 << nb) - 6'd1) & {SLOTS{used}};
+        on_q_next[s*SLOTS+:SLOTS] = ((6'd1 << nb) - 6'd1)
+            & {SLOTS{used && (mod != `HL_MOD_BPSK)}};
       end
     end
     clip_next = est_valid_i ? est_ctx_i[`HL_CTX_MW_LSB+`HL_MW_CLIP_LSB+:`HL_CLIP_W] : clip_reg;
@@ -121,14 +125,12 @@ module hl_llr #(
   end
 
   always @(posedge clk) begin
-    for (s = 0; s < STREAMS; s = s + 1) begin
-      u_reg[s] <= u_next[s];
-      gl_reg[s] <= gl_next[s];
-      msb_reg[s] <= msb_next[s];
-      sign_bits_reg[s] <= sign_bits_next[s];
-      on_i_reg[s] <= on_i_next[s];
-      on_q_reg[s] <= on_q_next[s];
-    end
+    u_reg <= u_next;
+    gl_reg <= gl_next;
+    msb_reg <= msb_next;
+    sign_bits_reg <= sign_bits_next;
+    on_i_reg <= on_i_next;
+    on_q_reg <= on_q_next;
     clip_reg <= clip_next;
   end
 
@@ -144,21 +146,21 @@ module hl_llr #(
   // One unit per stream takes the I axis in the cycle after est_valid and the Q
   // axis in the next, which is free because vectors come every other cycle.
   wire [HALF_W-1:0] half_llr;
-  wire [STREAMS-1:0] half_sat;
+  wire [MS-1:0] half_sat;
 
   genvar g;
   generate
-    for (g = 0; g < STREAMS; g = g + 1) begin : g_axis
+    for (g = 0; g < MS; g = g + 1) begin : g_axis
       hl_llr_axis #(
           .SLOTS(SLOTS),
           .POS_W(POS_W)
       ) u_axis (
           .clk        (clk),
-          .u_i        (first_half_reg ? u_reg[g][0+:`HL_U_W] : u_reg[g][`HL_U_W+:`HL_U_W]),
-          .gl_i       (gl_reg[g]),
-          .msb_i      (msb_reg[g]),
-          .sign_bits_i(sign_bits_reg[g]),
-          .on_i       (first_half_reg ? on_i_reg[g] : on_q_reg[g]),
+          .u_i        (first_half_reg ? u_reg[g*CU+:`HL_U_W] : u_reg[g*CU+`HL_U_W+:`HL_U_W]),
+          .gl_i       (gl_reg[g*`HL_GL_W+:`HL_GL_W]),
+          .msb_i      (msb_reg[g*POS_W+:POS_W]),
+          .sign_bits_i(sign_bits_reg[g*POS_W+:POS_W]),
+          .on_i       (first_half_reg ? on_i_reg[g*SLOTS+:SLOTS] : on_q_reg[g*SLOTS+:SLOTS]),
           .clip_i     (clip_reg),
           .llr_o      (half_llr[g*AXIS_W+:AXIS_W]),
           .sat_o      (half_sat[g])
@@ -198,10 +200,10 @@ module hl_llr #(
     i_sat_reg <= i_sat_next;
   end
 
-  reg [AXES*AXIS_W-1:0] lin_llr;
+  reg [BUILT_W-1:0] lin_llr;
 
   always @(*) begin
-    for (s = 0; s < STREAMS; s = s + 1) begin
+    for (s = 0; s < MS; s = s + 1) begin
       lin_llr[(2*s)*AXIS_W+:AXIS_W] = i_llr_reg[s*AXIS_W+:AXIS_W];
       lin_llr[(2*s+1)*AXIS_W+:AXIS_W] = half_llr_late[s*AXIS_W+:AXIS_W];
     end
@@ -226,7 +228,8 @@ module hl_llr #(
   wire tree_sat;
 
   hl_llr_tree #(
-      .K_MAX(K_MAX)
+      .K_MAX      (K_MAX),
+      .MAX_STREAMS(MAX_STREAMS)
   ) u_tree (
       .clk     (clk),
       .rst_n   (rst_n),
@@ -285,7 +288,7 @@ module hl_llr #(
 
   // PACKER INPUT
   wire [`HL_CTX_W-1:0] ctx_p = tree_write ? tree_ctx : lin_ctx;
-  wire [AXES*AXIS_W-1:0] llr_p = tree_write ? tree_llr : lin_llr;
+  wire [BUILT_W-1:0] llr_p = tree_write ? tree_llr[0+:BUILT_W] : lin_llr;
   wire [MOD_FIELD_W-1:0] mods_p = ctx_p[`HL_CTX_MW_LSB+`HL_MW_MOD_LSB+:MOD_FIELD_W];
   wire [1:0] nss_m1_p = ctx_p[`HL_CTX_NSS_LSB+:2];
   wire err_p = ctx_p[`HL_CTX_ERR_BIT];
@@ -293,14 +296,14 @@ module hl_llr #(
   reg [`HL_MOD_W-1:0] code;
   reg [OFF_W-1:0] len;
   reg [OFF_W-1:0] off;
-  reg [STREAMS*NB_W-1:0] nb_p;
-  reg [STREAMS-1:0] bpsk_p;
-  reg [STREAMS-1:0] used_p;
-  reg [STREAMS*OFF_W-1:0] off_p;
+  reg [MS*NB_W-1:0] nb_p;
+  reg [MS-1:0] bpsk_p;
+  reg [MS-1:0] used_p;
+  reg [MS*OFF_W-1:0] off_p;
 
   always @(*) begin
     off = {OFF_W{1'b0}};
-    for (s = 0; s < STREAMS; s = s + 1) begin
+    for (s = 0; s < MS; s = s + 1) begin
       code = mods_p[s*`HL_MOD_W+:`HL_MOD_W];
       nb_p[s*NB_W+:NB_W] = bits_of(code);
       bpsk_p[s] = code == `HL_MOD_BPSK;
@@ -319,9 +322,10 @@ module hl_llr #(
 
   // PACKING
   hl_llr_pack #(
-      .SLOTS(SLOTS),
-      .NB_W (NB_W),
-      .OFF_W(OFF_W)
+      .SLOTS      (SLOTS),
+      .NB_W       (NB_W),
+      .OFF_W      (OFF_W),
+      .MAX_STREAMS(MAX_STREAMS)
   ) u_pack (
       .clk   (clk),
       .llr_i (llr_p),
@@ -334,28 +338,21 @@ module hl_llr #(
   );
 
   // OUTPUT ALIGNMENT
-  reg [`HL_CTX_W-1:0] ctx_reg[0:PACK_LATENCY-1];
-  reg [`HL_CTX_W-1:0] ctx_next[0:PACK_LATENCY-1];
+  reg [PACK_LATENCY*`HL_CTX_W-1:0] ctx_reg;
+  reg [PACK_LATENCY*`HL_CTX_W-1:0] ctx_next;
   reg [PACK_LATENCY-1:0] sat_reg;
   reg [PACK_LATENCY-1:0] sat_next;
   reg [PACK_LATENCY-1:0] valid_reg;
   reg [PACK_LATENCY-1:0] valid_next;
 
   always @(*) begin
-    ctx_next[0] = ctx_p;
-    sat_next[0] = (tree_write ? tree_sat : lin_sat) & ~err_p;
-    valid_next[0] = lin_write | tree_write;
-    for (i = 1; i < PACK_LATENCY; i = i + 1) begin
-      ctx_next[i] = ctx_reg[i-1];
-      sat_next[i] = sat_reg[i-1];
-      valid_next[i] = valid_reg[i-1];
-    end
+    ctx_next = {ctx_reg[0+:(PACK_LATENCY-1)*`HL_CTX_W], ctx_p};
+    sat_next = {sat_reg[0+:PACK_LATENCY-1], (tree_write ? tree_sat : lin_sat) & ~err_p};
+    valid_next = {valid_reg[0+:PACK_LATENCY-1], lin_write | tree_write};
   end
 
   always @(posedge clk) begin
-    for (i = 0; i < PACK_LATENCY; i = i + 1) begin
-      ctx_reg[i] <= ctx_next[i];
-    end
+    ctx_reg <= ctx_next;
     sat_reg <= sat_next;
   end
 
@@ -367,8 +364,17 @@ module hl_llr #(
     end
   end
 
+  // STREAMS A SMALLER BUILD LACKS
+  generate
+    if (MS < STREAMS) begin : g_streams_unused
+      wire unused_streams = ^{est_u_i[`HL_EST_U_W-1:MS*CU], est_gl_i[`HL_EST_GL_W-1:MS*`HL_GL_W],
+          est_perm_i[`HL_PERM_W-1:2*MS], est_mods[MOD_FIELD_W-1:MS*`HL_MOD_W],
+          mods_p[MOD_FIELD_W-1:MS*`HL_MOD_W], tree_llr[AXES*AXIS_W-1:BUILT_W]};
+    end
+  endgenerate
+
   assign llr_valid_o  = valid_reg[PACK_LATENCY-1];
-  assign llr_ctx_o    = ctx_reg[PACK_LATENCY-1];
+  assign llr_ctx_o    = ctx_reg[(PACK_LATENCY-1)*`HL_CTX_W+:`HL_CTX_W];
   assign ev_sat_llr_o = valid_reg[PACK_LATENCY-1] & sat_reg[PACK_LATENCY-1];
 
 endmodule

@@ -60,10 +60,10 @@ module hl_llr_axis #(
   reg signed [    HALF_W-1:0] dl_half;
   reg signed [    HALF_W-1:0] sl_half;
 
-  reg signed [     LEV_W-1:0] dl_s2_reg    [0:SLOTS-1];
-  reg signed [     LEV_W-1:0] dl_s2_next   [0:SLOTS-1];
-  reg signed [     LEV_W-1:0] sl_s2_reg    [0:SLOTS-1];
-  reg signed [     LEV_W-1:0] sl_s2_next   [0:SLOTS-1];
+  reg [SLOTS*LEV_W-1:0] dl_s2_reg;
+  reg [SLOTS*LEV_W-1:0] dl_s2_next;
+  reg [SLOTS*LEV_W-1:0] sl_s2_reg;
+  reg [SLOTS*LEV_W-1:0] sl_s2_next;
   reg        [     SLOTS-1:0] on_s2_reg;
   reg        [     SLOTS-1:0] on_s2_next;
   reg        [        UW-1:0] u_s2_reg;
@@ -105,8 +105,8 @@ module hl_llr_axis #(
         dl_half = ~gap;
       end
       sl_half       = {clamped, 1'b1} + delta;
-      dl_s2_next[k] = {dl_half, 1'b0};
-      sl_s2_next[k] = {sl_half, 1'b0};
+      dl_s2_next[k*LEV_W+:LEV_W] = {dl_half, 1'b0};
+      sl_s2_next[k*LEV_W+:LEV_W] = {sl_half, 1'b0};
     end
     on_s2_next   = on_i;
     u_s2_next    = u_i;
@@ -115,10 +115,8 @@ module hl_llr_axis #(
   end
 
   always @(posedge clk) begin
-    for (k = 0; k < SLOTS; k = k + 1) begin
-      dl_s2_reg[k] <= dl_s2_next[k];
-      sl_s2_reg[k] <= sl_s2_next[k];
-    end
+    dl_s2_reg <= dl_s2_next;
+    sl_s2_reg <= sl_s2_next;
     on_s2_reg   <= on_s2_next;
     u_s2_reg    <= u_s2_next;
     gl_s2_reg   <= gl_s2_next;
@@ -126,10 +124,10 @@ module hl_llr_axis #(
   end
 
   // DISTANCE TERM
-  reg signed [       W_W-1:0] w_s3_reg     [0:SLOTS-1];
-  reg signed [       W_W-1:0] w_s3_next    [0:SLOTS-1];
-  reg signed [     LEV_W-1:0] dl_s3_reg    [0:SLOTS-1];
-  reg signed [     LEV_W-1:0] dl_s3_next   [0:SLOTS-1];
+  reg [SLOTS*W_W-1:0] w_s3_reg;
+  reg [SLOTS*W_W-1:0] w_s3_next;
+  reg [SLOTS*LEV_W-1:0] dl_s3_reg;
+  reg [SLOTS*LEV_W-1:0] dl_s3_next;
   reg        [     SLOTS-1:0] on_s3_reg;
   reg        [     SLOTS-1:0] on_s3_next;
   reg        [  `HL_GL_W-1:0] gl_s3_reg;
@@ -139,9 +137,9 @@ module hl_llr_axis #(
 
   always @(*) begin
     for (k = 0; k < SLOTS; k = k + 1) begin
-      w_s3_next[k] = {u_s2_reg[UW-1], u_s2_reg, 1'b0}
-          - {sl_s2_reg[k][LEV_W-1], sl_s2_reg[k], {LEV_SHIFT{1'b0}}};
-      dl_s3_next[k] = dl_s2_reg[k];
+      w_s3_next[k*W_W+:W_W] = {u_s2_reg[UW-1], u_s2_reg, 1'b0}
+          - {sl_s2_reg[k*LEV_W+LEV_W-1], sl_s2_reg[k*LEV_W+:LEV_W], {LEV_SHIFT{1'b0}}};
+      dl_s3_next[k*LEV_W+:LEV_W] = dl_s2_reg[k*LEV_W+:LEV_W];
     end
     on_s3_next   = on_s2_reg;
     gl_s3_next   = gl_s2_reg;
@@ -149,18 +147,18 @@ module hl_llr_axis #(
   end
 
   always @(posedge clk) begin
-    for (k = 0; k < SLOTS; k = k + 1) begin
-      w_s3_reg[k]  <= w_s3_next[k];
-      dl_s3_reg[k] <= dl_s3_next[k];
-    end
+    w_s3_reg  <= w_s3_next;
+    dl_s3_reg <= dl_s3_next;
     on_s3_reg   <= on_s3_next;
     gl_s3_reg   <= gl_s3_next;
     clip_s3_reg <= clip_s3_next;
   end
 
   // DISTANCE DIFFERENCE D
-  reg signed [       D_W-1:0] d_s4_reg     [0:SLOTS-1];
-  reg signed [       D_W-1:0] d_s4_next    [0:SLOTS-1];
+  reg signed [LEV_W-1:0] dl_one;
+  reg signed [W_W-1:0] w_one;
+  reg [SLOTS*D_W-1:0] d_s4_reg;
+  reg [SLOTS*D_W-1:0] d_s4_next;
   reg        [     SLOTS-1:0] on_s4_reg;
   reg        [     SLOTS-1:0] on_s4_next;
   reg        [  `HL_GL_W-1:0] gl_s4_reg;
@@ -170,7 +168,9 @@ module hl_llr_axis #(
 
   always @(*) begin
     for (k = 0; k < SLOTS; k = k + 1) begin
-      d_s4_next[k] = dl_s3_reg[k] * w_s3_reg[k];
+      dl_one = dl_s3_reg[k*LEV_W+:LEV_W];
+      w_one  = w_s3_reg[k*W_W+:W_W];
+      d_s4_next[k*D_W+:D_W] = dl_one * w_one;
     end
     on_s4_next   = on_s3_reg;
     gl_s4_next   = gl_s3_reg;
@@ -178,19 +178,18 @@ module hl_llr_axis #(
   end
 
   always @(posedge clk) begin
-    for (k = 0; k < SLOTS; k = k + 1) begin
-      d_s4_reg[k] <= d_s4_next[k];
-    end
+    d_s4_reg <= d_s4_next;
     on_s4_reg   <= on_s4_next;
     gl_s4_reg   <= gl_s4_next;
     clip_s4_reg <= clip_s4_next;
   end
 
   // GAIN PARTIAL PRODUCTS
-  reg signed [      PP_W-1:0] pp_lo_s5_reg [0:SLOTS-1];
-  reg signed [      PP_W-1:0] pp_lo_s5_next[0:SLOTS-1];
-  reg signed [      PP_W-1:0] pp_hi_s5_reg [0:SLOTS-1];
-  reg signed [      PP_W-1:0] pp_hi_s5_next[0:SLOTS-1];
+  reg signed [D_W-1:0] d_one;
+  reg [SLOTS*PP_W-1:0] pp_lo_s5_reg;
+  reg [SLOTS*PP_W-1:0] pp_lo_s5_next;
+  reg [SLOTS*PP_W-1:0] pp_hi_s5_reg;
+  reg [SLOTS*PP_W-1:0] pp_hi_s5_next;
   reg        [     SLOTS-1:0] on_s5_reg;
   reg        [     SLOTS-1:0] on_s5_next;
   reg        [`HL_CLIP_W-1:0] clip_s5_reg;
@@ -198,26 +197,25 @@ module hl_llr_axis #(
 
   always @(*) begin
     for (k = 0; k < SLOTS; k = k + 1) begin
-      pp_lo_s5_next[k] = d_s4_reg[k] * $signed({1'b0, gl_s4_reg[GL_LO_W-1:0]});
-      pp_hi_s5_next[k] = d_s4_reg[k] * $signed({1'b0, gl_s4_reg[`HL_GL_W-1:GL_LO_W]});
+      d_one = d_s4_reg[k*D_W+:D_W];
+      pp_lo_s5_next[k*PP_W+:PP_W] = d_one * $signed({1'b0, gl_s4_reg[GL_LO_W-1:0]});
+      pp_hi_s5_next[k*PP_W+:PP_W] = d_one * $signed({1'b0, gl_s4_reg[`HL_GL_W-1:GL_LO_W]});
     end
     on_s5_next   = on_s4_reg;
     clip_s5_next = clip_s4_reg;
   end
 
   always @(posedge clk) begin
-    for (k = 0; k < SLOTS; k = k + 1) begin
-      pp_lo_s5_reg[k] <= pp_lo_s5_next[k];
-      pp_hi_s5_reg[k] <= pp_hi_s5_next[k];
-    end
+    pp_lo_s5_reg <= pp_lo_s5_next;
+    pp_hi_s5_reg <= pp_hi_s5_next;
     on_s5_reg   <= on_s5_next;
     clip_s5_reg <= clip_s5_next;
   end
 
   // ROUNDED LLR
-  reg signed [     SUM_W-1:0] round            [0:SLOTS-1];
-  reg signed [       V_W-1:0] v_s6_reg         [0:SLOTS-1];
-  reg signed [       V_W-1:0] v_s6_next        [0:SLOTS-1];
+  reg [SLOTS*SUM_W-1:0] round;
+  reg [SLOTS*V_W-1:0] v_s6_reg;
+  reg [SLOTS*V_W-1:0] v_s6_next;
   reg        [     SLOTS-1:0] on_s6_reg;
   reg        [     SLOTS-1:0] on_s6_next;
   reg        [`HL_CLIP_W-1:0] clip_s6_reg;
@@ -227,9 +225,9 @@ module hl_llr_axis #(
 
   always @(*) begin
     for (k = 0; k < SLOTS; k = k + 1) begin
-      round[k] = ({{(SUM_W - PP_W) {pp_hi_s5_reg[k][PP_W-1]}}, pp_hi_s5_reg[k]} <<< GL_LO_W)
-          + {{(SUM_W - PP_W) {pp_lo_s5_reg[k][PP_W-1]}}, pp_lo_s5_reg[k]} + HALF;
-      v_s6_next[k] = round[k][SUM_W-1:FRAC];
+      round[k*SUM_W+:SUM_W] = ({{(SUM_W - PP_W) {pp_hi_s5_reg[k*PP_W+PP_W-1]}}, pp_hi_s5_reg[k*PP_W+:PP_W]} <<< GL_LO_W)
+          + {{(SUM_W - PP_W) {pp_lo_s5_reg[k*PP_W+PP_W-1]}}, pp_lo_s5_reg[k*PP_W+:PP_W]} + HALF;
+      v_s6_next[k*V_W+:V_W] = round[k*SUM_W+FRAC+:V_W];
     end
     on_s6_next       = on_s5_reg;
     clip_s6_next     = clip_s5_reg;
@@ -237,9 +235,7 @@ module hl_llr_axis #(
   end
 
   always @(posedge clk) begin
-    for (k = 0; k < SLOTS; k = k + 1) begin
-      v_s6_reg[k] <= v_s6_next[k];
-    end
+    v_s6_reg <= v_s6_next;
     on_s6_reg       <= on_s6_next;
     clip_s6_reg     <= clip_s6_next;
     clip_neg_s6_reg <= clip_neg_s6_next;
@@ -248,10 +244,11 @@ module hl_llr_axis #(
   // CLIP
   // v < -C is tested as ~v >= C, so no negation sits in front of the compare.
   wire signed [  V_W-1:0] clip_pos = {{(V_W - `HL_CLIP_W) {1'b0}}, clip_s6_reg};
+  reg signed  [  V_W-1:0] v_one;
   reg signed  [  V_W-1:0] v_inv;
 
-  reg         [   LW-1:0] llr_s7_reg                                            [0:SLOTS-1];
-  reg         [   LW-1:0] llr_s7_next                                           [0:SLOTS-1];
+  reg [SLOTS*LW-1:0] llr_s7_reg;
+  reg [SLOTS*LW-1:0] llr_s7_next;
   reg         [SLOTS-1:0] over;
   reg                     sat_s7_reg;
   reg                     sat_s7_next;
@@ -259,13 +256,14 @@ module hl_llr_axis #(
   always @(*) begin
     for (k = 0; k < SLOTS; k = k + 1) begin
       over[k] = 1'b1;
-      v_inv   = ~v_s6_reg[k];
-      if (v_s6_reg[k] > clip_pos) begin
-        llr_s7_next[k] = clip_pos[LW-1:0];
+      v_one   = v_s6_reg[k*V_W+:V_W];
+      v_inv   = ~v_one;
+      if (v_one > clip_pos) begin
+        llr_s7_next[k*LW+:LW] = clip_pos[LW-1:0];
       end else if (v_inv >= clip_pos) begin
-        llr_s7_next[k] = clip_neg_s6_reg;
+        llr_s7_next[k*LW+:LW] = clip_neg_s6_reg;
       end else begin
-        llr_s7_next[k] = v_s6_reg[k][LW-1:0];
+        llr_s7_next[k*LW+:LW] = v_one[LW-1:0];
         over[k] = 1'b0;
       end
     end
@@ -273,22 +271,20 @@ module hl_llr_axis #(
   end
 
   always @(posedge clk) begin
-    for (k = 0; k < SLOTS; k = k + 1) begin
-      llr_s7_reg[k] <= llr_s7_next[k];
-    end
+    llr_s7_reg <= llr_s7_next;
     sat_s7_reg <= sat_s7_next;
   end
 
-  wire unused_fraction = ^{round[0][FRAC-1:0], round[1][FRAC-1:0], round[2][FRAC-1:0],
-                           round[3][FRAC-1:0], round[4][FRAC-1:0], round[5][FRAC-1:0]};
+  reg [FRAC-1:0] unused_fraction;
 
-  genvar g;
-  generate
-    for (g = 0; g < SLOTS; g = g + 1) begin : g_out
-      assign llr_o[g*LW+:LW] = llr_s7_reg[g];
+  always @(*) begin
+    unused_fraction = {FRAC{1'b0}};
+    for (k = 0; k < SLOTS; k = k + 1) begin
+      unused_fraction = unused_fraction ^ round[k*SUM_W+:FRAC];
     end
-  endgenerate
+  end
 
+  assign llr_o = llr_s7_reg;
   assign sat_o = sat_s7_reg;
 
 endmodule

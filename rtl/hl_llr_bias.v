@@ -2,7 +2,8 @@
 `include "hl_defs.vh"
 
 module hl_llr_bias #(
-    parameter K_MAX = 16
+    parameter K_MAX = 16,
+    parameter MAX_STREAMS = 4
 ) (
     input  wire                         clk,
     input  wire                         rst_n,
@@ -10,12 +11,12 @@ module hl_llr_bias #(
     input  wire [K_MAX*`HL_MET_W-1:0]   metric_i,
     input  wire [K_MAX*`HL_PATH_W-1:0]  path_i,
     input  wire [      `HL_SIGMA_W-1:0] sigma_i,
-    input  wire [      4*`HL_MOD_W-1:0] mod_i,     // modulation of sorted stream i
-    input  wire [                  3:0] used_i,    // sorted stream below nss
+    input  wire [MAX_STREAMS*`HL_MOD_W-1:0] mod_i,  // modulation of sorted stream i
+    input  wire [      MAX_STREAMS-1:0] used_i,    // sorted stream below nss
     output wire [ K_MAX*`HL_CM_W-1:0]   cm_o       // six cycles later
 );
 
-  localparam STREAMS = 4;
+  localparam STREAMS = MAX_STREAMS;
   localparam MW = `HL_MET_W;
   localparam CW = `HL_CM_W;
   localparam LV = `HL_LVL_W;
@@ -31,6 +32,8 @@ module hl_llr_bias #(
   localparam SUM_W = MW + 9;
   localparam MODS = 7;
   localparam HALF = K_MAX / 2;
+  localparam QE_W = STREAMS * Q_W;  // q of one entry
+  localparam ML_W = K_MAX * MW;
 
   integer e;
   integer i;
@@ -64,14 +67,16 @@ module hl_llr_bias #(
   reg [LV-1:0] mag_q;
   reg [SQ_W-1:0] sq_i;
   reg [SQ_W-1:0] sq_q;
-  reg [Q_W-1:0] q_reg[0:K_MAX-1][0:STREAMS-1];
-  reg [Q_W-1:0] q_next[0:K_MAX-1][0:STREAMS-1];
-  reg [K_MAX*MW-1:0] metric_line_reg[0:3];
-  reg [K_MAX*MW-1:0] metric_line_next[0:3];
+  reg [K_MAX*QE_W-1:0] q_reg;
+  reg [K_MAX*QE_W-1:0] q_next;
+  reg [4*ML_W-1:0] metric_line_reg;
+  reg [4*ML_W-1:0] metric_line_next;
   reg [SIG2_W-1:0] sig2_reg;
   reg [SIG2_W-1:0] sig2_next;
-  reg [`HL_MOD_W-1:0] mod_reg[0:1][0:STREAMS-1];
-  reg [`HL_MOD_W-1:0] mod_next[0:1][0:STREAMS-1];
+  reg [2*STREAMS*`HL_MOD_W-1:0] mod_reg;
+  reg [2*STREAMS*`HL_MOD_W-1:0] mod_next;
+
+  wire [ML_W-1:0] metric_last = metric_line_reg[3*ML_W+:ML_W];
 
   always @(*) begin
     for (i = 0; i < STREAMS; i = i + 1) begin
@@ -89,59 +94,43 @@ module hl_llr_bias #(
         end
         sq_i = {{LV{1'b0}}, mag_i} * {{LV{1'b0}}, mag_i};
         sq_q = {{LV{1'b0}}, mag_q} * {{LV{1'b0}}, mag_q};
-        q_next[e][i] = {1'b0, sq_i} + {1'b0, sq_q};
+        q_next[e*QE_W+i*Q_W+:Q_W] = {1'b0, sq_i} + {1'b0, sq_q};
         if (!used_i[i]) begin
-          q_next[e][i] = {Q_W{1'b0}};
+          q_next[e*QE_W+i*Q_W+:Q_W] = {Q_W{1'b0}};
         end
       end
-      mod_next[0][i] = mod;
-      mod_next[1][i] = mod_reg[0][i];
     end
+    mod_next = {mod_reg[0+:STREAMS*`HL_MOD_W], mod_i};
     sig2_next = sigma_i * sigma_i;
-    metric_line_next[0] = metric_i;
-    for (k = 1; k < 4; k = k + 1) begin
-      metric_line_next[k] = metric_line_reg[k-1];
-    end
+    metric_line_next = {metric_line_reg[0+:3*ML_W], metric_i};
   end
 
   always @(posedge clk) begin
-    for (e = 0; e < K_MAX; e = e + 1) begin
-      for (i = 0; i < STREAMS; i = i + 1) begin
-        q_reg[e][i] <= q_next[e][i];
-      end
-    end
-    for (k = 0; k < 2; k = k + 1) begin
-      for (i = 0; i < STREAMS; i = i + 1) begin
-        mod_reg[k][i] <= mod_next[k][i];
-      end
-    end
-    for (k = 0; k < 4; k = k + 1) begin
-      metric_line_reg[k] <= metric_line_next[k];
-    end
+    q_reg <= q_next;
+    mod_reg <= mod_next;
+    metric_line_reg <= metric_line_next;
     sig2_reg <= sig2_next;
   end
 
   // NOISE CONSTANTS
   // sigma^2 times the A2 of every modulation, in two halves of the constant.
-  reg [PP_W-1:0] pp_lo_reg[0:MODS-1];
-  reg [PP_W-1:0] pp_lo_next[0:MODS-1];
-  reg [PP_W-1:0] pp_hi_reg[0:MODS-1];
-  reg [PP_W-1:0] pp_hi_next[0:MODS-1];
+  reg [MODS*PP_W-1:0] pp_lo_reg;
+  reg [MODS*PP_W-1:0] pp_lo_next;
+  reg [MODS*PP_W-1:0] pp_hi_reg;
+  reg [MODS*PP_W-1:0] pp_hi_next;
   reg [`HL_A2_W-1:0] a2;
 
   always @(*) begin
     for (k = 0; k < MODS; k = k + 1) begin
       a2 = a2_of(k);
-      pp_lo_next[k] = sig2_reg * a2[A2_LO_W-1:0];
-      pp_hi_next[k] = sig2_reg * a2[`HL_A2_W-1:A2_LO_W];
+      pp_lo_next[k*PP_W+:PP_W] = sig2_reg * a2[A2_LO_W-1:0];
+      pp_hi_next[k*PP_W+:PP_W] = sig2_reg * a2[`HL_A2_W-1:A2_LO_W];
     end
   end
 
   always @(posedge clk) begin
-    for (k = 0; k < MODS; k = k + 1) begin
-      pp_lo_reg[k] <= pp_lo_next[k];
-      pp_hi_reg[k] <= pp_hi_next[k];
-    end
+    pp_lo_reg <= pp_lo_next;
+    pp_hi_reg <= pp_hi_next;
   end
 
   // c[i] = rnd(sigma^2 A2, 32)
@@ -154,62 +143,55 @@ module hl_llr_bias #(
   localparam [CP_W-1:0] C_HALF = {{(CP_W - C_FRAC) {1'b0}}, 1'b1, {(C_FRAC - 1) {1'b0}}};
 
   reg [CP_W-1:0] c_full;
-  reg [C_W-1:0] c_reg[0:STREAMS-1];
-  reg [C_W-1:0] c_next[0:STREAMS-1];
-  reg [Q_W-1:0] q2_reg[0:1][0:K_MAX-1][0:STREAMS-1];
-  reg [Q_W-1:0] q2_next[0:1][0:K_MAX-1][0:STREAMS-1];
+  localparam QL_W = K_MAX * QE_W;
+
+  reg [`HL_MOD_W-1:0] mod_late;
+  reg [STREAMS*C_W-1:0] c_reg;
+  reg [STREAMS*C_W-1:0] c_next;
+  reg [2*QL_W-1:0] q2_reg;
+  reg [2*QL_W-1:0] q2_next;
   reg [C_FRAC-1:0] unused_c_bits;
+
+  wire [QL_W-1:0] q2_last = q2_reg[QL_W+:QL_W];
 
   always @(*) begin
     unused_c_bits = {C_FRAC{1'b0}};
     for (i = 0; i < STREAMS; i = i + 1) begin
-      c_full = ({{(CP_W - PP_W) {1'b0}}, pp_hi_reg[mod_reg[1][i]]} << A2_LO_W)
-             + {{(CP_W - PP_W) {1'b0}}, pp_lo_reg[mod_reg[1][i]]} + C_HALF;
-      c_next[i] = valid_reg[1] ? c_full[C_FRAC+:C_W] : c_reg[i];
+      mod_late = mod_reg[(STREAMS+i)*`HL_MOD_W+:`HL_MOD_W];
+      c_full = ({{(CP_W - PP_W) {1'b0}}, pp_hi_reg[mod_late*PP_W+:PP_W]} << A2_LO_W)
+             + {{(CP_W - PP_W) {1'b0}}, pp_lo_reg[mod_late*PP_W+:PP_W]} + C_HALF;
+      c_next[i*C_W+:C_W] = valid_reg[1] ? c_full[C_FRAC+:C_W] : c_reg[i*C_W+:C_W];
       unused_c_bits = unused_c_bits ^ c_full[C_FRAC-1:0];
     end
-    for (e = 0; e < K_MAX; e = e + 1) begin
-      for (i = 0; i < STREAMS; i = i + 1) begin
-        q2_next[0][e][i] = q_reg[e][i];
-        q2_next[1][e][i] = q2_reg[0][e][i];
-      end
-    end
+    q2_next = {q2_reg[0+:QL_W], q_reg};
   end
 
   always @(posedge clk) begin
-    for (i = 0; i < STREAMS; i = i + 1) begin
-      c_reg[i] <= c_next[i];
-    end
-    for (k = 0; k < 2; k = k + 1) begin
-      for (e = 0; e < K_MAX; e = e + 1) begin
-        for (i = 0; i < STREAMS; i = i + 1) begin
-          q2_reg[k][e][i] <= q2_next[k][e][i];
-        end
-      end
-    end
+    c_reg <= c_next;
+    q2_reg <= q2_next;
   end
 
   // BIAS PRODUCTS
   // The multipliers take the first half of the list in the cycle after c is ready
   // and the second half in the next, which is free because lists come every other
   // cycle. The corrected metrics of the two halves follow one cycle apart.
-  reg [Q_W-1:0] q_late_reg[0:HALF-1][0:STREAMS-1];
-  reg [Q_W-1:0] q_late_next[0:HALF-1][0:STREAMS-1];
-  reg [MW-1:0] metric_late_reg[0:HALF-1];
-  reg [MW-1:0] metric_late_next[0:HALF-1];
+  reg [HALF*QE_W-1:0] q_late_reg;
+  reg [HALF*QE_W-1:0] q_late_next;
+  reg [HALF*MW-1:0] metric_late_reg;
+  reg [HALF*MW-1:0] metric_late_next;
   reg [Q_W-1:0] q_mul;
-  reg [P_W-1:0] p_reg[0:HALF-1][0:STREAMS-1];
-  reg [P_W-1:0] p_next[0:HALF-1][0:STREAMS-1];
+  reg [HALF*STREAMS*P_W-1:0] p_reg;
+  reg [HALF*STREAMS*P_W-1:0] p_next;
 
   always @(*) begin
     valid_next = {valid_reg[2:0], valid_i};
+    q_late_next = q2_last[HALF*QE_W+:HALF*QE_W];
+    metric_late_next = metric_last[HALF*MW+:HALF*MW];
     for (e = 0; e < HALF; e = e + 1) begin
       for (i = 0; i < STREAMS; i = i + 1) begin
-        q_late_next[e][i] = q2_reg[1][HALF+e][i];
-        q_mul = valid_reg[2] ? q2_reg[1][e][i] : q_late_reg[e][i];
-        p_next[e][i] = c_reg[i] * q_mul;
+        q_mul = valid_reg[2] ? q2_last[e*QE_W+i*Q_W+:Q_W] : q_late_reg[e*QE_W+i*Q_W+:Q_W];
+        p_next[(e*STREAMS+i)*P_W+:P_W] = c_reg[i*C_W+:C_W] * q_mul;
       end
-      metric_late_next[e] = metric_line_reg[3][(HALF+e)*MW+:MW];
     end
   end
 
@@ -222,53 +204,40 @@ module hl_llr_bias #(
   end
 
   always @(posedge clk) begin
-    for (e = 0; e < HALF; e = e + 1) begin
-      for (i = 0; i < STREAMS; i = i + 1) begin
-        q_late_reg[e][i] <= q_late_next[e][i];
-        p_reg[e][i] <= p_next[e][i];
-      end
-      metric_late_reg[e] <= metric_late_next[e];
-    end
+    q_late_reg <= q_late_next;
+    p_reg <= p_next;
+    metric_late_reg <= metric_late_next;
   end
 
   // CORRECTED METRICS
   // M - rnd(S, 8) is formed as (256 M + 127 - S) >> 8, one carry-save sum.
   reg signed [SUM_W-1:0] cm_full;
   reg [MW-1:0] metric;
-  reg [CW-1:0] cm_reg[0:HALF-1];
-  reg [CW-1:0] cm_next[0:HALF-1];
-  reg [CW-1:0] cm_first_reg[0:HALF-1];
-  reg [CW-1:0] cm_first_next[0:HALF-1];
+  reg [HALF*CW-1:0] cm_reg;
+  reg [HALF*CW-1:0] cm_next;
+  reg [HALF*CW-1:0] cm_first_reg;
+  reg [HALF*CW-1:0] cm_first_next;
   reg [7:0] unused_cm_bits;
 
   always @(*) begin
     unused_cm_bits = 8'd0;
     for (e = 0; e < HALF; e = e + 1) begin
-      metric = valid_reg[3] ? metric_line_reg[3][e*MW+:MW] : metric_late_reg[e];
-      cm_full = $signed({1'b0, metric, 8'd127})
-              - $signed({{(SUM_W - P_W) {1'b0}}, p_reg[e][0]})
-              - $signed({{(SUM_W - P_W) {1'b0}}, p_reg[e][1]})
-              - $signed({{(SUM_W - P_W) {1'b0}}, p_reg[e][2]})
-              - $signed({{(SUM_W - P_W) {1'b0}}, p_reg[e][3]});
-      cm_next[e] = cm_full[8+:CW];
-      cm_first_next[e] = cm_reg[e];
+      metric = valid_reg[3] ? metric_last[e*MW+:MW] : metric_late_reg[e*MW+:MW];
+      cm_full = $signed({1'b0, metric, 8'd127});
+      for (i = 0; i < STREAMS; i = i + 1) begin
+        cm_full = cm_full - $signed({{(SUM_W - P_W) {1'b0}}, p_reg[(e*STREAMS+i)*P_W+:P_W]});
+      end
+      cm_next[e*CW+:CW] = cm_full[8+:CW];
       unused_cm_bits = unused_cm_bits ^ cm_full[7:0];
     end
+    cm_first_next = cm_reg;
   end
 
   always @(posedge clk) begin
-    for (e = 0; e < HALF; e = e + 1) begin
-      cm_reg[e] <= cm_next[e];
-      cm_first_reg[e] <= cm_first_next[e];
-    end
+    cm_reg <= cm_next;
+    cm_first_reg <= cm_first_next;
   end
 
-  genvar g;
-  generate
-    for (g = 0; g < HALF; g = g + 1) begin : g_out
-      assign cm_o[g*CW+:CW] = cm_first_reg[g];
-      assign cm_o[(HALF+g)*CW+:CW] = cm_reg[g];
-    end
-  endgenerate
+  assign cm_o = {cm_reg, cm_first_reg};
 
 endmodule

@@ -1,17 +1,18 @@
-// Lane packing of the LLRs of four streams in original order.
+// Lane packing of the LLRs of up to four streams in original order.
 `include "hl_defs.vh"
 
 module hl_llr_pack #(
     parameter SLOTS = 6,
     parameter NB_W  = 3,
-    parameter OFF_W = 6
+    parameter OFF_W = 6,
+    parameter MAX_STREAMS = 4
 ) (
-    input  wire                         clk,
-    input  wire [8*SLOTS*`HL_LLR_W-1:0] llr_i,
-    input  wire [           4*NB_W-1:0] nb_i,
-    input  wire [                  3:0] bpsk_i,
-    input  wire [                  3:0] used_i,
-    input  wire [          4*OFF_W-1:0] off_i,
+    input  wire                                   clk,
+    input  wire [2*MAX_STREAMS*SLOTS*`HL_LLR_W-1:0] llr_i,
+    input  wire [           MAX_STREAMS*NB_W-1:0] nb_i,
+    input  wire [                MAX_STREAMS-1:0] bpsk_i,
+    input  wire [                MAX_STREAMS-1:0] used_i,
+    input  wire [          MAX_STREAMS*OFF_W-1:0] off_i,
     input  wire                         err_i,
     output wire [   `HL_LLR_DATA_W-1:0] data_o
 );
@@ -20,38 +21,37 @@ module hl_llr_pack #(
   localparam AXIS_W = SLOTS * LW;
   localparam CHUNK = 2 * SLOTS;
   localparam CHUNK_W = CHUNK * LW;
+  localparam MS = MAX_STREAMS;
+  localparam BUILT_W = MS * CHUNK_W;  // lanes a build can fill
 
   integer               s;
-  integer               j;
   integer               k;
 
   // STREAM CHUNKS
   // A stream's chunk holds its I bits and then its Q bits from lane 0.
   reg     [   NB_W-1:0] nb;
   reg     [     NB_W:0] lane;
-  reg     [     LW-1:0] chunk_reg [0:3][0:CHUNK-1];
-  reg     [     LW-1:0] chunk_next[0:3][0:CHUNK-1];
-  reg     [4*OFF_W-1:0] off_reg;
-  reg     [4*OFF_W-1:0] off_next;
+  reg     [MS*CHUNK_W-1:0] chunk_reg;
+  reg     [MS*CHUNK_W-1:0] chunk_next;
+  reg     [MS*OFF_W-1:0] off_reg;
+  reg     [MS*OFF_W-1:0] off_next;
   reg                   err_reg;
   reg                   err_next;
 
   always @(*) begin
     lane = {(NB_W + 1) {1'b0}};
-    for (s = 0; s < 4; s = s + 1) begin
+    for (s = 0; s < MS; s = s + 1) begin
       nb = nb_i[s*NB_W+:NB_W];
-      for (j = 0; j < CHUNK; j = j + 1) begin
-        chunk_next[s][j] = {LW{1'b0}};
-      end
+      chunk_next[s*CHUNK_W+:CHUNK_W] = {CHUNK_W{1'b0}};
       for (k = 0; k < SLOTS; k = k + 1) begin
         if (used_i[s] && (k < nb)) begin
-          chunk_next[s][k] = llr_i[(2*s)*AXIS_W+k*LW+:LW];
+          chunk_next[s*CHUNK_W+k*LW+:LW] = llr_i[(2*s)*AXIS_W+k*LW+:LW];
         end
       end
       for (k = 0; k < SLOTS; k = k + 1) begin
         if (used_i[s] && !bpsk_i[s] && (k < nb)) begin
           lane = {1'b0, nb} + k[NB_W:0];
-          chunk_next[s][lane] = llr_i[(2*s+1)*AXIS_W+k*LW+:LW];
+          chunk_next[s*CHUNK_W+lane*LW+:LW] = llr_i[(2*s+1)*AXIS_W+k*LW+:LW];
         end
       end
     end
@@ -60,31 +60,25 @@ module hl_llr_pack #(
   end
 
   always @(posedge clk) begin
-    for (s = 0; s < 4; s = s + 1) begin
-      for (j = 0; j < CHUNK; j = j + 1) begin
-        chunk_reg[s][j] <= chunk_next[s][j];
-      end
-    end
+    chunk_reg <= chunk_next;
     off_reg <= off_next;
     err_reg <= err_next;
   end
 
   // PLACEMENT
   reg [       CHUNK_W-1:0] chunk_flat;
-  reg [`HL_LLR_DATA_W-1:0] data_reg;
-  reg [`HL_LLR_DATA_W-1:0] data_next;
+  reg [BUILT_W-1:0] data_reg;
+  reg [BUILT_W-1:0] data_next;
 
   always @(*) begin
-    data_next = {`HL_LLR_DATA_W{1'b0}};
-    for (s = 0; s < 4; s = s + 1) begin
-      for (j = 0; j < CHUNK; j = j + 1) begin
-        chunk_flat[j*LW+:LW] = chunk_reg[s][j];
-      end
-      data_next = data_next | ({{(`HL_LLR_DATA_W - CHUNK_W) {1'b0}}, chunk_flat}
+    data_next = {BUILT_W{1'b0}};
+    for (s = 0; s < MS; s = s + 1) begin
+      chunk_flat = chunk_reg[s*CHUNK_W+:CHUNK_W];
+      data_next = data_next | ({{(BUILT_W - CHUNK_W) {1'b0}}, chunk_flat}
           << (off_reg[s*OFF_W+:OFF_W] * LW));
     end
     if (err_reg) begin
-      data_next = {`HL_LLR_DATA_W{1'b0}};
+      data_next = {BUILT_W{1'b0}};
     end
   end
 
@@ -92,6 +86,12 @@ module hl_llr_pack #(
     data_reg <= data_next;
   end
 
-  assign data_o = data_reg;
+  generate
+    if (BUILT_W < `HL_LLR_DATA_W) begin : g_lanes_zero
+      assign data_o = {{(`HL_LLR_DATA_W - BUILT_W) {1'b0}}, data_reg};
+    end else begin : g_lanes_all
+      assign data_o = data_reg;
+    end
+  endgenerate
 
 endmodule

@@ -1,7 +1,9 @@
 // Output buffer that releases each vector on m_llr a fixed time after its admission.
 `include "hl_defs.vh"
 
-module hl_out (
+module hl_out #(
+    parameter MAX_STREAMS = 4
+) (
     input  wire                       clk,
     input  wire                       rst_n,
     input  wire                       adm_i,
@@ -26,8 +28,9 @@ module hl_out (
   localparam DEPTH = `HL_CREDITS;
   localparam ADDR_W = $clog2(DEPTH);
   localparam KEEP_W = `HL_CTX_TAGGED_BIT + 1;  // ctx bits kept with the LLRs
-  localparam ENTRY_W = `HL_LLR_DATA_W + KEEP_W;
-  localparam KEEP_LSB = `HL_LLR_DATA_W;
+  localparam DATA_W = MAX_STREAMS * (`HL_LLR_LANES / 4) * `HL_LLR_W;  // lanes a build can fill
+  localparam ENTRY_W = DATA_W + KEEP_W;
+  localparam KEEP_LSB = DATA_W;
 
   // The delay lines are one cycle shorter than the latency because tvalid is registered.
   localparam LIN_DELAY = `HL_LAT_LIN - 1;
@@ -114,7 +117,7 @@ module hl_out (
       .clk    (clk),
       .we_i   (llr_valid_i),
       .waddr_i(wr_ptr_reg),
-      .wdata_i({llr_ctx_i[KEEP_W-1:0], llr_data_i}),
+      .wdata_i({llr_ctx_i[KEEP_W-1:0], llr_data_i[DATA_W-1:0]}),
       .re_i   (valid_next),
       .raddr_i(rd_ptr_next),
       .rdata_o(entry)
@@ -128,7 +131,15 @@ module hl_out (
   assign beat = entry & {ENTRY_W{beat_valid}};
 
   assign m_llr_tvalid = beat_valid;
-  assign m_llr_tdata = beat[`HL_LLR_DATA_W-1:0];
+  generate
+    if (DATA_W < `HL_LLR_DATA_W) begin : g_lanes_zero
+      assign m_llr_tdata = {{(`HL_LLR_DATA_W - DATA_W) {1'b0}}, beat[DATA_W-1:0]};
+
+      wire unused_lanes = ^llr_data_i[`HL_LLR_DATA_W-1:DATA_W];
+    end else begin : g_lanes_all
+      assign m_llr_tdata = beat[DATA_W-1:0];
+    end
+  endgenerate
   assign m_llr_tuser[`HL_OUT_TONE_LSB+:`HL_TONE_W] = beat[KEEP_LSB+`HL_CTX_TONE_LSB+:`HL_TONE_W];
   assign m_llr_tuser[`HL_OUT_SOP_BIT] = beat[KEEP_LSB+`HL_CTX_SOP_BIT];
   assign m_llr_tuser[`HL_OUT_ERR_BIT] = beat[KEEP_LSB+`HL_CTX_ERR_BIT];

@@ -3,7 +3,7 @@
 module tb_kbest;
 
   localparam int Watchdog = 200000;
-  localparam int Lanes = 2;
+  localparam int Lanes = 4;
 
   logic clk = 1'b0;
   logic [Lanes-1:0] done;
@@ -39,6 +39,33 @@ module tb_kbest;
       .latency(latency[1])
   );
 
+  // Smaller builds take vectors within their limits only.
+  tb_kbest_lane #(
+      .K_MAX      (4),
+      .MAX_STREAMS(2),
+      .SEED       (13),
+      .VECTORS    (2000)
+  ) u_s2k4 (
+      .clk    (clk),
+      .done   (done[2]),
+      .errors (errors[2]),
+      .checked(checked[2]),
+      .latency(latency[2])
+  );
+
+  tb_kbest_lane #(
+      .K_MAX      (8),
+      .MAX_STREAMS(3),
+      .SEED       (14),
+      .VECTORS    (1500)
+  ) u_s3k8 (
+      .clk    (clk),
+      .done   (done[3]),
+      .errors (errors[3]),
+      .checked(checked[3]),
+      .latency(latency[3])
+  );
+
   bind hl_kbest hl_kbest_checker #(.K_MAX(K_MAX)) u_kbest_checker (.*);
 
   always @(posedge clk) begin
@@ -56,7 +83,12 @@ module tb_kbest;
     foreach (errors[k]) total += errors[k];
     $display("FIGURE kbest K_MAX=16 lists checked %0d, latency %0d cycles", checked[0], latency[0]);
     $display("FIGURE kbest K_MAX=4 lists checked %0d, latency %0d cycles", checked[1], latency[1]);
-    if (checked[0] == 0 || checked[1] == 0) $display("RESULT: FAIL no list checked");
+    $display("FIGURE kbest MAX_STREAMS=2 K_MAX=4 lists checked %0d, latency %0d cycles", checked[2],
+             latency[2]);
+    $display("FIGURE kbest MAX_STREAMS=3 K_MAX=8 lists checked %0d, latency %0d cycles", checked[3],
+             latency[3]);
+    if (checked[0] == 0 || checked[1] == 0 || checked[2] == 0 || checked[3] == 0)
+      $display("RESULT: FAIL no list checked");
     else if (hl_model_pkg::range_errors != 0)
       $display("RESULT: FAIL %0d model range errors", hl_model_pkg::range_errors);
     else if (total == 0) $display("RESULT: PASS");

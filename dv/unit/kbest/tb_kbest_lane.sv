@@ -4,6 +4,7 @@ module tb_kbest_lane
   import hl_model_pkg::*;
 #(
     parameter int K_MAX   = 16,
+    parameter int MAX_STREAMS = 4,
     parameter int SEED    = 1,
     parameter int VECTORS = 2000
 ) (
@@ -36,7 +37,8 @@ module tb_kbest_lane
   wire  [                  3:0] list_gzero;
 
   hl_kbest #(
-      .K_MAX(K_MAX)
+      .K_MAX      (K_MAX),
+      .MAX_STREAMS(MAX_STREAMS)
   ) u_dut (
       .clk          (clk),
       .rst_n        (rst_n),
@@ -114,7 +116,7 @@ module tb_kbest_lane
     v.rgrp = wide[`HL_RGRP_W-1:0];
     v.ctx = {rnd32(), rnd32()};
 
-    nss = 1 + below(4);
+    nss = 1 + below(MAX_STREAMS);
     ksel = below(KselMax + 1);
     det = below(10) == 0 ? below(2) : 2;
     for (int s = 0; s < 4; s++) mods[3*s+:3] = 3'(below(7));
@@ -266,21 +268,21 @@ module tb_kbest_lane
     repeat (Latency + 10) @(negedge clk);
     if (pending.size() != 0) begin
       errors++;
-      $display("ERROR K_MAX=%0d %0d lists never came", K_MAX, pending.size());
+      $display("ERROR K_MAX=%0d MAX_STREAMS=%0d %0d lists never came", K_MAX, MAX_STREAMS, pending.size());
     end
 
     // STIMULUS COVERAGE
-    for (int nss = 0; nss < 4; nss++)
+    for (int nss = 0; nss < MAX_STREAMS; nss++)
       for (int ksel = 0; ksel <= KselMax; ksel++)
         for (int presel = 0; presel < 2; presel++)
           if (!covered[nss][ksel][presel]) begin
             errors++;
-            $display("ERROR K_MAX=%0d no tree vector with nss %0d, K %0d, preselection %0d", K_MAX, nss + 1,
+            $display("ERROR K_MAX=%0d MAX_STREAMS=%0d no tree vector with nss %0d, K %0d, preselection %0d", K_MAX, MAX_STREAMS, nss + 1,
                      4 * (ksel + 1), presel);
           end
     if (error_sent == 0 || sent == tree_sent || full_lists == 0) begin
       errors++;
-      $display("ERROR K_MAX=%0d error, non-tree or full-list vectors missing", K_MAX);
+      $display("ERROR K_MAX=%0d MAX_STREAMS=%0d error, non-tree or full-list vectors missing", K_MAX, MAX_STREAMS);
     end
     done = 1'b1;
   end
@@ -288,7 +290,7 @@ module tb_kbest_lane
   // CHECK
   task automatic fail(string msg);
     errors++;
-    if (errors <= 10) $display("ERROR K_MAX=%0d cycle %0d %s", K_MAX, cycle, msg);
+    if (errors <= 10) $display("ERROR K_MAX=%0d MAX_STREAMS=%0d cycle %0d %s", K_MAX, MAX_STREAMS, cycle, msg);
   endtask
 
   always @(posedge clk) begin

@@ -6,6 +6,11 @@ SEED = 3307
 K_MAX_LIST = [4, 8, 12, 16]
 LINEAR_COUNT = {4: 2500, 8: 2500, 12: 2500, 16: 6000}
 TREE_COUNT = {4: 2000, 8: 2000, 12: 2000, 16: 4000}
+# smaller builds: (MAX_STREAMS, K_MAX), vectors within their limits only
+SMALL_BUILDS = [(2, 4)]
+SMALL_SEED = 3308
+SMALL_LINEAR_COUNT = 2000
+SMALL_TREE_COUNT = 2000
 
 CTX_W = 61
 CTX_ERR = 13
@@ -175,12 +180,18 @@ def pick_clip(rng):
     return rng.choice([1, 127, 127, rng.randint(1, 127), rng.randint(1, 127)])
 
 
-def random_linear(rng):
+def random_linear(rng, max_streams=4):
     vec = {"tree": False}
-    vec["nss"] = rng.randint(1, 4)
+    vec["nss"] = rng.randint(1, max_streams)
     vec["mods"] = pick_mods(rng)
-    perm = list(range(4))
-    rng.shuffle(perm)
+    if max_streams == 4:
+        perm = list(range(4))
+        rng.shuffle(perm)
+    else:
+        # as the decomposition sorts them: present columns first
+        perm = list(range(vec["nss"]))
+        rng.shuffle(perm)
+        perm += list(range(vec["nss"], 4))
     vec["perm"] = perm
     vec["clip"] = pick_clip(rng)
     vec["scale"] = rng.getrandbits(8)
@@ -220,9 +231,9 @@ def pick_sigma(rng):
     return rng.getrandbits(17)
 
 
-def random_tree(rng, k_max):
+def random_tree(rng, k_max, max_streams=4):
     vec = {"tree": True, "det": DET_KBEST}
-    vec["nss"] = rng.randint(1, 4)
+    vec["nss"] = rng.randint(1, max_streams)
     vec["mods"] = pick_mods(rng)
     # present columns are sorted first, the others follow in index order
     perm = list(range(vec["nss"]))
@@ -355,11 +366,9 @@ def list_word(vec, ctx, k_max):
 # SCHEDULE
 # Admission cycles follow the rules of s_rx: two cycles apart at least, and a
 # linear vector no earlier than GAP_TREE_LIN cycles after the last tree vector.
-def schedule(rng, k_max):
+def schedule(rng, lin_left, tree_left):
     # runs of one class keep the gap waits from dominating the run time
     order = []
-    lin_left = LINEAR_COUNT[k_max]
-    tree_left = TREE_COUNT[k_max]
     while lin_left or tree_left:
         kind = "tree" if (tree_left and (not lin_left or rng.random() < tree_left / (lin_left + tree_left))) else "lin"
         run = rng.choice([1, 1, 2, 3, 8, 20])
@@ -384,8 +393,11 @@ def schedule(rng, k_max):
     return order, times
 
 
-def write_bench(out, rng, k_max):
-    order, times = schedule(rng, k_max)
+def write_bench(out, rng, k_max, max_streams=4):
+    if max_streams == 4:
+        order, times = schedule(rng, LINEAR_COUNT[k_max], TREE_COUNT[k_max])
+    else:
+        order, times = schedule(rng, SMALL_LINEAR_COUNT, SMALL_TREE_COUNT)
     # a reset in the middle drops every vector in flight; later vectors wait for it
     reset_index = len(order) // 2
     reset_at = times[reset_index] + 30
@@ -400,7 +412,10 @@ def write_bench(out, rng, k_max):
             shift = max(reset_at + 4 - T_EST - times[n], 0)
         adm = times[n] + shift if n > reset_index else times[n]
         phase = 1 if n > reset_index else 0
-        vec = random_tree(rng, k_max) if kind == "tree" else random_linear(rng)
+        if kind == "tree":
+            vec = random_tree(rng, k_max, max_streams)
+        else:
+            vec = random_linear(rng, max_streams)
         ctx = pack_ctx(vec)
         if vec["tree"]:
             lanes, over = tree_lanes(vec)
@@ -414,7 +429,10 @@ def write_bench(out, rng, k_max):
             data |= to_bits(value, 8) << (8 * lane)
         expect_lines.append("%x" % (data | int(over) << 384))
         sched_lines.append("%d %d %d" % (adm, int(vec["tree"]), phase))
-    name = os.path.join(out, "llr_k%d" % k_max)
+    if max_streams == 4:
+        name = os.path.join(out, "llr_k%d" % k_max)
+    else:
+        name = os.path.join(out, "llr_s%dk%d" % (max_streams, k_max))
     with open(name + "_sched.txt", "w") as handle:
         handle.write("%d %d %d\n" % (len(order), count_tree, reset_at))
         handle.write("\n".join(sched_lines) + "\n")
@@ -432,6 +450,9 @@ def main():
     rng = random.Random(SEED)
     for k_max in K_MAX_LIST:
         write_bench(out, rng, k_max)
+    rng = random.Random(SMALL_SEED)
+    for max_streams, k_max in SMALL_BUILDS:
+        write_bench(out, rng, k_max, max_streams)
 
 
 if __name__ == "__main__":

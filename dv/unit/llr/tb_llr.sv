@@ -2,7 +2,7 @@
 
 module tb_llr;
 
-  localparam int Lanes = 4;
+  localparam int Lanes = 5;  // K_MAX 4 to 16, then MAX_STREAMS 2 with K_MAX 4
   localparam int LinTarget = `HL_T_WR_LIN - `HL_T_EST;
   localparam int TreeTarget = `HL_T_WR_TREE - `HL_T_LIST;
 
@@ -23,7 +23,7 @@ module tb_llr;
 
   genvar g;
   generate
-    for (g = 0; g < Lanes; g++) begin : g_lane
+    for (g = 0; g < 4; g++) begin : g_lane
       tb_llr_lane #(
           .KMax(4 * (g + 1)),
           .Seed(8821 + g)
@@ -42,6 +42,23 @@ module tb_llr;
     end
   endgenerate
 
+  tb_llr_lane #(
+      .KMax      (4),
+      .MaxStreams(2),
+      .Seed      (8825)
+  ) u_small (
+      .clk         (clk),
+      .done        (done[4]),
+      .errors      (errors[4]),
+      .checked_lin (checked_lin[4]),
+      .checked_tree(checked_tree[4]),
+      .dropped     (dropped[4]),
+      .sat_events  (sat_events[4]),
+      .model_checked(model_checked[4]),
+      .lin_latency (lin_latency[4]),
+      .tree_latency(tree_latency[4])
+  );
+
   bind hl_llr hl_llr_checker u_llr_checker (.*);
 
   // SUMMARY
@@ -59,11 +76,11 @@ module tb_llr;
       total_tree += checked_tree[l];
       total_model += model_checked[l];
       if (lin_latency[l] != LinTarget || tree_latency[l] != TreeTarget) latency_ok = 1'b0;
-      $display("FIGURE llr_k%0d_vectors linear %0d tree %0d dropped_by_reset %0d sat_llr_events %0d",
-               4 * (l + 1), checked_lin[l], checked_tree[l], dropped[l], sat_events[l]);
+      $display("FIGURE llr_%s_vectors linear %0d tree %0d dropped_by_reset %0d sat_llr_events %0d",
+               l < 4 ? $sformatf("k%0d", 4 * (l + 1)) : "s2k4", checked_lin[l], checked_tree[l], dropped[l], sat_events[l]);
     end
-    $display("FIGURE llr_linear_latency_cycles %0d target %0d", lin_latency[Lanes-1], LinTarget);
-    $display("FIGURE llr_tree_latency_cycles %0d target %0d", tree_latency[Lanes-1], TreeTarget);
+    $display("FIGURE llr_linear_latency_cycles %0d target %0d", lin_latency[3], LinTarget);
+    $display("FIGURE llr_tree_latency_cycles %0d target %0d", tree_latency[3], TreeTarget);
     $display("FIGURE llr_vectors_checked linear %0d tree %0d", total_lin, total_tree);
     $display("FIGURE llr_tree_words_matched_by_model %0d", total_model);
     if (total_errors == 0 && latency_ok && total_lin > 0 && total_tree > 0) $display("RESULT: PASS");

@@ -4,6 +4,7 @@ module tb_llr_lane
   import hl_model_pkg::*;
 #(
     parameter int KMax = 16,
+    parameter int MaxStreams = 4,
     parameter int Seed = 1
 ) (
     input  logic clk,
@@ -50,7 +51,8 @@ module tb_llr_lane
   wire                           ev_sat_llr;
 
   hl_llr #(
-      .K_MAX(KMax)
+      .K_MAX      (KMax),
+      .MAX_STREAMS(MaxStreams)
   ) u_dut (
       .clk          (clk),
       .rst_n        (rst_n),
@@ -100,7 +102,7 @@ module tb_llr_lane
 
   task automatic fail(longint cycle, string msg);
     errors++;
-    if (errors <= 10) $display("ERROR K_MAX %0d cycle %0d %s", KMax, cycle, msg);
+    if (errors <= 10) $display("ERROR MAX_STREAMS %0d K_MAX %0d cycle %0d %s", MaxStreams, KMax, cycle, msg);
   endtask
 
   // A vector is driven and expected in full unless the mid-run reset cuts it.
@@ -199,7 +201,8 @@ module tb_llr_lane
     tree_latency = -1;
     void'($urandom(Seed));
     if (!$value$plusargs("BUILD=%s", build)) build = ".";
-    prefix = $sformatf("%s/llr_k%0d", build, KMax);
+    if (MaxStreams == 4) prefix = $sformatf("%s/llr_k%0d", build, KMax);
+    else prefix = $sformatf("%s/llr_s%0dk%0d", build, MaxStreams, KMax);
 
     handle = $fopen({prefix, "_sched.txt"}, "r");
     if (handle == 0) begin

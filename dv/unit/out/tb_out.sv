@@ -1,8 +1,13 @@
 `include "hl_defs.vh"
 
-module tb_out;
+module tb_out #(
+    parameter int MaxStreams = 4
+);
 
   localparam int Seed = 20531;
+  // A smaller build gets zero in the lanes past its streams, as hl_llr drives them.
+  localparam int BuiltW = MaxStreams * (`HL_LLR_LANES / 4) * `HL_LLR_W;
+  localparam logic [`HL_LLR_DATA_W-1:0] BuiltMask = (`HL_LLR_DATA_W)'({BuiltW{1'b1}});
   localparam longint Watchdog = 100000;
   localparam int LimitLin = `HL_LIMIT_LIN;
   localparam int LimitTree = `HL_LIMIT_TREE;
@@ -39,7 +44,9 @@ module tb_out;
   wire                        sent_bank;
   wire                        sent_tagged;
 
-  hl_out u_dut (
+  hl_out #(
+      .MAX_STREAMS(MaxStreams)
+  ) u_dut (
       .clk          (clk),
       .rst_n        (rst_n),
       .adm_i        (adm),
@@ -138,6 +145,7 @@ module tb_out;
         v.ctx = {$urandom, $urandom};
         v.ctx[`HL_CTX_SEQ_LSB+:`HL_SEQ_W] = seq[`HL_SEQ_W-1:0];
         for (int k = 0; k < `HL_LLR_DATA_W / 32; k++) v.data[32*k+:32] = $urandom;
+        v.data &= BuiltMask;
         vectors.push_back(v);
         w.when  = cycle + (want_tree ? delay_tree : delay_lin);
         w.index = vectors.size() - 1;
@@ -351,7 +359,7 @@ module tb_out;
       $display("ERROR: bound checker reported %0d errors", u_dut.u_out_checker.errors);
     end
 
-    $display("FIGURE out beats %0d on_time %0d max_wait %0d held_peak %0d", beats, on_time,
+    $display("FIGURE out MAX_STREAMS=%0d beats %0d on_time %0d max_wait %0d held_peak %0d", MaxStreams, beats, on_time,
              max_wait, held_peak);
     if (errors == 0 && beats > 1000) $display("RESULT: PASS");
     else $display("RESULT: FAIL %0d errors, %0d beats", errors, beats);
