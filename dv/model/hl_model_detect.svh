@@ -95,6 +95,8 @@ function automatic void axis_llrs(longint u, int pam, longint gl, int clip, inou
 endfunction
 
 // RECEIVE FRONT END
+localparam int YT_WIDTH = 33;  // Q17.16, never saturated
+
 function automatic void vector_front(input hl_record rec, input bit [127:0] ydata, input int nss, input int nrx,
                                      output longint yr_re[4], output longint yr_im[4], output longint yt_re[4],
                                      output longint yt_im[4], output bit sat_in, output bit sat_rot);
@@ -135,8 +137,8 @@ function automatic void vector_front(input hl_record rec, input bit [127:0] ydat
     end
     yr_re[i] = sat_flag(rnd(acc_re, 16), `HL_Y_W, sat_rot);
     yr_im[i] = sat_flag(rnd(acc_im, 16), `HL_Y_W, sat_rot);
-    yt_re[i] = sat_flag(rnd(mul(yr_re[i], rec.rinv[i]), 16), `HL_Y_W, sat_rot);
-    yt_im[i] = sat_flag(rnd(mul(yr_im[i], rec.rinv[i]), 16), `HL_Y_W, sat_rot);
+    yt_re[i] = fit(rnd(mul(yr_re[i], rec.rinv[i]), 16), YT_WIDTH);
+    yt_im[i] = fit(rnd(mul(yr_im[i], rec.rinv[i]), 16), YT_WIDTH);
   end
 endfunction
 
@@ -159,17 +161,16 @@ function automatic void mmse_estimate(input hl_record rec, input longint yt_re[4
   end
 endfunction
 
-// Inputs of the tree search as hl_kbest sees them: yr and the MMSE signs.
+// Inputs of the tree search as hl_kbest sees them: yr and the signs of the wide yt.
 function automatic void tree_inputs(input hl_record rec, input bit [127:0] ydata, input int nss, input int nrx,
-                                    output longint yr_re[4], output longint yr_im[4], output bit [7:0] xsign);
-  longint yt_re[4], yt_im[4], x_re[4], x_im[4];
+                                    output longint yr_re[4], output longint yr_im[4], output bit [7:0] yt_sign);
+  longint yt_re[4], yt_im[4];
   bit     sat_in, sat_rot;
   vector_front(rec, ydata, nss, nrx, yr_re, yr_im, yt_re, yt_im, sat_in, sat_rot);
-  mmse_estimate(rec, yt_re, yt_im, nss, x_re, x_im);
-  xsign = '0;
+  yt_sign = '0;
   for (int i = 0; i < nss; i++) begin
-    xsign[2*i] = (x_re[i] < 0);
-    xsign[2*i + 1] = (x_im[i] < 0);
+    yt_sign[2*i] = (yt_re[i] < 0);
+    yt_sign[2*i + 1] = (yt_im[i] < 0);
   end
 endfunction
 
@@ -196,9 +197,9 @@ function automatic void detect_vector(input hl_record rec, input bit [127:0] yda
   if (det == `HL_DET_KBEST) begin
     longint metric[$];
     int     path_m_i[$][4], path_m_q[$][4];
-    bit [7:0] xsign;
-    tree_inputs(rec, ydata, nss, nrx, yr_re, yr_im, xsign);
-    tree_list(rec, yr_re, yr_im, nss, modulation, 4 * (int'(ksel) + 1), presel, xsign, metric, path_m_i,
+    bit [7:0] yt_sign;
+    tree_inputs(rec, ydata, nss, nrx, yr_re, yr_im, yt_sign);
+    tree_list(rec, yr_re, yr_im, nss, modulation, 4 * (int'(ksel) + 1), presel, yt_sign, metric, path_m_i,
               path_m_q);
     tree_llrs(rec, nss, modulation, scale, clip, metric, path_m_i, path_m_q, lanes, sat_llr);
     return;
@@ -222,8 +223,8 @@ function automatic void detect_vector(input hl_record rec, input bit [127:0] yda
       acc_re = 0;
       acc_im = 0;
       for (int j = i + 1; j < nss; j++) begin
-        p_re = sat(rnd(mul(rec.rtil_re[i][j], a[j]), 16), `HL_X_W);
-        p_im = sat(rnd(mul(rec.rtil_im[i][j], a[j]), 16), `HL_X_W);
+        p_re = sat(rnd(mul(rec.rtil_re[i][j], a[j]), 16), `HL_SICP_W);
+        p_im = sat(rnd(mul(rec.rtil_im[i][j], a[j]), 16), `HL_SICP_W);
         acc_re += mul(p_re, s_re[j]) - mul(p_im, s_im[j]);
         acc_im += mul(p_re, s_im[j]) + mul(p_im, s_re[j]);
       end

@@ -47,6 +47,8 @@ package hl_model_pkg;
   class hl_model;
     int bank_tones;
     int k_max;
+    int max_streams;
+    int max_rx;
     int inconsistencies;      // transfers that no legal bank state explains
     bit quiet;                // no message on an inconsistency
 
@@ -58,8 +60,8 @@ package hl_model_pkg;
     bit [11:0] act_modulation;
     bit [14:0] act_llr;
     bit        armed;
-    bit [10:0] status;
-    bit [10:0] irq_enable;
+    bit [`HL_STATUS_W-1:0] status;
+    bit [`HL_STATUS_W-1:0] irq_enable;
     bit [15:0] swap_wait;
     bit [31:0] counter[6];
 
@@ -75,6 +77,7 @@ package hl_model_pkg;
     int          set_nss;
     int          set_nrx;
     int          set_id;
+    bit          set_geom;            // set beyond the build, no tone written
     int          tone_cols;
     int          tone_index;
     bit [15:0]   tone_nvar;
@@ -86,13 +89,19 @@ package hl_model_pkg;
     bit [`HL_LLR_TUSER_W-1:0] exp_user[$];
     bit                       exp_last[$];
 
-    function new(int bank_tones = 2048, int k_max = 16);
+    function new(int bank_tones = 2048, int k_max = 16, int max_streams = 4, int max_rx = 4);
       this.bank_tones = bank_tones;
       this.k_max = k_max;
+      this.max_streams = max_streams;
+      this.max_rx = max_rx;
       inconsistencies = 0;
       banks[0] = new();
       banks[1] = new();
       reset();
+      if (!(bank_tones inside {256, 2048}) || !(k_max inside {4, 8, 12, 16}) || max_streams < 2 ||
+          max_streams > 4 || max_rx < max_streams || max_rx > 4)
+        inconsistent($sformatf("build sizes BANK_TONES %0d K_MAX %0d MAX_STREAMS %0d MAX_RX %0d", bank_tones,
+                               k_max, max_streams, max_rx));
     endfunction
 
     function void reset();
@@ -114,6 +123,7 @@ package hl_model_pkg;
       rx_bank_reg = '0;
       in_set = 1'b0;
       set_bank = -1;
+      set_geom = 1'b0;
       tone_cols = 0;
       after_tlast = 1'b1;
       exp_data.delete();
@@ -226,8 +236,10 @@ package hl_model_pkg;
         set_nss = nss;
         set_nrx = nrx;
         set_id = id;
+        set_geom = (nss > max_streams || nrx > max_rx);
         tone_cols = 0;
         if (nrx < nss) status[`HL_ST_CSI_NRX] = 1'b1;
+        if (set_geom) status[`HL_ST_CSI_GEOM] = 1'b1;
       end else if (nss != set_nss || nrx != set_nrx || id != set_id)
         status[`HL_ST_CSI_FRAME] = 1'b1;
 
@@ -244,7 +256,7 @@ package hl_model_pkg;
       tone_cols++;
       if (tone >= bank_tones) status[`HL_ST_CSI_RANGE] = 1'b1;
       if (tone_cols == set_nss) begin
-        if (tone_index < bank_tones) write_tone();
+        if (tone_index < bank_tones && !set_geom) write_tone();
         tone_cols = 0;
       end
 
@@ -378,7 +390,7 @@ package hl_model_pkg;
 
     function bit [31:0] config_word();
       int log2_tones = log2_int(bank_tones);
-      return {16'd0, 5'(log2_tones), 5'(k_max), 3'd4, 3'd4};
+      return {16'd0, 5'(log2_tones), 5'(k_max), 3'(max_rx), 3'(max_streams)};
     endfunction
 
     static function bit [31:0] merge(bit [31:0] old, bit [31:0] data, bit [3:0] strb);
@@ -415,7 +427,7 @@ package hl_model_pkg;
           else llr_reg = word[14:0];
         end
         `HL_REG_STATUS: status &= ~merge(32'd0, data, strb);
-        `HL_REG_IRQ_ENABLE: irq_enable = merge({21'd0, irq_enable}, data, strb);
+        `HL_REG_IRQ_ENABLE: irq_enable = `HL_STATUS_W'(merge(32'(irq_enable), data, strb));
         `HL_REG_SWAP_WAIT: swap_wait = merge({16'd0, swap_wait}, data, strb);
         `HL_REG_CNT_SAT_IN:  counter[CNT_SAT_IN] = '0;
         `HL_REG_CNT_SAT_ROT: counter[CNT_SAT_ROT] = '0;
@@ -440,8 +452,8 @@ package hl_model_pkg;
         `HL_REG_ACT_MODE:    data = {27'd0, act_mode};
         `HL_REG_ACT_MODUL:   data = {20'd0, act_modulation};
         `HL_REG_ACT_LLR:     data = {17'd0, act_llr};
-        `HL_REG_STATUS:      data = {21'd0, status};
-        `HL_REG_IRQ_ENABLE:  data = {21'd0, irq_enable};
+        `HL_REG_STATUS:      data = 32'(status);
+        `HL_REG_IRQ_ENABLE:  data = 32'(irq_enable);
         `HL_REG_BANK:        data = {16'd0, bank_word()};
         `HL_REG_SWAP_WAIT:   data = {16'd0, swap_wait};
         `HL_REG_CNT_SAT_IN:  data = counter[CNT_SAT_IN];

@@ -180,7 +180,7 @@ class hl_record;
       if (qr.ai[i][perm[i]] != 0) range_error("complex diagonal");
       rdiag[i] = usat(rnd(qr.ar[i][perm[i]], 6), 19);
       rinv[i] = rcp(32, rdiag[i], `HL_RINV_W);
-      rank[i] = (rdiag[i] <= 256);
+      rank[i] = (rdiag[i] <= longint'(`HL_RANK_THRESHOLD));
     end
 
     // NORMALIZED OFF-DIAGONAL
@@ -195,8 +195,8 @@ class hl_record;
           ri = sat(rnd(qr.ai[i][perm[j]], 6), `HL_R_W);
           roff_re[i][j] = sat(rnd(qr.ar[i][perm[j]], 6), `HL_ROFF_W);
           roff_im[i][j] = sat(rnd(qr.ai[i][perm[j]], 6), `HL_ROFF_W);
-          rtil_re[i][j] = sat(rnd(mul(rr, rinv[i]), 16), `HL_R_W);
-          rtil_im[i][j] = sat(rnd(mul(ri, rinv[i]), 16), `HL_R_W);
+          rtil_re[i][j] = sat(rnd(mul(rr, rinv[i]), 16), `HL_RTIL_W);
+          rtil_im[i][j] = sat(rnd(mul(ri, rinv[i]), 16), `HL_RTIL_W);
         end
       end
 
@@ -250,7 +250,7 @@ class hl_record;
     int n = 0;
     for (int i = 0; i < 4; i++) begin
       g[`HL_RGRP_RDIAG_LSB + 20*i +: 20] = 20'(rdiag[i]);
-      g[`HL_RGRP_RINV_LSB + 24*i +: 24] = 24'(rinv[i]);
+      g[`HL_RGRP_RINV_LSB + `HL_RINV_W*i +: `HL_RINV_W] = `HL_RINV_W'(rinv[i]);
       g[`HL_RGRP_SINRM_LSB + 24*i +: 24] = 24'(sinr_m[i]);
       g[`HL_RGRP_UNBM_LSB + 24*i +: 24] = 24'(unb_m[i]);
       g[`HL_RGRP_SINRS_LSB + 24*i +: 24] = 24'(sinr_s[i]);
@@ -260,8 +260,8 @@ class hl_record;
     end
     for (int i = 0; i < 4; i++)
       for (int j = i + 1; j < 4; j++) begin
-        g[`HL_RGRP_RTIL_LSB + 40*n +: 20] = 20'(rtil_re[i][j]);
-        g[`HL_RGRP_RTIL_LSB + 40*n + 20 +: 20] = 20'(rtil_im[i][j]);
+        g[`HL_RGRP_RTIL_LSB + 2*`HL_RTIL_W*n +: `HL_RTIL_W] = `HL_RTIL_W'(rtil_re[i][j]);
+        g[`HL_RGRP_RTIL_LSB + 2*`HL_RTIL_W*n + `HL_RTIL_W +: `HL_RTIL_W] = `HL_RTIL_W'(rtil_im[i][j]);
         g[`HL_RGRP_ROFF_LSB + 38*n +: 19] = 19'(roff_re[i][j]);
         g[`HL_RGRP_ROFF_LSB + 38*n + 19 +: 19] = 19'(roff_im[i][j]);
         n++;
@@ -282,7 +282,7 @@ class hl_record;
     exp_value = int'(q[`HL_QGRP_EXP_LSB +: 4]);
     for (int i = 0; i < 4; i++) begin
       rdiag[i] = longint'(g[`HL_RGRP_RDIAG_LSB + 20*i +: 20]);
-      rinv[i] = longint'(g[`HL_RGRP_RINV_LSB + 24*i +: 24]);
+      rinv[i] = longint'(g[`HL_RGRP_RINV_LSB + `HL_RINV_W*i +: `HL_RINV_W]);
       sinr_m[i] = longint'(g[`HL_RGRP_SINRM_LSB + 24*i +: 24]);
       unb_m[i] = longint'(g[`HL_RGRP_UNBM_LSB + 24*i +: 24]);
       sinr_s[i] = longint'(g[`HL_RGRP_SINRS_LSB + 24*i +: 24]);
@@ -298,8 +298,8 @@ class hl_record;
     end
     for (int i = 0; i < 4; i++)
       for (int j = i + 1; j < 4; j++) begin
-        rtil_re[i][j] = longint'($signed(g[`HL_RGRP_RTIL_LSB + 40*n +: 20]));
-        rtil_im[i][j] = longint'($signed(g[`HL_RGRP_RTIL_LSB + 40*n + 20 +: 20]));
+        rtil_re[i][j] = longint'($signed(g[`HL_RGRP_RTIL_LSB + 2*`HL_RTIL_W*n +: `HL_RTIL_W]));
+        rtil_im[i][j] = longint'($signed(g[`HL_RGRP_RTIL_LSB + 2*`HL_RTIL_W*n + `HL_RTIL_W +: `HL_RTIL_W]));
         roff_re[i][j] = longint'($signed(g[`HL_RGRP_ROFF_LSB + 38*n +: 19]));
         roff_im[i][j] = longint'($signed(g[`HL_RGRP_ROFF_LSB + 38*n + 19 +: 19]));
         n++;

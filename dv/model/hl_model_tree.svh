@@ -119,7 +119,7 @@ endfunction
 
 function automatic void tree_list(input hl_record rec, input longint yr_re[4], input longint yr_im[4],
                                   input int nss, input bit [11:0] modulation, input int k, input bit presel,
-                                  input bit [7:0] xsign, output longint metric[$], output int path_m_i[$][4],
+                                  input bit [7:0] yt_sign, output longint metric[$], output int path_m_i[$][4],
                                   output int path_m_q[$][4]);
   int     code[4], pam[4];
   longint a[4], g[4];
@@ -185,8 +185,8 @@ function automatic void tree_list(input hl_record rec, input longint yr_re[4], i
       end
       b_re = sat(rnd(yr_re[l] - acc_re, 4), `HL_B_W);
       b_im = sat(rnd(yr_im[l] - acc_im, 4), `HL_B_W);
-      tree_children(b_re, b_im, g[l], code[l], presel && l == nss - 1, xsign[2*l], xsign[2*l + 1], count, part,
-                    m_i, m_q);
+      tree_children(b_re, b_im, g[l], code[l], presel && l == nss - 1, yt_sign[2*l], yt_sign[2*l + 1], count,
+                    part, m_i, m_q);
       for (int r = 0; r < part.size(); r++) begin
         longint key;
         int     pos;

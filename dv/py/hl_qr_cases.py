@@ -3,20 +3,36 @@ import numpy as np
 import hl_float
 
 SIGMA_MAX = (1 << 17) - 1
-RANK_THRESHOLD = 256
-RTIL_MAX = (1 << 19) - 1
+RANK_THRESHOLD = 16
 PAIRS = [(0, 1), (0, 2), (0, 3), (1, 2), (1, 3), (2, 3)]
 
 # RECORD LAYOUT
+QH_W = 18
+RDIAG_W = 20
+RTIL_W = 27
+RINV_W = 28
+ROFF_W = 19
 QGRP_EXP = 576
 RGRP_RDIAG = 0
 RGRP_RTIL = 80
-RGRP_RINV = 320
-RGRP_ISIG2 = 800
-RGRP_SIGMA = 824
-RGRP_PERM = 841
-RGRP_RANK = 849
-RGRP_CLAMP = 853
+RGRP_RINV = 404
+RGRP_SINR_M = 516
+RGRP_UNB_M = 612
+RGRP_SINR_S = 708
+RGRP_UNB_S = 804
+RGRP_ISIG2 = 900
+RGRP_SIGMA = 924
+RGRP_PERM = 941
+RGRP_RANK = 949
+RGRP_CLAMP = 953
+RGRP_ROFF = 954
+
+# SATURATION CODES
+QH_MAX = (1 << (QH_W - 1)) - 1
+RDIAG_MAX = (1 << (RDIAG_W - 1)) - 1
+RTIL_MAX = (1 << (RTIL_W - 1)) - 1
+RINV_MAX = (1 << RINV_W) - 1
+ROFF_MAX = (1 << (ROFF_W - 1)) - 1
 
 
 def field(word, lsb, width):
@@ -109,13 +125,13 @@ def geometry_cases(rng, nrx, nss, counts):
 
     # ZERO COLUMNS
     for zeros in range(1, nss + 1):
-        for sigma in (0, 3, 700, 20000):
+        for sigma in (0, 3, 16, 17, 700, 20000):
             h = hl_float.rayleigh(rng, 1, nrx, nss)[0]
             h[:, rng.permutation(nss)[:zeros]] = 0
             add(h, sigma, "zero_column")
 
     # SIGMA EXTREMES
-    for sigma in (0, 0, 0, 1, 2, 3, 16, 255, 256, 257):
+    for sigma in (0, 0, 0, 1, 2, 3, 15, 16, 17, 256):
         add(hl_float.rayleigh(rng, 1, nrx, nss)[0], sigma, "sigma_small")
     for _ in range(4):
         add(hl_float.rayleigh(rng, 1, nrx, nss)[0], SIGMA_MAX, "sigma_clamp", clamp=1)
@@ -124,18 +140,145 @@ def geometry_cases(rng, nrx, nss, counts):
     return tones
 
 
-def build_sets(seed):
-    """Channel sets as lists of tones, with tone index and bank filled in."""
+# HIGH CONDITION NUMBERS
+CONDITIONS = (100, 300, 1000)
+SNR_DB = (15.0, 25.0, 35.0)
+SMALL_SIGMAS = (1, 4, 32)
+
+
+def condition_cases(rng, nrx, nss, channels):
+    """Channels at each nominal condition number, each with realistic and with very small noise."""
+    tones = []
+    for condition in CONDITIONS:
+        for _ in range(channels):
+            re, im = quantize(hl_float.with_condition(rng, nrx, nss, condition))
+            h = (re + 1j * im) / 32768.0
+            exponent = int(rng.integers(0, 15))
+            power = float(np.mean(np.sum(np.abs(h) ** 2, axis=1)))
+            for snr in SNR_DB:
+                sigma = int(np.round(np.sqrt(power * 10.0 ** (-snr / 10.0)) * 65536))
+                tones.append(make_tone(nrx, nss, re, im, sigma, exponent, "cond_realistic", condition))
+            for sigma in SMALL_SIGMAS:
+                tones.append(make_tone(nrx, nss, re, im, sigma, exponent, "cond_small", condition))
+    return tones
+
+
+# WORST COUPLING
+# With the weakest column taken first, |rtil| of a pair of streams is at most about
+# (cond + 1/cond) / 2. A weak column and a strong one at 45 degrees to it, whose residual after the
+# weak pivot is as large as its projection on it, reach that bound. Each shape takes the coupling t
+# and the phase of the coupled entry, so that rtil lies on an axis or between the axes.
+MODERATE_SNR_DB = (25.0, 35.0)
+
+
+def pair_shape(t, phase):
+    return np.array([[1.0, t * np.exp(1j * phase)], [0.0, t]])
+
+
+def block_shape(t, phase):
+    """The pair on streams 0 and 3 beside two streams of middle gain."""
+    h = np.zeros((4, 4), dtype=complex)
+    h[0, 0] = 1.0
+    h[0, 3], h[1, 3] = t * np.exp(1j * phase), t
+    h[2, 1], h[3, 2] = np.sqrt(t), 1.2 * np.sqrt(t)
+    return h
+
+
+def later_shape(t, phase):
+    """The weak pivot comes second, so the largest rtil is in row 1."""
+    h = np.zeros((4, 4), dtype=complex)
+    h[0, 0] = 1.0
+    h[0, 1], h[1, 1] = 0.3, 1.0
+    h[1, 2], h[2, 2] = t * np.exp(1j * phase), t
+    h[3, 3] = np.sqrt(t)
+    return h
+
+
+def fan_shape(t, phase):
+    """Three strong columns coupled to one weak column, so row 0 holds three large rtil."""
+    h = np.zeros((4, 4), dtype=complex)
+    h[0, 0] = 1.0
+    for j in range(1, 4):
+        h[0, j], h[j, j] = t * np.exp(1j * (phase + 0.3 * j)), t
+    return h
+
+
+def coupling_for(shape, condition, phase):
+    """Coupling t at which the shape has the given condition number, by bisection."""
+    low, high = 1.0, 10.0 * condition
+    for _ in range(60):
+        middle = np.sqrt(low * high)
+        if np.linalg.cond(shape(middle, phase)) < condition:
+            low = middle
+        else:
+            high = middle
+    return np.sqrt(low * high)
+
+
+def unitary(rng, size):
+    q, r = np.linalg.qr(hl_float.rayleigh(rng, 1, size, size)[0])
+    return q * (np.diag(r) / np.abs(np.diag(r)))
+
+
+def worst_cases(rng, nrx, nss):
+    """Channels near the rtil bound at each nominal condition number, with small and moderate noise."""
+    plans = {(2, 2): [(pair_shape, 0.0, False), (pair_shape, np.pi / 4, True)],
+             (4, 2): [(pair_shape, 0.0, True), (pair_shape, np.pi / 4, True)],
+             (4, 4): [(block_shape, 0.0, False), (block_shape, np.pi / 4, True), (later_shape, 0.0, False),
+                      (later_shape, np.pi / 4, True), (fan_shape, 0.0, False), (fan_shape, np.pi / 4, True)]}
+    tones = []
+
+    def add(re, im, condition, shape):
+        h = (re + 1j * im) / 32768.0
+        measured = float(np.linalg.cond(h))
+        power = float(np.mean(np.sum(np.abs(h) ** 2, axis=1)))
+        exponent = int(rng.integers(0, 15))
+        sigmas = [(sigma, "worst_small") for sigma in SMALL_SIGMAS]
+        sigmas += [(int(np.round(np.sqrt(power * 10.0 ** (-snr / 10.0)) * 65536)), "worst_moderate")
+                   for snr in MODERATE_SNR_DB]
+        for sigma, kind in sigmas:
+            tone = make_tone(nrx, nss, re, im, sigma, exponent, kind, condition)
+            tone["shape"], tone["measured"] = shape, measured
+            tones.append(tone)
+
+    for condition in CONDITIONS:
+        for shape, phase, rotate in plans[(nrx, nss)]:
+            h = np.zeros((nrx, nss), dtype=complex)
+            h[:shape(1.0, phase).shape[0]] = shape(coupling_for(shape, condition, phase), phase)
+            if rotate:
+                h = unitary(rng, nrx) @ h
+            re, im = quantize(h)
+            add(re, im, condition, shape.__name__[:-len("_shape")])
+
+    # The codes of this pair are exact: rows (33, 16384) and (0, 16384), condition 993.
+    if (nrx, nss) == (2, 2):
+        add(np.array([[33, 16384], [0, 16384]]), np.zeros((2, 2), dtype=np.int64), 1000, "pair_codes")
+    return tones
+
+
+def build_sets(seed, max_streams=4, max_rx=4):
+    """Channel sets within the build sizes as lists of tones, with tone index and bank filled in."""
     rng = np.random.default_rng(seed)
     plan = [((4, 4), (120, 160, 90), 2), ((3, 3), (80, 100, 50), 1), ((2, 2), (80, 100, 50), 1),
             ((4, 2), (80, 100, 50), 1)]
     sets = []
     for (nrx, nss), counts, pieces in plan:
+        if nss > max_streams or nrx > max_rx:
+            continue
         tones = geometry_cases(rng, nrx, nss, counts)
         order = rng.permutation(len(tones))
         tones = [tones[i] for i in order]
         for part in np.array_split(np.arange(len(tones)), pieces):
             sets.append([tones[i] for i in part])
+    for nrx, nss, channels in ((4, 4, 10), (2, 2, 6)):
+        if nss <= max_streams and nrx <= max_rx:
+            sets.append(condition_cases(rng, nrx, nss, channels))
+
+    # Directed cases draw from their own generator, so the cases above stay as they were.
+    worst_rng = np.random.default_rng(seed + 1)
+    for nrx, nss in ((4, 4), (4, 2), (2, 2)):
+        if nss <= max_streams and nrx <= max_rx:
+            sets.append(worst_cases(worst_rng, nrx, nss))
     for number, tones in enumerate(sets):
         start = int(rng.integers(0, 2048 - len(tones)))
         for offset, tone in enumerate(tones):
@@ -150,23 +293,50 @@ def decode(qgrp, rgrp):
     record = {"qh": np.zeros((4, 4), dtype=complex), "qh_code": np.zeros((4, 4, 2), dtype=np.int64)}
     for i in range(4):
         for r in range(4):
-            entry = field(qgrp, (4 * i + r) * 36, 36)
-            re, im = signed(entry & 0x3FFFF, 18), signed(entry >> 18, 18)
+            entry = field(qgrp, (4 * i + r) * 2 * QH_W, 2 * QH_W)
+            re, im = signed(entry & ((1 << QH_W) - 1), QH_W), signed(entry >> QH_W, QH_W)
             record["qh_code"][i, r] = (re, im)
             record["qh"][i, r] = (re + 1j * im) / 65536.0
     record["exp"] = field(qgrp, QGRP_EXP, 4)
-    record["rdiag"] = [field(rgrp, RGRP_RDIAG + 20 * i, 20) for i in range(4)]
-    record["rtil"] = {}
+    record["rdiag"] = [field(rgrp, RGRP_RDIAG + RDIAG_W * i, RDIAG_W) for i in range(4)]
+    record["rtil"], record["roff"] = {}, {}
     for k, pair in enumerate(PAIRS):
-        entry = field(rgrp, RGRP_RTIL + 40 * k, 40)
-        record["rtil"][pair] = (signed(entry & 0xFFFFF, 20), signed(entry >> 20, 20))
-    record["rinv"] = [field(rgrp, RGRP_RINV + 24 * i, 24) for i in range(4)]
+        record["rtil"][pair] = tuple(signed(field(rgrp, RGRP_RTIL + RTIL_W * (2 * k + part), RTIL_W), RTIL_W)
+                                     for part in range(2))
+        record["roff"][pair] = tuple(signed(field(rgrp, RGRP_ROFF + ROFF_W * (2 * k + part), ROFF_W), ROFF_W)
+                                     for part in range(2))
+    record["rinv"] = [field(rgrp, RGRP_RINV + RINV_W * i, RINV_W) for i in range(4)]
     record["isig2"] = field(rgrp, RGRP_ISIG2, 24)
     record["sigma"] = field(rgrp, RGRP_SIGMA, 17)
     record["perm"] = [field(rgrp, RGRP_PERM + 2 * i, 2) for i in range(4)]
     record["rank"] = [field(rgrp, RGRP_RANK + i, 1) for i in range(4)]
     record["clamp"] = field(rgrp, RGRP_CLAMP, 1)
     return record
+
+
+def record_layout():
+    """(group, name, streams, lane, lsb, width) of every record field; lane is -1 for fields of no lane."""
+    fields = [("Q", "exp", (), -1, QGRP_EXP, 4)]
+    for i in range(4):
+        for r in range(4):
+            for part, name in enumerate(("re", "im")):
+                fields.append(("Q", "qh[%d][%d].%s" % (i, r, name), (i,), r, (4 * i + r) * 2 * QH_W + part * QH_W,
+                               QH_W))
+    r_words = [("rdiag", RGRP_RDIAG, RDIAG_W), ("rinv", RGRP_RINV, RINV_W), ("sinr_m", RGRP_SINR_M, 24),
+               ("unb_m", RGRP_UNB_M, 24), ("sinr_s", RGRP_SINR_S, 24), ("unb_s", RGRP_UNB_S, 24),
+               ("perm", RGRP_PERM, 2), ("rank", RGRP_RANK, 1)]
+    for name, lsb, width in r_words:
+        for i in range(4):
+            fields.append(("R", "%s[%d]" % (name, i), (i,), -1, lsb + width * i, width))
+    for k, (i, j) in enumerate(PAIRS):
+        for part, name in enumerate(("re", "im")):
+            fields.append(("R", "rtil[%d][%d].%s" % (i, j, name), (i, j), -1, RGRP_RTIL + RTIL_W * (2 * k + part),
+                           RTIL_W))
+            fields.append(("R", "roff[%d][%d].%s" % (i, j, name), (i, j), -1, RGRP_ROFF + ROFF_W * (2 * k + part),
+                           ROFF_W))
+    fields += [("R", "isig2", (), -1, RGRP_ISIG2, 24), ("R", "sigma", (), -1, RGRP_SIGMA, 17),
+               ("R", "clamp", (), -1, RGRP_CLAMP, 1)]
+    return fields
 
 
 def record_r(record):

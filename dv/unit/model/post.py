@@ -8,6 +8,14 @@ CONST_A = [65536, 46341, 20724, 10112, 5026, 2510, 1254]
 CONST_IA = [1024, 1448, 3238, 6636, 13351, 26742, 53503]
 CONST_A2 = [16777216, 8388608, 1677722, 399458, 98690, 24600, 6146]
 
+# R GROUP
+RINV_W = 28
+RTIL_W = 27
+RANK_THRESHOLD = 16
+RDIAG, RTIL, RINV = 0, 80, 404
+SINR_M, UNB_M, SINR_S, UNB_S = 516, 612, 708, 804
+ISIG2, SIGMA, PERM, RANK, CLAMP, ROFF = 900, 924, 941, 949, 953, 954
+
 
 # NOTATION
 def rnd(x, s):
@@ -158,11 +166,11 @@ def record(h_norm, sigma, e, nss, clamp):
     q |= e << 576
 
     rdiag = [usat(rnd(a[i][perm[i]][0], 6), 19) for i in range(4)]
-    rinv = [rcp(32, x, 24) for x in rdiag]
+    rinv = [rcp(32, x, RINV_W) for x in rdiag]
     rtil = {}
     for i in range(4):
         for j in range(i + 1, 4):
-            rtil[i, j] = [sat(rnd(sat(rnd(a[i][perm[j]][part], 6), 20) * rinv[i], 16), 20) for part in range(2)]
+            rtil[i, j] = [sat(rnd(sat(rnd(a[i][perm[j]][part], 6), 20) * rinv[i], 16), RTIL_W) for part in range(2)]
     s = {}
     for i in range(4):
         s[i, i] = [sat(rnd(sigma * rinv[i], 16), 20), 0]
@@ -183,23 +191,22 @@ def record(h_norm, sigma, e, nss, clamp):
     for i in range(4):
         wm = min(1 << 24, sum(s[i, j][0] ** 2 + s[i, j][1] ** 2 for j in range(i, nss)) >> 8)
         ws = min(1 << 24, (s[i, i][0] ** 2) >> 8)
-        g |= rdiag[i] << (20 * i)
-        g |= rinv[i] << (320 + 24 * i)
-        g |= sinr(wm) << (416 + 24 * i)
-        g |= unb(wm) << (512 + 24 * i)
-        g |= sinr(ws) << (608 + 24 * i)
-        g |= unb(ws) << (704 + 24 * i)
-        g |= perm[i] << (841 + 2 * i)
-        g |= int(rdiag[i] <= 256) << (849 + i)
+        g |= rdiag[i] << (RDIAG + 20 * i)
+        g |= rinv[i] << (RINV + RINV_W * i)
+        g |= sinr(wm) << (SINR_M + 24 * i)
+        g |= unb(wm) << (UNB_M + 24 * i)
+        g |= sinr(ws) << (SINR_S + 24 * i)
+        g |= unb(ws) << (UNB_S + 24 * i)
+        g |= perm[i] << (PERM + 2 * i)
+        g |= int(rdiag[i] <= RANK_THRESHOLD) << (RANK + i)
         for j in range(i + 1, 4):
-            g |= (rtil[i, j][0] & 0xFFFFF) << (80 + 40 * pair)
-            g |= (rtil[i, j][1] & 0xFFFFF) << (80 + 40 * pair + 20)
             for part in range(2):
-                g |= (sat(rnd(a[i][perm[j]][part], 6), 19) & 0x7FFFF) << (854 + 38 * pair + 19 * part)
+                g |= (rtil[i, j][part] & ((1 << RTIL_W) - 1)) << (RTIL + 2 * RTIL_W * pair + RTIL_W * part)
+                g |= (sat(rnd(a[i][perm[j]][part], 6), 19) & 0x7FFFF) << (ROFF + 38 * pair + 19 * part)
             pair += 1
-    g |= rcp(40, sigma * sigma, 24) << 800
-    g |= sigma << 824
-    g |= clamp << 853
+    g |= rcp(40, sigma * sigma, 24) << ISIG2
+    g |= sigma << SIGMA
+    g |= clamp << CLAMP
     return q, g
 
 
@@ -229,22 +236,23 @@ def detect(nss, nrx, det, modulation, scale, clip, q, g, y, ksel=0, presel=0):
         yn.append((satr(yr << (e + 1), 20), satr(yi << (e + 1), 20)))
     qh = [[(field(q, (4 * i + r) * 36, 18, True), field(q, (4 * i + r) * 36 + 18, 18, True)) for r in range(4)]
           for i in range(4)]
-    rinv = [field(g, 320 + 24 * i, 24) for i in range(4)]
-    perm = [field(g, 841 + 2 * i, 2) for i in range(4)]
+    rinv = [field(g, RINV + RINV_W * i, RINV_W) for i in range(4)]
+    perm = [field(g, PERM + 2 * i, 2) for i in range(4)]
     rtil = {}
     pair = 0
     for i in range(4):
         for j in range(i + 1, 4):
-            rtil[i, j] = (field(g, 80 + 40 * pair, 20, True), field(g, 80 + 40 * pair + 20, 20, True))
+            rtil[i, j] = tuple(field(g, RTIL + 2 * RTIL_W * pair + RTIL_W * part, RTIL_W, True) for part in range(2))
             pair += 1
-    base_sinr, base_unb = (608, 704) if det == 1 else (416, 512)
+    base_sinr, base_unb = (SINR_S, UNB_S) if det == 1 else (SINR_M, UNB_M)
 
     yr, yt, code, gu, gl = [], [], [], [], []
     for i in range(nss):
         re = sum(qh[i][r][0] * yn[r][0] - qh[i][r][1] * yn[r][1] for r in range(4))
         im = sum(qh[i][r][0] * yn[r][1] + qh[i][r][1] * yn[r][0] for r in range(4))
         yr.append((satr(rnd(re, 16), 20), satr(rnd(im, 16), 20)))
-        yt.append((satr(rnd(yr[i][0] * rinv[i], 16), 20), satr(rnd(yr[i][1] * rinv[i], 16), 20)))
+        yt.append((rnd(yr[i][0] * rinv[i], 16), rnd(yr[i][1] * rinv[i], 16)))
+        assert all(-(1 << 32) <= part < 1 << 32 for part in yt[i])
         code.append((modulation >> (3 * perm[i])) & 7)
         gu.append(usat(rnd(field(g, base_unb + 24 * i, 24) * CONST_IA[code[i]], 10), 26))
         gl.append(usat(rnd(field(g, base_sinr + 24 * i, 24) * CONST_A2[code[i]] * scale, 22), 24))
@@ -254,7 +262,7 @@ def detect(nss, nrx, det, modulation, scale, clip, q, g, y, ksel=0, presel=0):
         if det == 1:
             re = im = 0
             for j in range(i + 1, nss):
-                p = [sat(rnd(rtil[i, j][part] * CONST_A[code[j]], 16), 20) for part in range(2)]
+                p = [sat(rnd(rtil[i, j][part] * CONST_A[code[j]], 16), 27) for part in range(2)]
                 re += p[0] * s[j][0] - p[1] * s[j][1]
                 im += p[0] * s[j][1] + p[1] * s[j][0]
             x[i] = (sat(yt[i][0] - re, 20), sat(yt[i][1] - im, 20))
@@ -268,10 +276,10 @@ def detect(nss, nrx, det, modulation, scale, clip, q, g, y, ksel=0, presel=0):
         s[i] = (decision[0], 0 if code[i] == 0 else decision[1])
 
     if det == 2:
-        xsign = 0
+        yt_sign = 0
         for i in range(nss):
-            xsign |= int(x[i][0] < 0) << (2 * i) | int(x[i][1] < 0) << (2 * i + 1)
-        found = tree_search(g, nss, modulation, 4 * (ksel + 1), presel, xsign, yr)
+            yt_sign |= int(yt[i][0] < 0) << (2 * i) | int(yt[i][1] < 0) << (2 * i + 1)
+        found = tree_search(g, nss, modulation, 4 * (ksel + 1), presel, yt_sign, yr)
         word, clipped = list_llrs(g, nss, modulation, scale, clip, found)
         flags[2] = clipped
         return word, flags
@@ -327,18 +335,18 @@ def children(b_re, b_im, g, code, presel, q_re, q_im, count):
 
 
 def record_fields(g):
-    rdiag = [field(g, 20 * i, 20) for i in range(4)]
-    perm = [field(g, 841 + 2 * i, 2) for i in range(4)]
+    rdiag = [field(g, RDIAG + 20 * i, 20) for i in range(4)]
+    perm = [field(g, PERM + 2 * i, 2) for i in range(4)]
     roff = {}
     pair = 0
     for i in range(4):
         for j in range(i + 1, 4):
-            roff[i, j] = (field(g, 854 + 38 * pair, 19, True), field(g, 873 + 38 * pair, 19, True))
+            roff[i, j] = (field(g, ROFF + 38 * pair, 19, True), field(g, ROFF + 19 + 38 * pair, 19, True))
             pair += 1
-    return rdiag, perm, roff, field(g, 824, 17), field(g, 800, 24)
+    return rdiag, perm, roff, field(g, SIGMA, 17), field(g, ISIG2, 24)
 
 
-def tree_search(g, nss, modulation, k, presel, xsign, yr):
+def tree_search(g, nss, modulation, k, presel, yt_sign, yr):
     rdiag, perm, roff, _, _ = record_fields(g)
     code = [(modulation >> (3 * perm[i])) & 7 for i in range(4)]
     half = [rnd(rdiag[i] * CONST_A[code[i]], 20) for i in range(4)]
@@ -357,8 +365,8 @@ def tree_search(g, nss, modulation, k, presel, xsign, yr):
                 re -= pr * sr - pi * si
                 im -= pr * si + pi * sr
             b_re, b_im = sat(rnd(re, 4), 20), sat(rnd(im, 4), 20)
-            best = children(b_re, b_im, half[lvl], code[lvl], presel and lvl == nss - 1, xsign >> (2 * lvl) & 1,
-                            xsign >> (2 * lvl + 1) & 1, k if lvl == nss - 1 else 4)
+            best = children(b_re, b_im, half[lvl], code[lvl], presel and lvl == nss - 1, yt_sign >> (2 * lvl) & 1,
+                            yt_sign >> (2 * lvl + 1) & 1, k if lvl == nss - 1 else 4)
             for rank, (p, mi, mq) in enumerate(best):
                 grown.append((metric + p, parent, rank, {**path, lvl: (mi, mq)}))
         grown.sort(key=lambda c: c[:3])
@@ -442,14 +450,14 @@ def main():
             tree_vectors += det == 2
         elif kind == "T":
             nss, modulation, k, presel = int(f[1]), int(f[2], 16), int(f[3]), int(f[4])
-            xsign, scale, clip, g = int(f[5], 16), int(f[6], 16), int(f[7], 16), int(f[8], 16)
+            yt_sign, scale, clip, g = int(f[5], 16), int(f[6], 16), int(f[7], 16), int(f[8], 16)
             yr = [(int(f[9 + 2 * i]), int(f[10 + 2 * i])) for i in range(4)]
             lanes, clipped, size = int(f[17], 16), int(f[18]), int(f[19])
             listed = []
             for entry in f[20:20 + size]:
                 v = [int(x) for x in entry.split(":")]
                 listed.append((v[0], {i: (v[1 + 2 * i], v[2 + 2 * i]) for i in range(nss)}))
-            searched = tree_search(g, nss, modulation, k, presel, xsign, yr)
+            searched = tree_search(g, nss, modulation, k, presel, yt_sign, yr)
             want = ([(m, sorted(p.items())) for m, p in searched], list_llrs(g, nss, modulation, scale, clip, listed))
             got = ([(m, sorted(p.items())) for m, p in listed], (lanes, clipped))
             entries += size

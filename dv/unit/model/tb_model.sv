@@ -94,7 +94,7 @@ module tb_model;
     check_eq(rcp(32, 65536, 24), 65536, "rcp one");
     check_eq(rcp(32, 0, 24), 16777215, "rcp zero");
     check_eq(rcp(32, 100, 24), 16777215, "rcp clamp");
-    check_eq(rcp(32, 3, 24), 16777215, "rcp small");
+    check_eq(rcp(32, 3, 24), 16777215, "rcp reduced");
     check_eq(rcp(32, 300, 24), 14316557, "rcp 300");
     check_eq(isqrt(99), 9, "isqrt 99");
     check_eq(isqrt(100), 10, "isqrt 100");
@@ -187,7 +187,7 @@ module tb_model;
       longint rd_value = longint'(g[`HL_RGRP_RDIAG_LSB + 20*i +: 20]);
       check_eq(g[`HL_RGRP_PERM_LSB + 2*i +: 2], perm_want[i], $sformatf("diag perm[%0d]", i));
       check_near(rd_value, 2 * diag[perm_want[i]], 1, $sformatf("diag rdiag[%0d]", i));
-      check_eq(g[`HL_RGRP_RINV_LSB + 24*i +: 24], rcp(32, rd_value, 24), $sformatf("diag rinv[%0d]", i));
+      check_eq(g[`HL_RGRP_RINV_LSB + 28*i +: 28], rcp(32, rd_value, 28), $sformatf("diag rinv[%0d]", i));
       check_eq(g[`HL_RGRP_RANK_LSB + i], 0, $sformatf("diag rank[%0d]", i));
       check_eq(g[`HL_RGRP_SINRM_LSB + 24*i +: 24], 24'hFFFFFF, $sformatf("diag sinr_m[%0d]", i));
       check_eq(g[`HL_RGRP_SINRS_LSB + 24*i +: 24], 24'hFFFFFF, $sformatf("diag sinr_s[%0d]", i));
@@ -201,8 +201,8 @@ module tb_model;
       end
     end
     for (int k = 0; k < 6; k++) begin
-      check_near(sext(g[`HL_RGRP_RTIL_LSB + 40*k +: 20], 20), 0, 4, $sformatf("diag rtil %0d re", k));
-      check_near(sext(g[`HL_RGRP_RTIL_LSB + 40*k + 20 +: 20], 20), 0, 4, $sformatf("diag rtil %0d im", k));
+      check_near(sext(g[`HL_RGRP_RTIL_LSB + 54*k +: 27], 27), 0, 4, $sformatf("diag rtil %0d re", k));
+      check_near(sext(g[`HL_RGRP_RTIL_LSB + 54*k + 27 +: 27], 27), 0, 4, $sformatf("diag rtil %0d im", k));
     end
     check_eq(g[`HL_RGRP_ISIG2_LSB +: 24], 24'hFFFFFF, "diag isig2");
     check_eq(g[`HL_RGRP_SIGMA_LSB +: 17], 0, "diag sigma");
@@ -344,7 +344,7 @@ module tb_model;
     check_eq(rd(m, `HL_REG_ACT_MODE), 0, "active mode untouched");
 
     check_eq(wr(m, `HL_REG_IRQ_ENABLE, 32'hFFFF_FFFF), 0, "IRQ_ENABLE write");
-    check_eq(rd(m, `HL_REG_IRQ_ENABLE), 32'h7FF, "IRQ_ENABLE width");
+    check_eq(rd(m, `HL_REG_IRQ_ENABLE), 32'hFFF, "IRQ_ENABLE width");
     check_eq(wr(m, `HL_REG_SWAP_WAIT, 32'h1234_5678, 4'b0010), 0, "SWAP_WAIT byte write");
     check_eq(rd(m, `HL_REG_SWAP_WAIT), 32'h5600, "SWAP_WAIT byte read");
 
@@ -533,6 +533,126 @@ module tb_model;
     check_eq(m.inconsistencies, 0, "framing bank story");
   endtask
 
+  // REDUCED BUILD
+  task automatic send_set(hl_model m, int id, int nss, int nrx, int tones[$], bit [15:0] breg, int seed,
+                          int cut = -1);
+    int b = (breg[2:0] == 0) ? 0 : 1;
+    int beats = tones.size() * nss;
+    for (int n = 0; n < beats; n++) begin
+      int re[4], im[4];
+      for (int r = 0; r < 4; r++) begin
+        re[r] = ((seed * 7919 + n * 104729 + r * 1299709) % 24001) - 12000;
+        im[r] = ((seed * 6271 + n * 7561 + r * 3571) % 24001) - 12000;
+      end
+      m.csi_beat(lanes4(re, im), csi_user(tones[n / nss], 16'h7100, nss, nrx, id, 0),
+                 n == beats - 1 || n == cut, breg);
+      breg[8*b +: 8] = {4'(id), 4'd1};
+      if (n == cut) break;
+    end
+  endtask
+
+  task automatic test_build_sizes();
+    hl_model reduced = new(256, 4, 2, 2);
+    hl_model full = new(256, 4);
+    int y[4] = '{9000, -7000, 3000, 500};
+    int z[4] = '{-2000, 4000, 11000, -6000};
+    bit [127:0] data = lanes4(y, z);
+    bit [383:0] d_reduced, d_full;
+    bit [12:0]  u_reduced, u_full;
+    bit         l_reduced, l_full;
+    bit [15:0]  geom = 1 << `HL_ST_CSI_GEOM;
+
+    check_eq(rd(reduced, `HL_REG_CONFIG), (8 << 11) | (4 << 6) | (2 << 3) | 2, "reduced CONFIG");
+    check_eq(wr(reduced, `HL_REG_MODE, 32'h02), 0, "reduced K 4 legal");
+    check_eq(wr(reduced, `HL_REG_MODE, 32'h06), 1, "reduced K 8 above K_MAX");
+    check_eq(rd(reduced, `HL_REG_MODE), 2, "reduced MODE kept");
+    void'(wr(reduced, `HL_REG_MODE, 0));
+    begin
+      hl_model three = new(2048, 16, 3, 4);
+      check_eq(rd(three, `HL_REG_CONFIG), (11 << 11) | (16 << 6) | (4 << 3) | 3, "CONFIG of three streams");
+      check_eq(three.inconsistencies, 0, "three streams, four lanes is a legal build");
+    end
+
+    // nss 3 above MAX_STREAMS: framed, bank ready, nothing written
+    send_set(reduced, 5, 3, 3, '{10, 11}, bank_reg(0, 0, 0, 0), 1);
+    check_eq(rd(reduced, `HL_REG_STATUS), geom, "nss 3 sets CSI_GEOM");
+    check_eq(rd(reduced, `HL_REG_BANK), bank_reg(2, 5, 0, 0), "geometry set ready in bank 0");
+    check_eq(reduced.banks[0].q.num(), 0, "geometry set writes no tone");
+    check_eq(rd(reduced, `HL_REG_CNT_RANK) + rd(reduced, `HL_REG_CNT_CLAMP), 0, "unwritten tones not counted");
+    send_set(full, 5, 3, 3, '{10, 11}, bank_reg(0, 0, 0, 0), 1);
+    check_eq(rd(full, `HL_REG_STATUS), 0, "nss 3 legal at full size");
+    check_eq(full.banks[0].q.num(), 2, "full size writes both tones");
+
+    // every vector reading it is an error vector
+    reduced.rx_beat(data, rx_user(10, 1, 1, 5), 1'b0, bank_reg(2, 5, 0, 0));
+    reduced.rx_beat(data, rx_user(11, 0, 0, 5), 1'b1, bank_reg(3, 5, 0, 0));
+    expect_beat(reduced, 1, 1, 10, 0, "geometry set tone 10");
+    expect_beat(reduced, 1, 0, 11, 1, "geometry set tone 11");
+    check_eq(rd(reduced, `HL_REG_CNT_ERR_VEC), 2, "geometry error vectors counted");
+    check_eq(rd(reduced, `HL_REG_STATUS), geom | (1 << `HL_ST_RX_ERR_VEC), "geometry error vector status");
+    check_eq(rd(reduced, `HL_REG_BANK), bank_reg(3, 5, 0, 0), "geometry set reading");
+    void'(wr(reduced, `HL_REG_STATUS, 32'hFFF));
+
+    // nrx 3 alone, with tone framing by the set's own nss
+    send_set(reduced, 6, 2, 3, '{20, 21, 22}, bank_reg(3, 5, 0, 0), 2, 4);
+    check_eq(rd(reduced, `HL_REG_STATUS), geom | (1 << `HL_ST_CSI_FRAME), "nrx 3 sets CSI_GEOM, tlast in tone");
+    check_eq(rd(reduced, `HL_REG_BANK), bank_reg(3, 5, 2, 6), "cut geometry set ready in bank 1");
+    check_eq(reduced.banks[1].q.num(), 0, "cut geometry set writes no tone");
+    reduced.rx_beat(data, rx_user(20, 1, 0, 6), 1'b1, bank_reg(3, 5, 2, 6));
+    expect_beat(reduced, 1, 1, 20, 1, "nrx geometry set tone 20");
+    check_eq(rd(reduced, `HL_REG_BANK), bank_reg(0, 5, 3, 6), "swap to the geometry set");
+    void'(wr(reduced, `HL_REG_STATUS, 32'hFFF));
+
+    // nss 4 with nrx 1 and an out-of-range tone: all checks still apply
+    send_set(reduced, 7, 4, 1, '{300, 30}, bank_reg(0, 5, 3, 6), 3);
+    check_eq(rd(reduced, `HL_REG_STATUS),
+             geom | (1 << `HL_ST_CSI_NRX) | (1 << `HL_ST_CSI_RANGE), "geometry, nrx and range together");
+    check_eq(reduced.banks[0].q.num(), 0, "nss 4 set writes no tone");
+    void'(wr(reduced, `HL_REG_STATUS, 32'hFFF));
+    check_eq(reduced.inconsistencies, 0, "reduced bank story");
+
+    // within the limits both builds give the same beats
+    reduced.reset();
+    full.reset();
+    for (int det = 0; det < 3; det++) begin
+      void'(wr(reduced, `HL_REG_MODE, det));
+      void'(wr(full, `HL_REG_MODE, det));
+      void'(wr(reduced, `HL_REG_MODULATION, 12'o0032));
+      void'(wr(full, `HL_REG_MODULATION, 12'o0032));
+      void'(wr(reduced, `HL_REG_CTRL, 1));
+      void'(wr(full, `HL_REG_CTRL, 1));
+      for (int nrx = 1; nrx <= 2; nrx++) begin
+        int id = 2 * det + nrx;
+        send_set(reduced, id, 2, nrx, '{1, 2, 255}, bank_reg(0, 0, 0, 0), id);
+        send_set(full, id, 2, nrx, '{1, 2, 255}, bank_reg(0, 0, 0, 0), id);
+        foreach (y[k]) begin
+          int tone = (k == 3) ? 255 : 1 + (k % 2);
+          reduced.rx_beat(lanes4(y, z) >> (8 * k), rx_user(tone, k == 0, k == 0, id), k == 3,
+                        bank_reg((k == 0) ? 2 : 3, id, 0, 0));
+          full.rx_beat(lanes4(y, z) >> (8 * k), rx_user(tone, k == 0, k == 0, id), k == 3,
+                       bank_reg((k == 0) ? 2 : 3, id, 0, 0));
+        end
+        while (reduced.pop_expected(d_reduced, u_reduced, l_reduced)) begin
+          check(full.pop_expected(d_full, u_full, l_full), "full build has the beat");
+          check(d_reduced == d_full && u_reduced == u_full && l_reduced == l_full,
+                $sformatf("reduced beat equals full beat, det %0d nrx %0d", det, nrx));
+          check_eq(u_reduced[12], 0, "in-limit vector detected");
+        end
+        check_eq(full.expected_count(), 0, "no extra full-size beat");
+        reduced.reset();
+        full.reset();
+        void'(wr(reduced, `HL_REG_MODE, det));
+        void'(wr(full, `HL_REG_MODE, det));
+        void'(wr(reduced, `HL_REG_MODULATION, 12'o0032));
+        void'(wr(full, `HL_REG_MODULATION, 12'o0032));
+        void'(wr(reduced, `HL_REG_CTRL, 1));
+        void'(wr(full, `HL_REG_CTRL, 1));
+      end
+    end
+    check_eq(rd(reduced, `HL_REG_STATUS) & geom, 0, "no CSI_GEOM within the limits");
+    check_eq(reduced.inconsistencies + full.inconsistencies, 0, "in-limit bank story");
+  endtask
+
   // QR RECONSTRUCTION
   task automatic test_reconstruction(int trials);
     hl_model m = new();
@@ -674,7 +794,7 @@ module tb_model;
       int         nss, k;
       bit         presel;
       bit [11:0]  modulation = 12'o1111;
-      bit [7:0]   xsign = 8'($urandom);
+      bit [7:0]   yt_sign = 8'($urandom);
       hl_record   rec;
       longint     yr_re[4], yr_im[4];
       int         sent_i[4], sent_q[4];
@@ -709,7 +829,7 @@ module tb_model;
           yr_re[i] = (i < nss) ? $urandom_range(0, 400000) - 200000 : 0;
           yr_im[i] = (i < nss) ? $urandom_range(0, 400000) - 200000 : 0;
         end
-      tree_list(rec, yr_re, yr_im, nss, modulation, k, presel, xsign, metric, path_i, path_q);
+      tree_list(rec, yr_re, yr_im, nss, modulation, k, presel, yt_sign, metric, path_i, path_q);
 
       // every kept path by brute force
       for (int i = 0; i < nss; i++) begin
@@ -726,8 +846,8 @@ module tb_model;
           mi[i] = (n >> (4 * i)) & 3;
           mq[i] = (n >> (4 * i + 2)) & 3;
           if (mi[i] >= pam || mq[i] >= ((code == 0) ? 1 : pam)) ok = 0;
-          else if (presel && i == nss - 1 && code != 0 && ((mi[i] < pam / 2) != xsign[2*i]) &&
-                   ((mq[i] < pam / 2) != xsign[2*i + 1]))
+          else if (presel && i == nss - 1 && code != 0 && ((mi[i] < pam / 2) != yt_sign[2*i]) &&
+                   ((mq[i] < pam / 2) != yt_sign[2*i + 1]))
             ok = 0;
           key = {key, $sformatf("%0d.%0d ", mi[i], mq[i])};
         end
@@ -859,10 +979,10 @@ module tb_model;
         hl_record rec = new();
         longint   yr_re[4], yr_im[4], metric[$];
         int       path_i[$][4], path_q[$][4];
-        bit [7:0] xsign;
+        bit [7:0] yt_sign;
         rec.unpack(m.banks[0].q[7], m.banks[0].r[7]);
-        tree_inputs(rec, lanes4(re, im), nss, nrx, yr_re, yr_im, xsign);
-        tree_list(rec, yr_re, yr_im, nss, modulation, 4 * (ksel + 1), presel, xsign, metric, path_i, path_q);
+        tree_inputs(rec, lanes4(re, im), nss, nrx, yr_re, yr_im, yt_sign);
+        tree_list(rec, yr_re, yr_im, nss, modulation, 4 * (ksel + 1), presel, yt_sign, metric, path_i, path_q);
         tree_heads++;
         for (int i = 0; i < nss; i++) begin
           int s = rec.perm[i];
@@ -898,6 +1018,209 @@ module tb_model;
     check_eq(m.inconsistencies, 0, "end-to-end bank story");
   endtask
 
+  // STRONGLY COUPLED CHANNELS
+  // Columns come in pairs: a faint column of size 0.9 / ratio on lane 2p and a
+  // strong one of size 0.9 nearly parallel to it, so the faint stream has a
+  // normalized coupling rtil near ratio and its yt lies far outside +-8.
+  function automatic bit [511:0] coupled_channel(int nss, int ratio, output real hr[4][4], output real hi[4][4]);
+    bit [511:0] h_raw = '0;
+    real faint = 0.9 / $itor(ratio);
+    for (int r = 0; r < 4; r++)
+      for (int c = 0; c < 4; c++) begin
+        hr[r][c] = 0.0;
+        hi[r][c] = 0.0;
+      end
+    for (int c = 0; c < nss; c++) begin
+      real phase = $itor($urandom_range(0, 6283)) / 1000.0;
+      int  lane = 2 * (c / 2);
+      if (c % 2 == 0) begin
+        hr[lane][c] = faint * $cos(phase);
+        hi[lane][c] = faint * $sin(phase);
+      end else begin
+        real tilt = $itor($urandom_range(0, 200)) / 1000.0 - 0.1;
+        hr[lane][c] = 0.9 * $cos(phase + tilt);
+        hi[lane][c] = 0.9 * $sin(phase + tilt);
+        hr[lane + 1][c] = faint * $cos(phase);
+        hi[lane + 1][c] = -faint * $sin(phase);
+      end
+    end
+
+    // the vectors are built on the quantized channel
+    for (int c = 0; c < 4; c++)
+      for (int r = 0; r < 4; r++) begin
+        int re = $rtoi(hr[r][c] * 32768.0);
+        int im = $rtoi(hi[r][c] * 32768.0);
+        h_raw[128*c + 32*r +: 16] = 16'(re);
+        h_raw[128*c + 32*r + 16 +: 16] = 16'(im);
+        hr[r][c] = $itor(re) / 32768.0;
+        hi[r][c] = $itor(im) / 32768.0;
+      end
+    return h_raw;
+  endfunction
+
+  function automatic void channel_reals(bit [511:0] h_raw, output real hr[4][4], output real hi[4][4]);
+    for (int r = 0; r < 4; r++)
+      for (int c = 0; c < 4; c++) begin
+        hr[r][c] = $itor(sext(h_raw[128*c + 32*r +: 16], 16)) / 32768.0;
+        hi[r][c] = $itor(sext(h_raw[128*c + 32*r + 16 +: 16], 16)) / 32768.0;
+      end
+  endfunction
+
+  // y = H A s for random symbols, plus an optional offset on one lane
+  function automatic bit [127:0] coupled_vector(real hr[4][4], real hi[4][4], int nss, bit [11:0] modulation,
+                                                real offset, int offset_lane, output int sym_re[4],
+                                                output int sym_im[4]);
+    real a_of[7] = '{1.0, 0.7071068, 0.3162278, 0.1543033, 0.0766965, 0.0382920, 0.0191390};
+    int  re[4], im[4];
+    for (int s = 0; s < 4; s++) begin
+      int code = int'(modulation[3*s +: 3]);
+      int p = pam_size(code);
+      sym_re[s] = (s < nss) ? 2 * $urandom_range(0, p - 1) - p + 1 : 0;
+      sym_im[s] = (s < nss && code != 0) ? 2 * $urandom_range(0, p - 1) - p + 1 : 0;
+    end
+    for (int r = 0; r < 4; r++) begin
+      real yr = (r == offset_lane) ? offset : 0.0;
+      real yi = 0.0;
+      for (int s = 0; s < nss; s++) begin
+        real a = a_of[modulation[3*s +: 3]];
+        yr += a * (hr[r][s] * sym_re[s] - hi[r][s] * sym_im[s]);
+        yi += a * (hr[r][s] * sym_im[s] + hi[r][s] * sym_re[s]);
+      end
+      re[r] = $rtoi(yr * 32768.0);
+      im[r] = $rtoi(yi * 32768.0);
+    end
+    return lanes4(re, im);
+  endfunction
+
+  // yt from the record in real arithmetic, without any rounding
+  function automatic real yt_part(hl_record rec, bit [127:0] y, int i, bit imag);
+    real acc_re = 0.0, acc_im = 0.0;
+    for (int r = 0; r < 4; r++) begin
+      real yn_re = $itor(sext(y[32*r +: 16], 16)) * $itor(2 << rec.exp_value) / 65536.0;
+      real yn_im = $itor(sext(y[32*r + 16 +: 16], 16)) * $itor(2 << rec.exp_value) / 65536.0;
+      real q_re = $itor(rec.qh_re[i][r]) / 65536.0, q_im = $itor(rec.qh_im[i][r]) / 65536.0;
+      acc_re += q_re * yn_re - q_im * yn_im;
+      acc_im += q_re * yn_im + q_im * yn_re;
+    end
+    return (imag ? acc_im : acc_re) * 65536.0 / $itor(rec.rdiag[i]);
+  endfunction
+
+  task automatic test_wide_yt(int trials);
+    hl_model m = new();
+    int  bit_errors = 0, zero_llrs = 0, total = 0, wide = 0, root_wide = 0;
+    int  detected[3] = '{0, 0, 0};
+    real largest = 0.0, worst_error = 0.0;
+
+    for (int t = 0; t < trials; t++) begin
+      int         det = t % 3;
+      int         nss = (t % 4 < 2) ? 2 : 4;
+      int         nrx = (t % 8 < 4) ? 4 : nss;
+      int         ratio = $urandom_range(30, 48);
+      bit         root_offset = (t % 6 >= 3);
+      bit [1:0]   ksel = 2'($urandom_range(0, 3));
+      bit         presel = (det == 2) ? 1'b1 : 1'($urandom_range(0, 1));
+      bit [11:0]  modulation = 0;
+      real        hr[4][4], hi[4][4];
+      bit [511:0] h_raw;
+      bit [127:0] y;
+      int         sym_re[4], sym_im[4];
+      bit [383:0] d;
+      bit [12:0]  u;
+      bit         last;
+      int         lane;
+      hl_record   rec = new();
+      longint     yr_re[4], yr_im[4], yt_re[4], yt_im[4];
+      bit         sat_in, sat_rot;
+      real        vector_largest;
+
+      lane = 0;
+      vector_largest = 0.0;
+
+      // strong columns carry QPSK so that rtil * x stays near the ratio
+      for (int s = 0; s < 4; s++) modulation[3*s +: 3] = (s % 2 == 1) ? 3'd1 : 3'($urandom_range(1, 2));
+      m.reset();
+      void'(wr(m, `HL_REG_MODE, {presel, ksel, 2'(det)}));
+      void'(wr(m, `HL_REG_MODULATION, modulation));
+      void'(wr(m, `HL_REG_CTRL, 1));
+      h_raw = coupled_channel(nss, ratio, hr, hi);
+      for (int c = 0; c < nss; c++)
+        m.csi_beat(h_raw[128*c +: 128], csi_user(9, {4'd15, 12'd1}, nss, nrx, 4, 0), c == nss - 1,
+                   (c == 0) ? bank_reg(0, 0, 0, 0) : bank_reg(1, 4, 0, 0));
+      rec.unpack(m.banks[0].q[9], m.banks[0].r[9]);
+
+      // K-best vectors with an offset on the root lane, whose own yt is then wide
+      y = coupled_vector(hr, hi, nss, modulation, (det == 2 && root_offset) ? 0.3 : 0.0,
+                         (nss == 2) ? 1 : 3, sym_re, sym_im);
+      vector_front(rec, y, nss, nrx, yr_re, yr_im, yt_re, yt_im, sat_in, sat_rot);
+      check_eq(sat_in, 0, "coupled vector input in range");
+      check_eq(sat_rot, 0, $sformatf("wide yt not counted, case %0d", t));
+      for (int i = 0; i < nss; i++)
+        for (int part = 0; part < 2; part++) begin
+          real want = yt_part(rec, y, i, part);
+          real got = $itor(part ? yt_im[i] : yt_re[i]) / 65536.0;
+          real error = (got > want) ? got - want : want - got;
+          if (error > worst_error) worst_error = error;
+          if (got > vector_largest) vector_largest = got;
+          if (-got > vector_largest) vector_largest = -got;
+          check(error < 1.0 / 512.0, $sformatf("yt[%0d] part %0d, case %0d: got %f, expected %f", i, part, t, got,
+                                               want));
+          if (i == nss - 1 && (got > 8.0 || got < -8.0)) root_wide++;
+        end
+      if (vector_largest > largest) largest = vector_largest;
+      check(vector_largest > 16.0, $sformatf("yt far outside 8, case %0d: largest %f", t, vector_largest));
+      if (vector_largest > 16.0) wide++;
+
+      // preselection signs of the K-best root
+      if (det == 2) begin
+        bit [7:0] yt_sign;
+        int       r = nss - 1;
+        tree_inputs(rec, y, nss, nrx, yr_re, yr_im, yt_sign);
+        check_eq(yt_sign[2*r], yt_part(rec, y, r, 0) < 0.0, $sformatf("root I sign is that of yt, case %0d", t));
+        check_eq(yt_sign[2*r + 1], yt_part(rec, y, r, 1) < 0.0, $sformatf("root Q sign is that of yt, case %0d", t));
+      end
+
+      m.rx_beat(y, rx_user(9, 1, 1, 4), 1'b1, bank_reg(2, 4, 0, 0));
+      check(m.pop_expected(d, u, last), "coupled beat");
+      check_eq(u[12], 0, "coupled vector detected");
+      check_eq(rd(m, `HL_REG_CNT_SAT_ROT), 0, $sformatf("SAT_ROT of a wide yt, case %0d", t));
+
+      // LLR signs against the symbols sent, except where the root was pushed away
+      if (!(det == 2 && root_offset)) begin
+        detected[det]++;
+        for (int s = 0; s < nss; s++) begin
+          int code = int'(modulation[3*s +: 3]);
+          int p = pam_size(code);
+          for (int axis = 0; axis < 2; axis++) begin
+            int level = (axis == 0) ? sym_re[s] : sym_im[s];
+            int mi = (level + p - 1) / 2;
+            int label = mi ^ (mi >> 1);
+            for (int b = log2_int(p) - 1; b >= 0; b--) begin
+              int llr = llr_lane(d, lane);
+              total++;
+              if (llr == 0) zero_llrs++;
+              else if ((llr < 0) != ((label >> b) & 1)) begin
+                bit_errors++;
+                if (bit_errors <= 5)
+                  $display("ERROR coupled case %0d det %0d nss %0d stream %0d axis %0d bit %0d: LLR %0d", t, det,
+                           nss, s, axis, b, llr);
+              end
+              lane++;
+            end
+          end
+        end
+      end
+      check_eq(m.inconsistencies, 0, "coupled bank story");
+    end
+    $display("FIGURE model_yt_largest %0.2f over %0d coupled vectors", largest, trials);
+    $display("FIGURE model_yt_error %e against real arithmetic", worst_error);
+    $display("wide yt: %0d vectors far outside 8, scored %0d MMSE, %0d MMSE-SIC, %0d K-best, %0d wide root parts",
+             wide, detected[0], detected[1], detected[2], root_wide);
+    $display("wide yt: %0d bits, %0d wrong, %0d zero", total, bit_errors, zero_llrs);
+    check_eq(bit_errors, 0, "coupled bit errors");
+    check_eq(zero_llrs, 0, "coupled zero LLRs");
+    check(root_wide > 0, "a K-best root with a wide yt");
+  endtask
+
   // VECTORS FOR THE INDEPENDENT CHECK IN POST.PY
   task automatic dump_vectors(string path, int tones, int vectors, int children);
     hl_model m = new();
@@ -905,6 +1228,8 @@ module tb_model;
     bit [579:0] q_list[$];
     bit [`HL_RGRP_W-1:0] r_list[$];
     int nss_list[$], nrx_list[$];
+    bit [511:0] h_list[$];
+    int coupled_list[$];
 
     check(fd != 0, {"cannot open ", path});
     if (fd == 0) return;
@@ -925,19 +1250,40 @@ module tb_model;
         h_raw[16*k +: 16] = (amp == 32768) ? 16'($urandom) : 16'($urandom_range(0, 2 * amp) - amp);
       if (t % 9 == 0) h_raw = '0;
       if (t % 7 == 0) nvar[15:12] = 4'd15;
+
+      // Column 1 a few codes from column 0 gives a tiny pivot, so rtil runs wide or saturates.
+      if (t % 6 == 3) begin
+        int spread = 1 << $urandom_range(0, 7);
+        nss = 2 + $urandom_range(0, 2);
+        nrx = nss + $urandom_range(0, 4 - nss);
+        for (int k = 0; k < 8; k++)
+          h_raw[128 + 16*k +: 16] = 16'($signed(h_raw[16*k +: 16]) / 2 + int'($urandom_range(0, 2 * spread)) - spread);
+        for (int k = 0; k < 8; k++) h_raw[16*k +: 16] = 16'($signed(h_raw[16*k +: 16]) / 2);
+      end
+
+      // strongly coupled tones at the end take the vectors with a wide yt
+      if (t >= tones - 24) begin
+        real hr[4][4], hi[4][4];
+        nss = (t % 2 == 0) ? 2 : 4;
+        nrx = nss + $urandom_range(0, 4 - nss);
+        nvar = (t % 4 < 2) ? {4'd15, 12'd1} : {4'd7, 12'($urandom_range(1, 4095))};
+        h_raw = coupled_channel(nss, $urandom_range(20, 60), hr, hi);
+        coupled_list.push_back(t);
+      end
       m.tone_normalize(h_raw, nvar, nss, nrx, h_norm, e, sigma, clamp);
       $fdisplay(fd, "N %0d %0d %h %h %h %0d %0d %0d", nss, nrx, nvar, h_raw, h_norm, e, sigma, clamp);
-      if (t % 5 == 1) sigma = 17'($urandom_range(0, 300));
+      if ((t % 5 == 1 || t % 6 == 3) && t < tones - 24) sigma = 17'($urandom_range(0, (t % 6 == 3) ? 40 : 300));
       m.qr_record(h_norm, sigma, e, nss, clamp, q, g);
       $fdisplay(fd, "Q %0d %0d %0d %0d %h %h %h", nss, sigma, e, clamp, h_norm, q, g);
       q_list.push_back(q);
       r_list.push_back(g);
       nss_list.push_back(nss);
       nrx_list.push_back(nrx);
+      h_list.push_back(h_raw);
     end
 
     for (int v = 0; v < vectors; v++) begin
-      int k = $urandom_range(0, tones - 1);
+      int k = (v % 8 == 7) ? coupled_list[$urandom_range(0, coupled_list.size() - 1)] : $urandom_range(0, tones - 1);
       hl_record rec = new();
       bit [127:0] y;
       bit [1:0] det = 2'($urandom_range(0, 2));
@@ -955,6 +1301,13 @@ module tb_model;
         modulation[3*s +: 3] = 3'($urandom_range(0, (det == 2 && v % 25 != 0) ? 3 : 6));
       for (int w = 0; w < 8; w++) y[16*w +: 16] = 16'($signed(16'($urandom)) >>> shift);
       if (v % 20 == 0) y[16*$urandom_range(0, 7) +: 16] = 16'h8000;
+      if (v % 8 == 7) begin
+        real hr[4][4], hi[4][4];
+        int  sym_re[4], sym_im[4];
+        channel_reals(h_list[k], hr, hi);
+        y = coupled_vector(hr, hi, nss_list[k], modulation, (v % 16 == 15) ? 0.3 : 0.0, $urandom_range(0, 3), sym_re,
+                           sym_im);
+      end
       rec.unpack(q_list[k], r_list[k]);
       detect_vector(rec, y, nss_list[k], nrx_list[k], det, modulation, scale, clip, lanes, sat_in, sat_rot,
                     sat_llr, ksel, presel);
@@ -965,16 +1318,16 @@ module tb_model;
       if (det == 2) begin
         longint yr_re[4], yr_im[4], metric[$];
         int     path_i[$][4], path_q[$][4];
-        bit [7:0] xsign;
+        bit [7:0] yt_sign;
         bit [383:0] list_lanes;
         bit list_sat;
         string line;
-        tree_inputs(rec, y, nss_list[k], nrx_list[k], yr_re, yr_im, xsign);
-        tree_list(rec, yr_re, yr_im, nss_list[k], modulation, 4 * (ksel + 1), presel, xsign, metric, path_i,
+        tree_inputs(rec, y, nss_list[k], nrx_list[k], yr_re, yr_im, yt_sign);
+        tree_list(rec, yr_re, yr_im, nss_list[k], modulation, 4 * (ksel + 1), presel, yt_sign, metric, path_i,
                   path_q);
         tree_llrs(rec, nss_list[k], modulation, scale, clip, metric, path_i, path_q, list_lanes, list_sat);
         check(list_lanes == lanes && list_sat == sat_llr, "tree LLRs of the list equal those of the vector");
-        line = $sformatf("T %0d %h %0d %0d %h %h %h %h", nss_list[k], modulation, 4 * (ksel + 1), presel, xsign,
+        line = $sformatf("T %0d %h %0d %0d %h %h %h %h", nss_list[k], modulation, 4 * (ksel + 1), presel, yt_sign,
                          scale, clip, r_list[k]);
         for (int i = 0; i < 4; i++) line = {line, $sformatf(" %0d %0d", yr_re[i], yr_im[i])};
         line = {line, $sformatf(" %h %0d %0d", list_lanes, list_sat, metric.size())};
@@ -1040,9 +1393,11 @@ module tb_model;
     test_registers();
     test_banks();
     test_framing();
+    test_build_sizes();
     test_reconstruction(1000);
     test_tree_exhaustive(300);
     test_end_to_end(300);
+    test_wide_yt(96);
     if ($value$plusargs("BUILD=%s", build)) dump_vectors({build, "/model_vectors.txt"}, 400, 3000, 3000);
     else check(0, "no +BUILD directory for the vector dump");
     check_eq(range_errors, 0, "model range guard");

@@ -1,7 +1,11 @@
 `timescale 1ns / 1ps
 `include "hl_defs.vh"
 
-module tb_qrd;
+module tb_qrd #(
+    parameter MAX_STREAMS = 4,
+    parameter MAX_RX = 4
+);
+  import hl_model_pkg::*;
 
   localparam MAX_TONES = 4096;
   localparam WORD_W = 552;
@@ -34,7 +38,10 @@ module tb_qrd;
   wire set_done_bank;
   wire ev_rank;
 
-  hl_qrd dut (
+  hl_qrd #(
+      .MAX_STREAMS(MAX_STREAMS),
+      .MAX_RX     (MAX_RX)
+  ) dut (
       .clk            (clk),
       .rst_n          (rst_n),
       .tone_valid_i   (tone_valid),
@@ -120,7 +127,27 @@ module tb_qrd;
     end
     $readmemh({build, "/qrd_in.hex"}, words, 0, tones - 1);
     log_file = $fopen({build, "/qrd_out.txt"}, "w");
+    $fdisplay(log_file, "S %0d %0d", MAX_STREAMS, MAX_RX);
     void'($urandom(11));
+
+    // REFERENCE RECORDS
+    begin
+      hl_model model = new();
+      for (int n = 0; n < tones; n++) begin
+        logic [`HL_HMAT_W-1:0]  h;
+        logic [`HL_SIGMA_W-1:0] sigma;
+        logic [`HL_EXP_W-1:0]   exp_value;
+        logic                   clamp;
+        logic [1:0]             nss_m1;
+        bit [`HL_QGRP_W-1:0]    qgrp;
+        bit [`HL_RGRP_W-1:0]    rgrp;
+        {nss_m1, clamp, exp_value, sigma} = words[n][`HL_HMAT_W + `HL_TONE_W +: 24];
+        h = words[n][`HL_HMAT_W-1:0];
+        model.qr_record(h, sigma, exp_value, int'(nss_m1) + 1, clamp, qgrp, rgrp);
+        $fdisplay(log_file, "M %0d %h %h", n, qgrp, rgrp);
+      end
+      if (range_errors != 0) $display("ERROR %0d model range errors", range_errors);
+    end
 
     repeat (6) @(posedge clk);
     rst_n <= 1'b1;
@@ -150,7 +177,9 @@ module tb_qrd;
     wait (written >= tones && done >= sets);
     repeat (DRAIN) @(posedge clk);
     $fclose(log_file);
-    if (written != tones || done != sets) begin
+    if (range_errors != 0) begin
+      $display("RESULT: FAIL %0d model range errors", range_errors);
+    end else if (written != tones || done != sets) begin
       $display("RESULT: FAIL %0d writes for %0d tones, %0d set completions for %0d sets", written, tones,
                done, sets);
     end else begin

@@ -1,0 +1,5 @@
+module tb_qrd_worst;
+
+  tb_qrd bench ();
+
+endmodule
