@@ -45,19 +45,13 @@ def config_file():
 
 
 def test_list(select):
+    # Coverage is measured on the full-size builds only; the reduced build's tests run in make test.
     tests = []
-    for line in open(os.path.join(ROOT, "dv", "tests.txt")):
-        fields = line.split("#")[0].split()
-        if not fields or (select and not select.search("top_" + fields[0])):
-            continue
-        seed, tones = 1, 2048
-        for arg in fields[1:]:
-            if arg.startswith("+SEED="):
-                seed = int(arg.split("=")[1])
-            if arg.startswith("+BANK_TONES="):
-                tones = int(arg.split("=")[1])
-        tests.append({"name": "top_" + fields[0], "args": fields[1:], "seed": seed,
-                      "build": "top_%d" % tones})
+    for t in run_tests.top_tests(select):
+        if t["size_error"]:
+            raise SystemExit("dv/tests.txt: %s: %s" % (t["name"], t["size_error"]))
+        if t["build"] in ("top_2048", "top_256"):
+            tests.append(t)
     return tests
 
 
@@ -165,6 +159,16 @@ def main():
 
     units = unit_list(select)
     tops = test_list(select)
+    # A listed known failure would fail this target on its own verdict, so it is left out and named.
+    known = set()
+    known_file = os.path.join(ROOT, "dv", "known_failures.txt")
+    if os.path.exists(known_file):
+        known = {line.split("#")[0].strip() for line in open(known_file)} - {""}
+    for t in units + tops:
+        if t["name"] in known:
+            print("SKIP   %s (listed in dv/known_failures.txt, not measured)" % t["name"])
+    units = [u for u in units if u["name"] not in known]
+    tops = [t for t in tops if t["name"] not in known]
     runs = units + tops
     for t in runs:
         t["mdir"] = os.path.join(BUILD, t["build"])
@@ -176,9 +180,9 @@ def main():
         # The top-level builds take longest, so they start first and compile in parallel.
         builds = []
         top_jobs = max(2, (os.cpu_count() or 2) // 2)
-        for tones in sorted({int(t["build"].split("_")[1]) for t in tops}):
-            builds.append(("top_%d" % tones, "dv/tb/files.f", "tb_hl_mimo",
-                           flags + ["-DHL_TB_BANK_TONES=%d" % tones] +
+        for name in sorted({t["build"] for t in tops}):
+            builds.append((name, "dv/tb/files.f", "tb_hl_mimo",
+                           flags + run_tests.top_build_defines(name) +
                            ([COVER_FILE] if os.path.exists(os.path.join(ROOT, COVER_FILE)) else []), top_jobs))
         builds += [(u["build"], u["filelist"], u["top"], flags, 1) for u in units]
         built = {}

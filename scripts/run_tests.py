@@ -40,6 +40,75 @@ def build(name, filelist, top, jobs, extra=()):
     return ok, log
 
 
+# TOP-LEVEL BUILD SIZES
+# A top-level test line may name any of these; the others keep the full size.
+TOP_SIZES = (("MAX_STREAMS", 4), ("MAX_RX", 4), ("K_MAX", 16), ("BANK_TONES", 2048))
+
+
+def top_sizes(args):
+    sizes = dict(TOP_SIZES)
+    for arg in args:
+        key, _, value = arg.lstrip("+").partition("=")
+        if arg.startswith("+") and key in sizes:
+            sizes[key] = int(value)
+    return sizes
+
+
+def size_error(sizes):
+    streams, rx, k_max, tones = (sizes[k] for k, _ in TOP_SIZES)
+    if not 2 <= streams <= 4:
+        return "MAX_STREAMS %d not 2 to 4" % streams
+    if not streams <= rx <= 4:
+        return "MAX_RX %d not MAX_STREAMS to 4" % rx
+    if k_max not in (4, 8, 12, 16):
+        return "K_MAX %d not 4, 8, 12 or 16" % k_max
+    if tones not in (256, 2048):
+        return "BANK_TONES %d not 256 or 2048" % tones
+    return ""
+
+
+def top_build_name(sizes):
+    """top_<tones> at full size, as before; top_s<streams>r<rx>k<k_max>_<tones> otherwise."""
+    if all(sizes[k] == v for k, v in TOP_SIZES if k != "BANK_TONES"):
+        return "top_%d" % sizes["BANK_TONES"]
+    return "top_s%dr%dk%d_%d" % (sizes["MAX_STREAMS"], sizes["MAX_RX"], sizes["K_MAX"], sizes["BANK_TONES"])
+
+
+def top_build_sizes(name):
+    m = re.match(r"^top_(?:s(\d+)r(\d+)k(\d+)_)?(\d+)$", name)
+    if not m:
+        raise ValueError("not a top-level build name: %s" % name)
+    sizes = dict(TOP_SIZES)
+    if m.group(1):
+        sizes.update(MAX_STREAMS=int(m.group(1)), MAX_RX=int(m.group(2)), K_MAX=int(m.group(3)))
+    sizes["BANK_TONES"] = int(m.group(4))
+    return sizes
+
+
+def top_build_defines(name):
+    return ["-DHL_TB_%s=%d" % (k, v) for k, v in sorted(top_build_sizes(name).items())]
+
+
+def top_tests(select=None):
+    """Top-level tests of dv/tests.txt, each with its seed, build and a size error when the line has one."""
+    tests = []
+    for line in open(os.path.join(ROOT, "dv", "tests.txt")):
+        fields = line.split("#")[0].split()
+        if not fields:
+            continue
+        name = "top_" + fields[0]
+        if select and not select.search(name):
+            continue
+        seed = 1
+        for arg in fields[1:]:
+            if arg.startswith("+SEED="):
+                seed = int(arg.split("=")[1])
+        sizes = top_sizes(fields[1:])
+        tests.append({"name": name, "args": fields[1:], "seed": seed, "build": top_build_name(sizes),
+                      "size_error": size_error(sizes)})
+    return tests
+
+
 def hook(test, step):
     """Script run before or after a test: pre.py or post.py of a unit, +PRE= or +POST= of a top-level test."""
     for arg in test["args"]:
@@ -115,28 +184,18 @@ def main():
         tests.append({"name": name, "mdir": mdir, "args": [], "unit_dir": unit_dir, "build": name})
 
     # TOP-LEVEL TESTS
+    # One build per distinct size; the sizes reach tb_hl_mimo as defines.
     test_list = os.path.join(ROOT, "dv", "tests.txt")
+    bad_tests = []
     if not opts.no_top and os.path.exists(test_list):
-        top_tests = []
-        for line in open(test_list):
-            line = line.split("#")[0].strip()
-            if not line:
-                continue
-            fields = line.split()
-            name = "top_" + fields[0]
-            if select and not select.search(name):
-                continue
-            seed, tones = 1, 2048
-            for arg in fields[1:]:
-                if arg.startswith("+SEED="):
-                    seed = int(arg.split("=")[1])
-                if arg.startswith("+BANK_TONES="):
-                    tones = int(arg.split("=")[1])
-            top_tests.append({"name": name, "mdir": os.path.join(BUILD, "top_%d" % tones),
-                              "args": fields[1:], "seed": seed, "build": "top_%d" % tones})
-        for tones in sorted({int(t["build"].split("_")[1]) for t in top_tests}):
-            builds.append(("top_%d" % tones, "dv/tb/files.f", "tb_hl_mimo", ["-DHL_TB_BANK_TONES=%d" % tones]))
-        tests += top_tests
+        top = top_tests(select)
+        bad_tests = [t for t in top if t["size_error"]]
+        top = [t for t in top if not t["size_error"]]
+        for t in top:
+            t["mdir"] = os.path.join(BUILD, t["build"])
+        for name in sorted({t["build"] for t in top}):
+            builds.append((name, "dv/tb/files.f", "tb_hl_mimo", top_build_defines(name)))
+        tests += top
 
     # BUILDS
     built = {}
@@ -155,6 +214,9 @@ def main():
 
     # RUNS
     passed, failed, known_failed, figures = 0, 0, 0, []
+    for t in bad_tests:
+        failed += 1
+        print("FAIL   %s (%s)" % (t["name"], t["size_error"]))
     runnable = [t for t in tests if built[t["build"]][0]]
     for t in tests:
         if not built[t["build"]][0]:

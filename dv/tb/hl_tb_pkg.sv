@@ -338,6 +338,9 @@ package hl_tb_pkg;
 
     hl_model          model;
     int               bank_tones;
+    int               max_streams;
+    int               max_rx;
+    int               k_max;
     longint           cycle;
     bit               running;
 
@@ -406,14 +409,18 @@ package hl_tb_pkg;
     bit               irq_log[256];
 
     function new(virtual hl_csi_if csi_vif, virtual hl_rx_if rx_vif, virtual hl_llr_if llr_vif,
-                 virtual hl_apb_if apb_vif, virtual hl_sys_if sys_vif, int bank_tones);
+                 virtual hl_apb_if apb_vif, virtual hl_sys_if sys_vif, int bank_tones, int max_streams = 4,
+                 int max_rx = 4, int k_max = 16);
       this.csi_vif    = csi_vif;
       this.rx_vif     = rx_vif;
       this.llr_vif    = llr_vif;
       this.apb_vif    = apb_vif;
       this.sys_vif    = sys_vif;
-      this.bank_tones = bank_tones;
-      model           = new(bank_tones);
+      this.bank_tones  = bank_tones;
+      this.max_streams = max_streams;
+      this.max_rx      = max_rx;
+      this.k_max       = k_max;
+      model            = new(bank_tones, k_max, max_streams, max_rx);
       last_tree       = -1000;
       clean_min       = 1 << 30;
       clean_tree_min  = 1 << 30;
@@ -887,7 +894,10 @@ package hl_tb_pkg;
     endtask
 
     // FIGURES
+    // Figures of a reduced build carry its sizes in the name.
     function void figure(string name, string value, string target);
+      if (max_streams != 4 || max_rx != 4 || k_max != 16)
+        name = $sformatf("%s_s%0dr%0dk%0d", name, max_streams, max_rx, k_max);
       $display("FIGURE %s %s target %s", name, value, target);
     endfunction
 
@@ -899,6 +909,8 @@ package hl_tb_pkg;
         if (model.expected_count() != 0)
           fail($sformatf("SCOREBOARD %0d expected beats never left on m_llr", model.expected_count()));
       end
+      if (model.inconsistencies != 0)
+        fail($sformatf("MODEL %0d transfers no legal bank state explains", model.inconsistencies));
       $display("INFO cycles %0d csi beats %0d rx beats %0d (%0d tree) llr beats %0d (%0d error) admission checks %0d",
                cycle, csi_count, rx_count, tree_count, llr_count, llr_err_count, admit_checks);
       finish_now();

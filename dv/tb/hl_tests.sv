@@ -15,6 +15,8 @@ package hl_test_pkg;
     int scale = 16;
     int clip  = 127;
 
+    static int ksel_top = 3;  // largest legal KSEL of the build
+
     function bit [31:0] mode_word();
       return {27'd0, presel, 2'(ksel), 2'(det)};
     endfunction
@@ -53,7 +55,7 @@ package hl_test_pkg;
       m.scale = chance(10) ? urange(0, 255) : urange(8, 48);
       m.clip  = chance(30) ? urange(1, 127) : 127;
       if (m.det == `HL_DET_KBEST) begin
-        m.ksel   = urange(0, 3);
+        m.ksel   = urange(0, ksel_top);
         m.presel = chance(50);
       end
       return m;
@@ -64,7 +66,7 @@ package hl_test_pkg;
       hl_mode m;
       m = random(chance(tree_pct) ? `HL_DET_KBEST : urange(0, 1));
       if (m.det != `HL_DET_KBEST) begin
-        m.ksel   = urange(0, 3);
+        m.ksel   = urange(0, ksel_top);
         m.presel = chance(50);
       end
       return m;
@@ -82,17 +84,24 @@ package hl_test_pkg;
   typedef class hl_cover_tests;
   typedef class hl_tree_tests;
   typedef class hl_ber_tests;
+  typedef class hl_limit_tests;
+  typedef class hl_coupled_tests;
 
   class hl_tests;
 
     hl_env env;
     int    bank_tones;
+    int    max_streams;
+    int    max_rx;
     int    gap_pct;
     int    gap_max = 4;
 
     function new(hl_env env);
-      this.env   = env;
-      bank_tones = env.bank_tones;
+      this.env          = env;
+      bank_tones        = env.bank_tones;
+      max_streams       = env.max_streams;
+      max_rx            = env.max_rx;
+      hl_mode::ksel_top = env.k_max / 4 - 1;
     endfunction
 
     // TONE LISTS
@@ -133,8 +142,8 @@ package hl_test_pkg;
     function hl_channel_set random_set(int id, int ntones, int kind_pct = 0);
       int nss;
       int nrx;
-      nss = urange(1, 4);
-      nrx = urange(nss, 4);
+      nss = urange(1, max_streams);
+      nrx = urange(nss, max_rx);
       return hl_gen::make_set(id, nss, nrx, tone_pick(ntones, 0, bank_tones - 1), kind_pct);
     endfunction
 
@@ -205,6 +214,8 @@ package hl_test_pkg;
           hl_cover_tests::run(this, name, found);
           if (!found) hl_tree_tests::run(this, name, found);
           if (!found) hl_ber_tests::run(this, name, found);
+          if (!found) hl_limit_tests::run(this, name, found);
+          if (!found) hl_coupled_tests::run(this, name, found);
           if (!found) begin
             fail($sformatf("unknown test '%s'", name));
             env.finish_now();
@@ -220,7 +231,7 @@ package hl_test_pkg;
       hl_mode        m;
       hl_rx_item     first;
       m = hl_mode::make(`HL_DET_MMSE, 2, 2, 2, 2);
-      s = hl_gen::make_set(1, 4, 4, tone_range(0, 16), 0, 25.0);
+      s = hl_gen::make_set(1, max_streams, max_rx, tone_range(0, 16), 0, 25.0);
       load(s);
       commit(m);
       env.wait_bank(1);
@@ -258,7 +269,7 @@ package hl_test_pkg;
       vectors = 100000;
       void'($value$plusargs("VECTORS=%d", vectors));
       m = hl_mode::make(`HL_DET_MMSE, 2, 3, 1, 4);
-      s = hl_gen::make_set(3, 4, 4, tone_range(0, 52), 0, 20.0);
+      s = hl_gen::make_set(3, max_streams, max_rx, tone_range(0, 52), 0, 20.0);
       load(s);
       commit(m);
       env.wait_bank(3);
@@ -290,7 +301,7 @@ package hl_test_pkg;
       longint        count;
       longint        since;
       m = hl_mode::make(`HL_DET_SIC, 1, 2, 3, 0);
-      s = hl_gen::make_set(6, 4, 4, tone_range(100, 24), 0, 22.0);
+      s = hl_gen::make_set(6, max_streams, max_rx, tone_range(100, 24), 0, 22.0);
       load(s);
       commit(m);
       env.wait_bank(6);
@@ -677,7 +688,7 @@ package hl_test_pkg;
 
       // reset values
       expect_read(`HL_REG_ID, `HL_ID_VALUE);
-      expect_read(`HL_REG_CONFIG, 32'(4 | (4 << 3) | (16 << 6) | (log2_tones << 11)));
+      expect_read(`HL_REG_CONFIG, 32'(max_streams | (max_rx << 3) | (env.k_max << 6) | (log2_tones << 11)));
       expect_read(`HL_REG_CTRL, 0);
       expect_read(`HL_REG_MODE, `HL_MODE_RESET);
       expect_read(`HL_REG_MODULATION, `HL_MODUL_RESET);
@@ -740,7 +751,7 @@ package hl_test_pkg;
       expect_read(`HL_REG_SWAP_WAIT, 32'h0000_AA45);
       env.write_ok(`HL_REG_SWAP_WAIT, 0);
       env.write(`HL_REG_IRQ_ENABLE, 32'hFFFF_FFFF, 4'hF, e);
-      expect_read(`HL_REG_IRQ_ENABLE, 32'h0000_07FF);
+      expect_read(`HL_REG_IRQ_ENABLE, 32'((1 << `HL_STATUS_W) - 1));
       env.write_ok(`HL_REG_IRQ_ENABLE, 0);
 
       // commit and cancel
@@ -951,5 +962,11 @@ package hl_test_pkg;
 
   // ACCURACY TESTS
   `include "dv/tb/hl_tests_ber.sv"
+
+  // BUILD LIMIT TESTS
+  `include "dv/tb/hl_tests_limits.sv"
+
+  // COUPLED CHANNEL TESTS
+  `include "dv/tb/hl_tests_coupled.sv"
 
 endpackage

@@ -22,8 +22,8 @@ class hl_cover_tests;
     hl_rx_item     first;
     int            id;
     id = 1;
-    for (int nss = 1; nss <= 4; nss++)
-      for (int nrx = nss; nrx <= 4; nrx++) begin
+    for (int nss = 1; nss <= t.max_streams; nss++)
+      for (int nrx = nss; nrx <= t.max_rx; nrx++) begin
         s = hl_gen::make_set(id, nss, nrx, t.tone_range(8 * id, 8), 0, 25.0);
         t.load(s);
         t.env.wait_bank(id);

@@ -31,7 +31,7 @@ class hl_tree_tests;
   endfunction
 
   static function hl_channel_set tree_set(hl_tests t, int id, int nss, int ntones, int kind_pct = 3);
-    return hl_gen::make_set(id, nss, urange(nss, 4), t.tone_pick(ntones, 0, t.bank_tones - 1), kind_pct);
+    return hl_gen::make_set(id, nss, urange(nss, t.max_rx), t.tone_pick(ntones, 0, t.bank_tones - 1), kind_pct);
   endfunction
 
   // Channel whose received samples stay below full scale for every 4096-QAM point, so that the
@@ -141,11 +141,11 @@ class hl_tree_tests;
       // show the constant latency.
       t.env.stall_pct       = (k % 2 == 0) ? 10 : 0;
       t.env.burst_per_mille = (k % 2 == 0) ? 3 : 0;
-      nss = (k + k / 4) % 4 + 1;
+      nss = (k + k / 4) % t.max_streams + 1;
       s   = tree_set(t, (k + 1) % 16, nss, urange(4, 24));
       t.load(s);
       m        = hl_mode::random(`HL_DET_KBEST);
-      m.ksel   = k % 4;
+      m.ksel   = k % (hl_mode::ksel_top + 1);
       m.presel = ((k >> 1) ^ (k >> 3)) & 1;
       t.commit(m);
       t.packet(s, s.id, urange(1, 3), urange(4, 16), m, 3, 1, first);
@@ -203,9 +203,9 @@ class hl_tree_tests;
     vectors = 100000;
     void'($value$plusargs("VECTORS=%d", vectors));
     m        = hl_mode::make(`HL_DET_KBEST, 6, 6, 6, 6);
-    m.ksel   = 3;
+    m.ksel   = hl_mode::ksel_top;
     m.presel = 0;
-    s        = hl_gen::make_set(3, 4, 4, t.tone_range(0, 52), 0, 30.0);
+    s        = hl_gen::make_set(3, t.max_streams, t.max_rx, t.tone_range(0, 52), 0, 30.0);
     t.load(s);
     t.commit(m);
     t.env.wait_bank(3);
@@ -227,7 +227,8 @@ class hl_tree_tests;
       fail($sformatf("LATENCY tree latency %0d to %0d cycles, constant %0d expected", t.env.clean_tree_min,
                      t.env.clean_tree_max, `HL_LAT_TREE));
     t.env.figure("latency_tree", $sformatf("%0d", t.env.clean_tree_max),
-                 $sformatf("at most 128 cycles, specified %0d, K = 16, 4x4 4096-QAM, %0d vectors", `HL_LAT_TREE, vectors));
+                 $sformatf("at most 128 cycles, specified %0d, K = %0d, %0dx%0d 4096-QAM, %0d vectors", `HL_LAT_TREE,
+                           m.k(), t.max_rx, t.max_streams, vectors));
     t.env.figure("latency_tree_min", $sformatf("%0d", t.env.clean_tree_min), "equal to the maximum");
     t.env.figure("throughput_tree_latency_run", $sformatf("%.4f",
                  real'(t.env.meas_count - 1) / real'(t.env.meas_last - t.env.meas_first)), "0.5 vectors per cycle");
@@ -315,9 +316,9 @@ class hl_tree_tests;
     longint        count;
     longint        since;
     m        = hl_mode::make(`HL_DET_KBEST, 1, 2, 3, 0);
-    m.ksel   = 1;
+    m.ksel   = (hl_mode::ksel_top < 1) ? hl_mode::ksel_top : 1;
     m.presel = 1;
-    s        = hl_gen::make_set(6, 4, 4, t.tone_range(100, 24), 0, 22.0);
+    s        = hl_gen::make_set(6, t.max_streams, t.max_rx, t.tone_range(100, 24), 0, 22.0);
     t.load(s);
     t.commit(m);
     t.env.wait_bank(6);
@@ -419,7 +420,7 @@ class hl_tree_tests;
     t.env.stall_pct       = 25;
     t.env.burst_per_mille = 6;
     ntones                = 12;
-    s                     = tree_set(t, 1, urange(1, 4), ntones, 0);
+    s                     = tree_set(t, 1, urange(1, t.max_streams), ntones, 0);
     m                     = hl_mode::random(dets[0]);
     t.load(s);
     t.commit(m);
@@ -429,7 +430,7 @@ class hl_tree_tests;
       swap      = p % 3 != 2;
       next_mode = hl_mode::random(dets[p]);
       if (swap) begin
-        next = tree_set(t, (p + 1) % 16, urange(1, 4), ntones, 0);
+        next = tree_set(t, (p + 1) % 16, urange(1, t.max_streams), ntones, 0);
         t.load(next);
         t.env.wait_bank(next.id);
       end else

@@ -1,5 +1,15 @@
 `include "hl_defs.vh"
 
+// BUILD SIZES
+`ifndef HL_TB_MAX_STREAMS
+`define HL_TB_MAX_STREAMS 4
+`endif
+`ifndef HL_TB_MAX_RX
+`define HL_TB_MAX_RX 4
+`endif
+`ifndef HL_TB_K_MAX
+`define HL_TB_K_MAX 16
+`endif
 `ifndef HL_TB_BANK_TONES
 `define HL_TB_BANK_TONES 2048
 `endif
@@ -10,7 +20,10 @@ module tb_hl_mimo;
   import hl_tb_pkg::*;
   import hl_test_pkg::*;
 
-  localparam int BANK_TONES = `HL_TB_BANK_TONES;
+  localparam int MAX_STREAMS = `HL_TB_MAX_STREAMS;
+  localparam int MAX_RX      = `HL_TB_MAX_RX;
+  localparam int K_MAX       = `HL_TB_K_MAX;
+  localparam int BANK_TONES  = `HL_TB_BANK_TONES;
 
   logic clk = 1'b0;
   always #5 clk = ~clk;
@@ -22,7 +35,10 @@ module tb_hl_mimo;
   hl_sys_if sys (clk);
 
   hl_mimo #(
-      .BANK_TONES(BANK_TONES)
+      .K_MAX      (K_MAX),
+      .MAX_STREAMS(MAX_STREAMS),
+      .MAX_RX     (MAX_RX),
+      .BANK_TONES (BANK_TONES)
   ) dut (
       .clk          (clk),
       .rst_n        (sys.rst_n),
@@ -68,25 +84,34 @@ module tb_hl_mimo;
     if (env != null) env.drive();
   end
 
+  // a test line that names a size must run on a build of that size
+  function automatic void check_size(string key, int build_value);
+    int value;
+    if ($value$plusargs({key, "=%d"}, value) && value != build_value) begin
+      fail($sformatf("test asks for %s %0d, build has %0d", key, value, build_value));
+      env.finish_now();
+    end
+  endfunction
+
   initial begin
     string name;
     int    seed;
-    int    tones;
     seed = 1;
     void'($value$plusargs("SEED=%d", seed));
     void'($value$plusargs("PRINT_LIMIT=%d", print_limit));
     void'($urandom(seed));
-    env   = new(csi, rx, llr, apb, sys, BANK_TONES);
+    env   = new(csi, rx, llr, apb, sys, BANK_TONES, MAX_STREAMS, MAX_RX, K_MAX);
     tests = new(env);
     if (!$value$plusargs("TEST=%s", name)) begin
       fail("no +TEST given");
       env.finish_now();
     end
-    if ($value$plusargs("BANK_TONES=%d", tones) && tones != BANK_TONES) begin
-      fail($sformatf("test asks for BANK_TONES %0d, build has %0d", tones, BANK_TONES));
-      env.finish_now();
-    end
-    $display("INFO test %s seed %0d BANK_TONES %0d", name, seed, BANK_TONES);
+    check_size("MAX_STREAMS", MAX_STREAMS);
+    check_size("MAX_RX", MAX_RX);
+    check_size("K_MAX", K_MAX);
+    check_size("BANK_TONES", BANK_TONES);
+    $display("INFO test %s seed %0d MAX_STREAMS %0d MAX_RX %0d K_MAX %0d BANK_TONES %0d", name, seed, MAX_STREAMS,
+             MAX_RX, K_MAX, BANK_TONES);
     @(posedge clk);
     while (!sys.rst_n) @(posedge clk);
     repeat (2) @(posedge clk);
