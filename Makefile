@@ -13,12 +13,17 @@ all: lint test elab
 check: lint test elab
 
 # LINT
-# Both shipped builds are linted: full size and the 256-tone layout build.
+# Every shipped build is linted: full size, full size with 256-tone banks and
+# the reduced layout build.
+REDUCED_V := -GMAX_STREAMS=2 -GMAX_RX=2 -GK_MAX=4 -GBANK_TONES=256
+REDUCED_S := -G MAX_STREAMS=2 -G MAX_RX=2 -G K_MAX=4 -G BANK_TONES=256
 lint:
 	verilator --lint-only -Wall -Irtl/include -f $(SIM_F) syn/lint_waivers.vlt --top-module hl_mimo
 	verilator --lint-only -Wall -Irtl/include -f $(SIM_F) syn/lint_waivers.vlt --top-module hl_mimo -GBANK_TONES=256
+	verilator --lint-only -Wall -Irtl/include -f $(SIM_F) syn/lint_waivers.vlt --top-module hl_mimo $(REDUCED_V)
 	slang --quiet -Irtl/include -f $(SIM_F) --top hl_mimo
 	slang --quiet -Irtl/include -f $(SIM_F) --top hl_mimo -G BANK_TONES=256
+	slang --quiet -Irtl/include -f $(SIM_F) --top hl_mimo $(REDUCED_S)
 	@echo "lint: clean"
 
 # TESTS

@@ -43,6 +43,7 @@ a divider: 1/r_ii, the normalized R, S = sigma R^-1, the SINR and unbias
 factors of both linear detectors and 1/sigma^2. Every reciprocal comes from
 ``hl_recip``: a seed interpolated from a 64-entry table, one Newton step and
 a remainder correction that makes the result exact, in ten pipeline stages.
+Above 25 quotient bits (``rinv`` has 28) the correction may add up to three.
 
 ``hl_tbuf`` keeps the two banks, their states, set ids, stream and chain
 counts, written maps and drain counts. Each bank stores the Q group and the
@@ -56,8 +57,9 @@ Receive path
 registered state and the presented beat: the two-cycle slot, the outstanding
 count against the class limit, the tree-to-linear gap and the bank rules.
 An admitted vector reads its Q group in the handshake cycle, is normalized
-and rotated by eight complex multipliers over its two cycles, and reads its
-R group so that the record arrives together with y'.
+and rotated by eight complex multipliers of three real products each over
+its two cycles, and reads its R group so that the record arrives together
+with y'.
 
 ``hl_lin`` scales y' by 1/r_ii and runs the back-substitution from the last
 sorted stream, one pipeline section per level. Every multiplier serves the
@@ -118,6 +120,34 @@ exactly the class latency after its handshake whatever the fill level, and
 the decoder stalls ``s_rx`` through the credit count instead of stretching
 latency.
 
+Build sizes
+-----------
+
+``MAX_STREAMS``, ``MAX_RX``, ``K_MAX`` and ``BANK_TONES`` size every datapath
+unit. The buses between units keep the full-size field layout, and a unit
+drives the fields of streams and lanes that its build lacks with constant
+zero, so synthesis removes them together with the logic that would have fed
+them. Inside the units the hardware follows the parameters:
+
+* ``hl_csi`` normalizes only the lanes and columns of the build.
+* ``hl_qrd_core`` instantiates one column step per stream of the build and
+  keeps the B columns of its receive chains. The zero H rows of absent chains
+  still take part in the rotations, because a CORDIC operation on (x, 0) is
+  not exactly the identity and the records must not depend on the build. A
+  delay line in place of the missing steps keeps the latency.
+* ``hl_qrd_post`` computes the values of present streams only.
+* ``hl_tbuf`` packs the fields of the build into its bank words, so a build
+  with two streams and two chains stores 148 and 428 bits per tone.
+* ``hl_rot`` has one complex multiplier per chain for half of the streams in
+  each cycle, and ``hl_lin`` one back-substitution pair per stream pair.
+* ``hl_kbest`` has one level per stream of the build and a delay for the
+  others, ``hl_llr`` LLR hardware per present stream, and ``hl_out`` stores
+  only the LLR lanes that the build can produce.
+
+Every latency is the same in every build. A channel set whose geometry is
+larger than the build is framed as usual, writes no tone and sets
+``CSI_GEOM``, so its vectors leave as error vectors.
+
 Registers
 ---------
 
@@ -140,8 +170,8 @@ Memories
      - 2 x 2,048 x 580 bits
      - 15 ``fakeram7_2048x39`` per bank
    * - channel banks, R group
-     - 2 x 2,048 x 1,082 bits
-     - 28 ``fakeram7_2048x39`` per bank
+     - 2 x 2,048 x 1,182 bits
+     - 31 ``fakeram7_2048x39`` per bank
    * - written maps
      - 2 x 2,048 bits
      - flops

@@ -33,8 +33,13 @@ at the start of the cycle of each transfer. Status bits and counters are
 compared with the model once the block is idle, at the end of every test.
 Other registers are compared on every read.
 
-Two builds are used, with 2,048-tone banks and with 256-tone banks. Tests
-whose line in ``dv/tests.txt`` has ``+BANK_TONES=256`` run on the second.
+Three builds are used: the full size with 2,048-tone banks, the full size
+with 256-tone banks, and the reduced layout build (two streams, two receive
+chains, ``K_MAX`` 4, 256-tone banks). The size arguments on a line of
+``dv/tests.txt`` (``+MAX_STREAMS``, ``+MAX_RX``, ``+K_MAX``, ``+BANK_TONES``)
+choose the build, and the stimulus stays within the build's limits unless a
+test goes past them on purpose. Tests ending in ``_small`` run on the reduced
+build.
 
 .. list-table::
    :header-rows: 1
@@ -135,6 +140,19 @@ whose line in ``dv/tests.txt`` has ``+BANK_TONES=256`` run on the second.
    * - ``corners_tree``
      - Rank-deficient H, zero columns, noise variance zero and full scale, and
        saturated single-stream BPSK, in tree mode.
+   * - ``coupled``
+     - Channels built as U diag V^H with condition numbers from 100 to 1,000,
+       each set read by MMSE, MMSE-SIC and K-best.
+   * - ``limits_small``
+     - At the reduced size: CONFIG, every KSEL above ``K_MAX`` refused for
+       every DET and through a byte-strobe merge, nine sets with ``nss`` or
+       ``nrx`` above the build (``CSI_GEOM``, error vectors in order), correct
+       sets before and after, tones at and above 256.
+   * - ``smoke_small``, ``random_linear_small``, ``random_tree_small``,
+       ``random_mixed_small``, ``cover_modes_small``, ``coupled_small``,
+       ``latency_small``, ``latency_tree_small``, ``stall_tree_small``
+     - The tests of the same name at the reduced size. The tree latency test
+       runs 20,000 vectors.
    * - ``ber_*``
      - The accuracy points, below.
 
@@ -305,14 +323,31 @@ Unit tests
    * - ``unit_qrd_post``
      - The record back end against an independent Python implementation,
        every record bit.
-   * - ``unit_qrd``
-     - The whole QR unit on 1,230 tones up to condition number 1,000: the
-       largest element error of Q R against the permuted extended matrix,
-       agreement with ``numpy.linalg.qr``, pivot order, rank flags and the
-       rate.
+   * - ``unit_qrd``, ``unit_qrd_small``
+     - The whole QR unit at full and reduced size, every record bit against
+       the model, and against ``numpy.linalg.qr``: the largest element error
+       of Q R against the permuted extended matrix, pivot order, rank flags,
+       latency and rate. Random channels and directed worst couplings at
+       condition numbers 100, 300 and 1,000 must leave every record field
+       below its saturation code and no rank flag set.
+   * - ``unit_qrd_worst``
+     - The same run with the forward checks (|R| within 2^-11 of numpy's R,
+       and the sigma rows with numpy's Q2) also judged on the directed worst
+       couplings. It fails and is a listed known issue: near the coupling
+       bound R moves by up to about 1e-3 from numpy's R, while Q R still
+       meets the target.
    * - ``unit_rot``
      - Admission, bank rules and rotation against a cycle model in the
        testbench.
+   * - ``unit_csi_small``, ``unit_ctl_small``, ``unit_tbuf_small``,
+       ``unit_qrd_core_small``, ``unit_qrd_post_small``, ``unit_rot_small``,
+       ``unit_lin_small``, ``unit_out_small``
+     - The unit testbenches at two streams and two receive chains (with
+       256-tone banks where it applies): the same checks, fields of absent
+       streams and lanes driven with noise at the inputs and required to be
+       zero at the outputs, and the latency of the full build.
+       ``unit_kbest`` and ``unit_llr`` have lanes at two streams and
+       ``K_MAX`` 4 in their own testbenches.
    * - ``unit_lin``, ``unit_llr``
      - Both detectors and the LLRs of every modulation against an
        independent Python implementation, every output bit. ``unit_llr`` also
@@ -350,7 +385,8 @@ Planted faults
 control logic. The first 30 were drawn for the linear path. A row whose line
 was rewritten leaves the table, and the enumerator, the tree search and the
 reworked LLR unit added ten rows, of which one did not build and left the
-table. Each row gives the old text, the new text and the test that must
+table. The build-size parameters and the wider record rewrote the lines of
+M11, M20, M31, M33 and M38, which left the table with 33 rows. Each row gives the old text, the new text and the test that must
 catch it. ``make mutants`` applies each to a copy of the tree, never to the
 tree itself, and runs its test. A build error or a wall-clock time-out is not
 a kill. Two survivors, M32 and M43, are equivalent mutants and are waived in
@@ -417,8 +453,10 @@ never wrap the 64-entry output buffer.
 Coverage
 --------
 
-``make coverage`` builds every unit testbench and both top-level builds with
-line and user coverage, runs the whole list and merges the results. It fails
+``make coverage`` builds every unit testbench and the two full-size
+top-level builds with line and user coverage, runs every test on them and
+merges the results. The tests of the reduced build run in ``make test`` but
+not under coverage. It fails
 below 90 percent line or branch coverage of ``rtl/``, on a cover point that
 is never hit, or on an exclusion without a reason. The cover points are in
 ``dv/tb/hl_cover.sv``: each bank rule, each way a rule-3 wait ends, discard,
@@ -430,6 +468,4 @@ procedural code only, so continuous assignments are not part of the figure.
 Not run yet
 -----------
 
-* The K-best detector is not built, so its tests and the accuracy target
-  wait for it.
 * No gate-level simulation has been run.

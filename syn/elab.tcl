@@ -22,11 +22,20 @@ foreach line [split [read $handle] "\n"] {
 }
 close $handle
 
-# Both shipped builds: full size and the 256-tone layout build.
-foreach tones {2048 256} {
-  yosys log "ELABORATION BANK_TONES=$tones"
+# Every shipped build: full size, 256-tone banks and the reduced layout build.
+set builds {
+  {BANK_TONES 2048}
+  {BANK_TONES 256}
+  {MAX_STREAMS 2 MAX_RX 2 K_MAX 4 BANK_TONES 256}
+}
+foreach build $builds {
+  set params {}
+  foreach {name value} $build {
+    lappend params -G $name=$value
+  }
+  yosys log "ELABORATION $build"
   yosys design -reset
-  yosys read_slang -Irtl/include --top hl_mimo -G BANK_TONES=$tones {*}$files
+  yosys read_slang -Irtl/include --top hl_mimo {*}$params {*}$files
   yosys hierarchy -check -top hl_mimo
   yosys proc
   yosys flatten

@@ -22,21 +22,6 @@ def find(pattern, text, where):
     return m
 
 
-# SYNTHESIS STATISTICS
-def stat_modules(text, where):
-    # yosys stat: one block per module, headed "=== name ===", with
-    # "<n> cells" and "Chip area ..." lines
-    blocks = re.split(r"^=== (\S+) ===$", text, flags=re.M)
-    mods = {}
-    for name, body in zip(blocks[1::2], blocks[2::2]):
-        cells = find(r"^\s*(\d+)\s+\S+\s+cells$|Number of cells:\s+(\d+)", body, where)
-        area = find(r"Chip area for (?:top )?module.*:\s+([\d.]+)", body, where)
-        mods[name] = (int(cells.group(1) or cells.group(2)), float(area.group(1)))
-    if not mods:
-        fail(f"no module statistics in {where}")
-    return mods
-
-
 # STA LOG
 def sta_figures(text, where):
     cells = int(find(r"^HL cells (\d+)", text, where).group(1))
@@ -67,14 +52,15 @@ def main():
     cells, area, slack, start, end = sta_figures(text, sta_log)
 
     if a.stage == "full":
+        # Each block was synthesized and timed alone; its own figures first.
         total = 0
         for block in a.blocks:
-            stat_path = work / "reports" / "asap7" / block / a.variant / "synth_stat.txt"
-            mods = stat_modules(read(stat_path), stat_path)
-            n, ar = mods[max(mods, key=lambda m: mods[m][0])]
+            block_log = work / "logs" / "asap7" / block / a.variant / "hl_sta.log"
+            n, ar, bslack, bstart, bend = sta_figures(read(block_log), block_log)
             total += n
-            print(f"{a.design} {a.variant}: {block:<18} cells {n:>9} area {ar:>11.1f} um2")
-        print(f"{a.design} {a.variant}: {'sum of blocks':<18} cells {total:>9}")
+            print(f"{a.design} {a.variant}: {block:<14} cells {n:>9} area {ar:>11.1f} um2 "
+                  f"WC setup {bslack['WC'][0]:>8.1f} ps  {bstart} -> {bend}")
+        print(f"{a.design} {a.variant}: {'sum of blocks':<14} cells {total:>9}")
 
     print(f"{a.design} {a.variant}: cells {cells} area {area:.1f} um2")
     for corner, (setup, hold, tns) in sorted(slack.items()):

@@ -12,6 +12,10 @@ if {$stage eq "synth"} {
   if {[llength $rst]} {
     set_false_path -from $rst
   }
+  # Synthesis leaves high-fanout nets on a single driver (a bank enable drives
+  # 46 macro pins through one INVx1). Buffer them as the floorplan step will,
+  # so that the figure shows logic depth and not a missing buffer tree.
+  repair_design
 } else {
   load_design 6_final.odb 6_final.sdc
   read_spef $::env(RESULTS_DIR)/6_final.spef

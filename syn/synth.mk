@@ -6,22 +6,10 @@ SYN_STA     = run RUN_SCRIPT=$(CURDIR)/syn/sta.tcl RUN_LOG_NAME_STEM=hl_sta
 SYN_REPORT  = python3 syn/report.py --work $(SYN_DIR)
 
 # LAYOUT PARTITIONS
-# Laid out at BANK_TONES 256, one module per partition, under 50,000 cells.
-# Cells after synthesis at WC:
-#   hl_ctl 2,124   hl_out 976   hl_csi 18,567   hl_tbuf 6,495 (256 tones)
-#   hl_rot 83,936, hl_llr 261,956 and hl_lin 104,433 are split into their
-#   submodules; hl_qrd has no size parameters and is split into its pipeline
-#   sections. The glue logic of a split unit is not in any partition.
-PARTS ?= hl_ctl hl_out hl_csi hl_tbuf \
-         hl_rot_admit hl_rot_cmul hl_llr_axis hl_llr_pack \
-         hl_lin_bsub hl_lin_yt hl_lin_gain hl_lin_pair \
-         hl_qrd_step0 hl_qrd_step1 hl_qrd_step2 hl_qrd_step3 \
-         hl_qrd_post_solve hl_qrd_post_smat hl_qrd_post_snr
-
-# hl_qrd_core instantiates each column step with its own parameters
-$(foreach n,0 1 2 3,$(eval syn_top_hl_qrd_step$(n) = hl_qrd_step))
-$(foreach n,0 1 2 3,$(eval syn_par_hl_qrd_step$(n) = STEP $(n) SIDE_W 21))
-syn_top = $(or $(syn_top_$(1)),$(1))
+# Laid out in the reduced configuration (SYN_PARAMS_reduced below), one whole
+# unit per partition. Units over 50,000 cells even at that size have no
+# partition: hl_qrd_core, hl_qrd_post, hl_kbest and hl_llr (README).
+PARTS ?= hl_ctl hl_out hl_csi hl_tbuf hl_rot hl_lin
 
 .PHONY: synth synth-unit pnr $(addprefix pnr-,$(PARTS))
 
@@ -33,30 +21,47 @@ synth-unit:
 	$(SYN_ORFS) DESIGN_NAME=$(UNIT) FLOW_VARIANT=unit $(SYN_STA) HL_STAGE=synth
 	$(SYN_REPORT) synth $(UNIT) unit
 
-# FULL DESIGN
-# Runs for more than an hour: make synth > /dev/null 2>&1 &
-# The summary goes to build/synth/hl_mimo_full.txt.
-# A single yosys run of the whole design needs more memory than the machine
-# has, so each block is synthesized alone, the top and the hl_qrd glue with
-# the blocks as black boxes, and the netlists are joined for timing.
+# WHOLE DESIGN
+# make synth times the full-size design; make synth SYN_SIZE=reduced the
+# layout configuration. Each block is synthesized and timed alone, three at a
+# time, then the top is synthesized with the blocks as black boxes and the
+# netlists are joined for timing, because a single yosys run of the whole
+# design needs more memory than the machine has. Blocks keep their module
+# hierarchy through mapping, so that ABC maps each submodule on its own; a flat
+# hl_qrd_core ran for more than three hours in ABC.
+# The summary goes to build/synth/hl_mimo_<size>.txt.
+SYN_SIZE ?= full
+SYN_JOBS ?= 3
+SYN_PARAMS_full =
+SYN_PARAMS_reduced = MAX_STREAMS=2 MAX_RX=2 K_MAX=4 BANK_TONES=256
+SYN_FLOW = $(SYN_ORFS) FLOW_VARIANT=$(SYN_SIZE) $(SYN_PARAMS_$(SYN_SIZE))
 SYN_BLOCKS = hl_csi hl_qrd_core hl_qrd_post hl_tbuf hl_rot hl_lin hl_kbest hl_llr hl_out hl_ctl
-SYN_NETLIST = $(CURDIR)/$(SYN_DIR)/results/asap7/$(1)/full/1_2_yosys.v
-SYN_FULL_LOG = $(SYN_DIR)/hl_mimo_full.log
+SYN_NETLIST = $(CURDIR)/$(SYN_DIR)/results/asap7/$(1)/$(SYN_SIZE)/1_2_yosys.v
+SYN_LOG = $(SYN_DIR)/hl_mimo_$(SYN_SIZE)
+
+.PHONY: synth-blocks $(addprefix synth-block-,$(SYN_BLOCKS))
 
 synth:
 	@mkdir -p $(SYN_DIR)
-	@rm -f $(SYN_FULL_LOG)
-	$(foreach b,$(SYN_BLOCKS),$(SYN_ORFS) DESIGN_NAME=$(b) FLOW_VARIANT=full synth \
-	  >> $(SYN_FULL_LOG) 2>&1 &&) true
-	$(SYN_ORFS) DESIGN_NAME=hl_mimo DESIGN_NICKNAME=hl_mimo_top FLOW_VARIANT=full \
-	  SYNTH_BLACKBOXES="$(SYN_BLOCKS)" synth >> $(SYN_FULL_LOG) 2>&1
-	$(SYN_ORFS) DESIGN_NAME=hl_mimo FLOW_VARIANT=full SYNTH_HIERARCHICAL=1 \
+	@rm -f $(SYN_LOG).log
+	$(MAKE) --no-print-directory -j$(SYN_JOBS) synth-blocks
+	$(SYN_FLOW) DESIGN_NAME=hl_mimo DESIGN_NICKNAME=hl_mimo_top \
+	  SYNTH_BLACKBOXES="$(SYN_BLOCKS)" synth >> $(SYN_LOG).log 2>&1
+	$(SYN_FLOW) DESIGN_NAME=hl_mimo SYNTH_HIERARCHICAL=1 \
 	  SYNTH_NETLIST_FILES="$(call SYN_NETLIST,hl_mimo_top) $(foreach b,$(SYN_BLOCKS),$(call SYN_NETLIST,$(b)))" \
-	  synth >> $(SYN_FULL_LOG) 2>&1
-	$(SYN_ORFS) DESIGN_NAME=hl_mimo FLOW_VARIANT=full SYNTH_HIERARCHICAL=1 $(SYN_STA) \
-	  HL_STAGE=synth >> $(SYN_FULL_LOG) 2>&1
-	$(SYN_REPORT) full hl_mimo full hl_mimo_top $(SYN_BLOCKS) > $(SYN_DIR)/hl_mimo_full.txt; \
-	  rc=$$?; cat $(SYN_DIR)/hl_mimo_full.txt; exit $$rc
+	  synth >> $(SYN_LOG).log 2>&1
+	$(SYN_FLOW) DESIGN_NAME=hl_mimo SYNTH_HIERARCHICAL=1 $(SYN_STA) \
+	  HL_STAGE=synth >> $(SYN_LOG).log 2>&1
+	$(SYN_REPORT) full hl_mimo $(SYN_SIZE) $(SYN_BLOCKS) > $(SYN_LOG).txt; \
+	  rc=$$?; cat $(SYN_LOG).txt; exit $$rc
+
+synth-blocks: $(addprefix synth-block-,$(SYN_BLOCKS))
+
+$(addprefix synth-block-,$(SYN_BLOCKS)): synth-block-%:
+	@mkdir -p $(SYN_DIR)
+	$(SYN_FLOW) DESIGN_NAME=$* SYNTH_HIERARCHICAL=1 synth > $(SYN_LOG)_$*.log 2>&1
+	$(SYN_FLOW) DESIGN_NAME=$* SYNTH_HIERARCHICAL=1 $(SYN_STA) HL_STAGE=synth \
+	  >> $(SYN_LOG)_$*.log 2>&1
 
 # LAYOUT
 # Every partition through the whole flow, or some: make pnr PARTS=hl_ctl
@@ -64,9 +69,7 @@ pnr: $(addprefix pnr-,$(PARTS))
 
 $(addprefix pnr-,$(PARTS)): pnr-%:
 	@mkdir -p $(SYN_DIR)
-	$(SYN_ORFS) DESIGN_NAME=$(call syn_top,$*) DESIGN_NICKNAME=$* \
-	  HL_EXTRA_PARAMS="$(syn_par_$*)" FLOW_VARIANT=pnr BANK_TONES=256 finish
-	$(SYN_ORFS) DESIGN_NAME=$(call syn_top,$*) DESIGN_NICKNAME=$* \
-	  HL_EXTRA_PARAMS="$(syn_par_$*)" FLOW_VARIANT=pnr BANK_TONES=256 \
+	$(SYN_ORFS) DESIGN_NAME=$* FLOW_VARIANT=pnr $(SYN_PARAMS_reduced) finish
+	$(SYN_ORFS) DESIGN_NAME=$* FLOW_VARIANT=pnr $(SYN_PARAMS_reduced) \
 	  $(SYN_STA) HL_STAGE=final
 	$(SYN_REPORT) final $* pnr

@@ -25,11 +25,13 @@ and a constant latency per detector class. The RTL is Verilog-2005 for one
 - Sorted QR of the MMSE-extended matrix [H; sigma I] by pipelined CORDIC
   Givens rotations, one tone every four cycles, with a back end that stores
   1/r_ii, the normalized R, 1/sigma^2 and the per-stream SINR and unbias
-  factors so that the receive path needs no divider.
+  factors so that the receive path needs no divider. No record field
+  saturates for channels with condition numbers up to 1,000.
 - Two channel banks of 2,048 tones in single-port SRAM macros, swapped by set
   id at symbol boundaries, with a written map per bank.
 - `s_rx` admission with credits, per-class outstanding limits and the bank
-  rules, and y' = Q^H y with eight complex multipliers.
+  rules, and y' = Q^H y with eight complex multipliers of three real
+  products each.
 - MMSE and MMSE-SIC detection for one to four streams and mixed modulations
   from BPSK to 4096-QAM, with max-log LLRs scaled by SINR, rounded and clipped
   to 8 bits.
@@ -47,6 +49,11 @@ and a constant latency per detector class. The RTL is Verilog-2005 for one
 - APB4 registers with a shadowed mode set applied at packet boundaries, sticky
   status, saturation and error counters and one interrupt. The C header is
   `sw/hl_mimo_regs.h`.
+- Parameters `MAX_STREAMS` (2 to 4), `MAX_RX`, `K_MAX` and `BANK_TONES` size
+  every datapath unit with the same latencies. A channel set larger than the
+  build sets `CSI_GEOM` and its vectors leave as error vectors. The full size
+  and the reduced layout build (two streams, two receive chains, `K_MAX` 4,
+  256-tone banks) are both linted, elaborated and tested at the top level.
 
 The interface, the register map and the arithmetic to the bit are in
 `doc/interface.rst`. `doc/architecture.rst` describes the units and
@@ -67,14 +74,14 @@ the combined count.
 
 | target | what it does |
 |---|---|
-| `make lint` | Verilator `-Wall` and slang on the 2,048-tone and 256-tone builds |
+| `make lint` | Verilator `-Wall` and slang on the full-size, 256-tone and reduced builds |
 | `make elab` | Yosys reads the whole design and fails on a latch, a combinational loop, an undriven or a multiply driven net |
 | `make test` | unit and top-level tests, measured figures |
 | `make formal` | SymbiYosys proofs of admission, bank ownership, output order and registers |
-| `make mutants` | the 30 planted test bugs of `dv/mutants.tsv`, each applied to a copy of the tree |
+| `make mutants` | the planted test bugs of `dv/mutants.tsv`, each applied to a copy of the tree |
 | `make coverage` | line, branch and cover-point coverage of `rtl/` over every test |
 | `make synth-unit UNIT=<module>` | one unit through synthesis and timing on ASAP7 |
-| `make synth`, `make pnr` | the full design and the layout partitions, see below |
+| `make synth`, `make synth SYN_SIZE=reduced`, `make pnr` | the design at full or reduced size, and the layout partitions, see below |
 | `make study` | float study of the K-best search, `doc/kbest_study.rst` |
 
 `make synth`, `make synth-unit` and `make pnr` need the OpenROAD flow scripts
@@ -89,68 +96,92 @@ with `FLOW_HOME` set and are not part of CI.
 | throughput, linear and tree modes | one vector every two cycles | 0.5000 vectors per cycle in both classes and across a linear-to-tree change | `make test` (`top_latency`, `top_latency_tree`, `top_throughput_tree`) |
 | BER of K-best at K = 16 over exhaustive max-log, preselection off | at most 1.3 | 4x4 16-QAM 1.023 at 1e-2 and 1.025 at 1e-3, 3x3 64-QAM 1.095 at 1e-2 and 1.051 at 1e-3 | `make test` (`top_ber_*`) |
 | the same, preselection on | at most 1.3 | 1.062, 1.050, 1.095 and 1.074 | `make test` (`top_ber_*`) |
-| QR element error | at most 2^-12 up to condition number 1,000 | 3.4e-5 | `make test` (`unit_qrd`) |
+| QR element error | at most 2^-12 up to condition number 1,000 | 3.3e-5, and 2.9e-5 on directed worst couplings at condition 1,000 | `make test` (`unit_qrd`) |
+| record fields at condition numbers 100, 300, 1,000 | none saturated | none saturated, largest rtil 500.0 of 1,024 | `make test` (`unit_qrd`, `unit_qrd_small`) |
+| latency and throughput of the reduced build | as at full size | 44 and 127 cycles, 0.5 vectors per cycle | `make test` (`top_latency_small`, `top_latency_tree_small`) |
 | QR rate | one tone every four cycles | 4.00 cycles per tone | `make test` (`unit_qrd`) |
 | line and branch coverage of `rtl/` | 90 % | 95.3 % and 95.9 %, every cover point hit | `make coverage` |
-| planted faults | every one caught or proved equivalent | 36 of 38 caught, 2 equivalent and waived | `make mutants` |
+| planted faults | every one caught or proved equivalent | 31 of 33 caught, 2 equivalent and waived | `make mutants` |
 
 The accuracy points use one seed each and at least 200 bit errors of the
 exhaustive detector, see `doc/verification.rst` for the SNRs, vector counts
 and spread.
 
-Synthesis of each unit alone on ASAP7 at 320 MHz, slow corner (WC), before
-placement (`make synth-unit`). The rows for `hl_qrd_post`, `hl_lin` and
-`hl_llr` were measured before the tree search changed those units (raw R in
-the record, yt signs, list LLRs) and have not been run again.
+Synthesis on ASAP7 at 320 MHz, slow corner (WC), before placement. Each
+unit is synthesized and timed alone, as `make synth` does block by block,
+with its input and output budgets from `syn/constraints.sdc`. The timing
+script buffers high-fanout nets the way the floorplan step does. The full
+size is `K_MAX` 16, four streams, four receive chains and 2,048-tone banks;
+the reduced size is `K_MAX` 4, two streams, two receive chains and 256-tone
+banks. A dash marks a unit that has no figure, see the known issues.
 
-| unit | cells | worst setup slack |
-|---|---|---|
-| `hl_csi` | 18,567 | +646.9 ps |
-| `hl_qrd_post` (before the raw R field) | 134,141 | +1,066.7 ps |
-| `hl_tbuf` (256 tones) | 6,495 | +384.8 ps |
-| `hl_rot` | 83,936 | +306.7 ps |
-| `hl_lin` (before the yt signs) | 104,433 | +407.3 ps |
-| `hl_enum` (4 children, preselection hardware) | 55,417 | +1,589.5 ps |
-| `hl_kbest_merge` (merge of one level, `K_MAX` 16) | 80,645 | +1,018.0 ps |
-| `hl_llr` (before the list LLRs) | 261,956 | +1,401.8 ps |
-| `hl_out` | 976 | +1,172.0 ps |
-| `hl_ctl` | 2,124 | +801.3 ps |
+| unit | budget | cells, full size | WC slack | cells, reduced | WC slack |
+|---|---|---|---|---|---|
+| `hl_csi` | | 19,055 (1) | +872.8 ps | 7,498 (2) | +622.2 ps |
+| `hl_qrd_core` | 300,000 with `hl_qrd_post` | QRD_FULL | | 372,954 (2) | +1,520.3 ps |
+| `hl_qrd_post` | | 155,844 (1) | +1,145.2 ps | 78,418 (2) | +1,254.3 ps |
+| `hl_tbuf` | | 27,144 (1) | +1,036.5 ps | 5,701 (2) | +1,504.5 ps |
+| `hl_rot` | 45,000 | 78,018 (1) | +302.3 ps | 21,363 (2) | +278.4 ps |
+| `hl_lin` | 30,000 | 121,440 (2) | +173.6 ps | 37,626 (2, before the wide yt) | +398.8 ps |
+| `hl_kbest` with `hl_enum` | 500,000 | - | | 146,555 (2) | +1,257.6 ps |
+| `hl_llr` | 50,000 | 348,095 (2, before the shared gain products) | +286.3 ps | 105,370 (2) | +549.5 ps |
+| `hl_out` | | 996 (1) | +1,180.2 ps | 942 (1) | +1,181.9 ps |
+| `hl_ctl` | | CTL_FULL | CTL_FULL_S | CTL_RED | CTL_RED_S |
 
-`make pnr PARTS=hl_ctl` takes the `hl_ctl` partition at 256-tone banks
-through the whole flow: every net routed, no router DRC violation, setup
-+568.0 ps and hold +4.6 ps at WC, setup +931.7 ps and hold +21.1 ps at BC.
+(1) `make synth` block run, module hierarchy kept. (2) `make synth-unit`
+with the size parameters on the command line (`MAX_STREAMS=2 MAX_RX=2
+K_MAX=4 BANK_TONES=256` for the reduced size).
+
+The layout partitions of `make pnr` are whole units in the reduced
+configuration, each under 50,000 cells: `hl_ctl`, `hl_out`, `hl_csi`,
+`hl_tbuf`, `hl_rot` and `hl_lin`. `hl_qrd_core`, `hl_qrd_post`, `hl_kbest`
+and `hl_llr` are larger than that even at the reduced size and have no
+partition. The partitions have not been through `make pnr` in this
+configuration. An earlier `make pnr PARTS=hl_ctl` at 256-tone banks routed
+every net with no router DRC violation, setup +568.0 ps and hold +4.6 ps at
+WC, setup +931.7 ps and hold +21.1 ps at BC.
 
 ## Known issues
 
 - The tree-to-linear gap: the first linear vector after a tree packet waits
   until 85 cycles after the last tree admission, so one vector every two
   cycles is not met across that mode change.
-- `make synth` of the full design has not completed, and `hl_kbest`,
-  `hl_qrd_core` and the reworked `hl_llr` have no synthesis figure. `make pnr`
-  has run only the `hl_ctl` partition. The partition list splits `hl_rot`,
-  `hl_lin`, `hl_llr` and `hl_qrd` into submodules, which leaves their glue
-  logic out of every partition, and it has no partition for `hl_enum` or
-  `hl_kbest` yet.
-- The top-level parameters `MAX_STREAMS` and `MAX_RX` do not size the
-  datapath units. `K_MAX` sizes `hl_kbest`, `hl_enum` and the list LLRs, and
-  their unit tests run at `K_MAX` 4, but the top level is tested only at
-  `K_MAX` 16.
-- No gate-level simulation of a synthesized netlist has run.
-- Units larger than the plan's budgets: `hl_rot` 83,936 cells (45,000),
-  `hl_lin` 104,433 (30,000), `hl_llr` 261,956 (50,000) before the list LLRs.
-  Generic Yosys counts, not ASAP7 cells, put the reworked `hl_llr` at about
-  490,000 and the root enumerator with 16 children at about 380,000, so
-  `hl_kbest` with `hl_enum` (budget 500,000) and `hl_llr` are expected to be
-  over budget as well. The enumerator's squarers and the list LLR
-  multipliers are the largest parts.
-- `hl_qrd_core` does not skip rotations of known zeros. It shares 78 CORDIC
-  units over the four cycles of a tone.
-- The normalized R (`rtil`, Q4.16) saturates at 8 for strongly coupled
-  columns. The QR test saw it on 6 parts out of 1,230 tones at condition
-  numbers of 30 and above, and none over 2,000 i.i.d. Rayleigh tones. The
-  linear estimates of such tones lose accuracy. The tree search uses the raw
-  R field `roff`, which cannot saturate, and its preselection signs come from
-  yt, which does not depend on `rtil`.
+- `make synth` of the whole design has not completed. At full size a yosys
+  run of `hl_qrd_core` or `hl_kbest` needs more memory than a 24 GB machine
+  shared with other jobs had, and the full-size runs were stopped or killed.
+  `hl_kbest` has no full-size figure (estimated from its parts at about two
+  million cells), `hl_lin` and `hl_llr` have `make synth-unit` figures only,
+  and the joined netlist of the whole design has not been timed. The reduced
+  size has unit figures from `make synth-unit` only.
+- Units over their budgets: `hl_qrd` (`hl_qrd_core` alone is 372,954 cells
+  at the reduced size, estimated at about one million at full size, against
+  300,000 for the whole of `hl_qrd`), `hl_kbest` with `hl_enum` (about two
+  million against 500,000), `hl_llr` (348,095 against 50,000), `hl_lin`
+  (121,440 against 30,000; 37,626 at the reduced size) and `hl_rot` (78,018
+  against 45,000). Their work is already shared over the cycles of a vector
+  or tone; the remaining cost is in the multipliers, the CORDIC gain
+  compensation and the enumerator and merge comparators.
+- `hl_qrd_core` skips only the rotation units whose inputs are always zero
+  (73 CORDIC units at full size instead of 78). The other known-zero pairs
+  share a unit with live work.
+- `make pnr` has not run the partitions of the reduced configuration, and
+  four units have no partition because they exceed 50,000 cells even at the
+  reduced size.
+- `unit_qrd_worst` fails and is listed in `dv/known_failures.txt`. On the
+  directed worst couplings at condition number 1,000 (rtil near 500), R
+  differs from `numpy.linalg.qr` by up to about 1e-3, above the 2^-11 limit
+  of that forward check, while Q R stays within 2^-12 of the permuted
+  extended matrix and no field saturates.
+- A pivot just above the rank threshold (17 to about 60 LSB of rdiag) leaves
+  the off-diagonal R of its row coarse: a zero H column with sigma 17 gives
+  an error of 6.0e-4 on that row. Only that stream's back-substitution row
+  uses it.
+- The SINR field caps at about 42 dB (every tone with sigma 0 reaches it),
+  so LLRs of 4096-QAM above that SNR come out low. unb and isig2 cap only
+  where the LLRs are near zero or at the clip.
+- Coverage is measured on the two full-size top-level builds and the unit
+  testbenches. The tests of the reduced build run in `make test` only.
+- `hl_lin` shows -2.3 ps of hold slack at BC before clock-tree synthesis.
 - The accuracy test counts a zero LLR as a wrong bit. The block writes 7 to
   37 zero LLRs per K-best point where the float search has small nonzero
   values, which accounts for the gap of 1.02 to 1.07 between the block and
@@ -161,3 +192,4 @@ through the whole flow: every net routed, no router DRC violation, setup
   (`hl_kbest_merge` at `K_MAX` 4 over two levels) is bounded at depth 24,
   which covers two vectors back to back, and lets the metrics vary only in
   their low four bits. k-induction did not close.
+- No gate-level simulation of a synthesized netlist has run.
