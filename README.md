@@ -118,7 +118,7 @@ banks. A dash marks a unit that has no figure, see the known issues.
 | unit | budget | cells, full size | WC slack | cells, reduced | WC slack |
 |---|---|---|---|---|---|
 | `hl_csi` | | 19,055 (1) | +872.8 ps | 7,498 (2) | +622.2 ps |
-| `hl_qrd_core` | 300,000 with `hl_qrd_post` | QRD_FULL | | 372,954 (2) | +1,520.3 ps |
+| `hl_qrd_core` | 300,000 with `hl_qrd_post` | - | | 372,954 (2) | +1,520.3 ps |
 | `hl_qrd_post` | | 155,844 (1) | +1,145.2 ps | 78,418 (2) | +1,254.3 ps |
 | `hl_tbuf` | | 27,144 (1) | +1,036.5 ps | 5,701 (2) | +1,504.5 ps |
 | `hl_rot` | 45,000 | 78,018 (1) | +302.3 ps | 21,363 (2) | +278.4 ps |
@@ -126,7 +126,7 @@ banks. A dash marks a unit that has no figure, see the known issues.
 | `hl_kbest` with `hl_enum` | 500,000 | - | | 146,555 (2) | +1,257.6 ps |
 | `hl_llr` | 50,000 | 348,095 (2, before the shared gain products) | +286.3 ps | 105,370 (2) | +549.5 ps |
 | `hl_out` | | 996 (1) | +1,180.2 ps | 942 (1) | +1,181.9 ps |
-| `hl_ctl` | | CTL_FULL | CTL_FULL_S | CTL_RED | CTL_RED_S |
+| `hl_ctl` | | 2,034 (1) | +785.2 ps | 1,965 (1) | +785.3 ps |
 
 (1) `make synth` block run, module hierarchy kept. (2) `make synth-unit`
 with the size parameters on the command line (`MAX_STREAMS=2 MAX_RX=2
