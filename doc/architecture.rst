@@ -35,9 +35,11 @@ row, so no angle is formed. Each step has one vectoring unit for its phase
 steps and one for its Givens steps, whose four Givens operations are spaced
 13 cycles apart so that they fall on different cycles of the tone. Every
 rotation unit handles one real pair per cycle over the four cycles of a tone,
-which makes 78 CORDIC units in all. Columns stay in slots in index order, the
-pivot moves to slot 0 and R is reordered by column at the output. The core
-has a fixed latency of 328 cycles and the back end 37.
+which makes 73 CORDIC units in all, because a unit whose inputs are always
+zero (the identity block of B in the first steps) is not built. Columns stay
+in slots in index order, the pivot moves to slot 0 and R is reordered by
+column at the output. The core has a fixed latency of 328 cycles and the
+back end 37.
 ``hl_qrd_post`` forms the record values that the receive path needs without
 a divider: 1/r_ii, the normalized R, S = sigma R^-1, the SINR and unbias
 factors of both linear detectors and 1/sigma^2. Every reciprocal comes from
@@ -61,8 +63,9 @@ and rotated by eight complex multipliers of three real products each over
 its two cycles, and reads its R group so that the record arrives together
 with y'.
 
-``hl_lin`` scales y' by 1/r_ii and runs the back-substitution from the last
-sorted stream, one pipeline section per level. Every multiplier serves the
+``hl_lin`` scales y' by 1/r_ii into a 33-bit yt that cannot overflow and
+runs the back-substitution from the last sorted stream, one pipeline section
+per level, so only the estimates saturate. Every multiplier serves the
 real part in one cycle and the imaginary part in the next, and MMSE and
 MMSE-SIC share the level multipliers. MMSE uses the unsliced
 estimates. MMSE-SIC slices each level on the lattice of odd integers and

@@ -118,17 +118,18 @@ banks. A dash marks a unit that has no figure, see the known issues.
 | unit | budget | cells, full size | WC slack | cells, reduced | WC slack |
 |---|---|---|---|---|---|
 | `hl_csi` | | 19,055 (1) | +872.8 ps | 7,498 (2) | +622.2 ps |
-| `hl_qrd_core` | 300,000 with `hl_qrd_post` | - | | 372,954 (2) | +1,520.3 ps |
+| `hl_qrd_core` | 300,000 with `hl_qrd_post` | - (column step 0 alone: 381,562 (1)) | +650.8 ps | 372,954 (2) | +1,520.3 ps |
 | `hl_qrd_post` | | 155,844 (1) | +1,145.2 ps | 78,418 (2) | +1,254.3 ps |
 | `hl_tbuf` | | 27,144 (1) | +1,036.5 ps | 5,701 (2) | +1,504.5 ps |
 | `hl_rot` | 45,000 | 78,018 (1) | +302.3 ps | 21,363 (2) | +278.4 ps |
-| `hl_lin` | 30,000 | 121,440 (2) | +173.6 ps | 37,626 (2, before the wide yt) | +398.8 ps |
+| `hl_lin` | 30,000 | 121,440 (2) | +173.6 ps | 41,388 (1) | +925.6 ps |
 | `hl_kbest` with `hl_enum` | 500,000 | - | | 146,555 (2) | +1,257.6 ps |
 | `hl_llr` | 50,000 | 348,095 (2, before the shared gain products) | +286.3 ps | 105,370 (2) | +549.5 ps |
 | `hl_out` | | 996 (1) | +1,180.2 ps | 942 (1) | +1,181.9 ps |
 | `hl_ctl` | | 2,034 (1) | +785.2 ps | 1,965 (1) | +785.3 ps |
 
-(1) `make synth` block run, module hierarchy kept. (2) `make synth-unit`
+(1) One block with the settings of `make synth` (module hierarchy kept),
+run block by block, not by one `make synth` call. (2) `make synth-unit`
 with the size parameters on the command line (`MAX_STREAMS=2 MAX_RX=2
 K_MAX=4 BANK_TONES=256` for the reduced size).
 
@@ -154,10 +155,10 @@ WC, setup +931.7 ps and hold +21.1 ps at BC.
   and the joined netlist of the whole design has not been timed. The reduced
   size has unit figures from `make synth-unit` only.
 - Units over their budgets: `hl_qrd` (`hl_qrd_core` alone is 372,954 cells
-  at the reduced size, estimated at about one million at full size, against
-  300,000 for the whole of `hl_qrd`), `hl_kbest` with `hl_enum` (about two
+  at the reduced size, and its first column step alone is 381,562 at full
+  size, against 300,000 for the whole of `hl_qrd`), `hl_kbest` with `hl_enum` (about two
   million against 500,000), `hl_llr` (348,095 against 50,000), `hl_lin`
-  (121,440 against 30,000; 37,626 at the reduced size) and `hl_rot` (78,018
+  (121,440 against 30,000; 41,388 at the reduced size) and `hl_rot` (78,018
   against 45,000). Their work is already shared over the cycles of a vector
   or tone; the remaining cost is in the multipliers, the CORDIC gain
   compensation and the enumerator and merge comparators.
