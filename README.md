@@ -101,7 +101,7 @@ with `FLOW_HOME` set and are not part of CI.
 | latency and throughput of the reduced build | as at full size | 44 and 127 cycles, 0.5 vectors per cycle | `make test` (`top_latency_small`, `top_latency_tree_small`) |
 | QR rate | one tone every four cycles | 4.00 cycles per tone | `make test` (`unit_qrd`) |
 | line and branch coverage of `rtl/` | 90 % | 95.3 % and 95.9 %, every cover point hit | `make coverage` |
-| planted faults | every one caught or proved equivalent | 31 of 33 caught, 2 equivalent and waived | `make mutants` |
+| planted faults | every one caught or proved equivalent | 30 of 32 caught, 2 equivalent and waived | `make mutants` |
 
 The accuracy points use one seed each and at least 200 bit errors of the
 exhaustive detector, see `doc/verification.rst` for the SNRs, vector counts
