@@ -1,5 +1,6 @@
 // QR back end: turns the working R, Q^H and sigma of a tone into its channel record.
 `include "hl_defs.vh"
+`include "hl_sat.vh"
 
 module hl_qrd_post #(
     parameter MAX_STREAMS = 4,
@@ -74,58 +75,12 @@ module hl_qrd_post #(
     end
   endfunction
 
-  function automatic [QHW-1:0] sat_qh;
-    input [QRW-6:0] value;
-    begin
-      if ($signed(value) > $signed({{(QRW - 4 - QHW) {1'b0}}, {(QHW - 1) {1'b1}}})) begin
-        sat_qh = {1'b0, {(QHW - 1) {1'b1}}};
-      end else if ($signed(value) < -$signed({{(QRW - 4 - QHW) {1'b0}}, {(QHW - 1) {1'b1}}})) begin
-        sat_qh = {1'b1, {(QHW - 2) {1'b0}}, 1'b1};
-      end else begin
-        sat_qh = value[QHW-1:0];
-      end
-    end
-  endfunction
-
-  function automatic [RW-1:0] sat_r;
-    input [QRW-6:0] value;
-    begin
-      if ($signed(value) > $signed({{(QRW - 4 - RW) {1'b0}}, {(RW - 1) {1'b1}}})) begin
-        sat_r = {1'b0, {(RW - 1) {1'b1}}};
-      end else if ($signed(value) < -$signed({{(QRW - 4 - RW) {1'b0}}, {(RW - 1) {1'b1}}})) begin
-        sat_r = {1'b1, {(RW - 2) {1'b0}}, 1'b1};
-      end else begin
-        sat_r = value[RW-1:0];
-      end
-    end
-  endfunction
-
-  function automatic [OW-1:0] sat_off;
-    input [QRW-6:0] value;
-    begin
-      if ($signed(value) > $signed({{(QRW - 4 - OW) {1'b0}}, {(OW - 1) {1'b1}}})) begin
-        sat_off = {1'b0, {(OW - 1) {1'b1}}};
-      end else if ($signed(value) < -$signed({{(QRW - 4 - OW) {1'b0}}, {(OW - 1) {1'b1}}})) begin
-        sat_off = {1'b1, {(OW - 2) {1'b0}}, 1'b1};
-      end else begin
-        sat_off = value[OW-1:0];
-      end
-    end
-  endfunction
+  `HL_SAT_SIGNED(sat_qh, QRW - 5, QHW)
+  `HL_SAT_SIGNED(sat_r, QRW - 5, RW)
+  `HL_SAT_SIGNED(sat_off, QRW - 5, OW)
 
   // usat(v, 19) in a 20-bit field
-  function automatic [RW-1:0] usat_diag;
-    input [QRW-6:0] value;
-    begin
-      if (value[QRW-6]) begin
-        usat_diag = {RW{1'b0}};
-      end else if (value[QRW-7:RW-1] != {(QRW - 5 - RW) {1'b0}}) begin
-        usat_diag = {1'b0, {(RW - 1) {1'b1}}};
-      end else begin
-        usat_diag = value[RW-1:0];
-      end
-    end
-  endfunction
+  `HL_SAT_UNSIGNED(usat_diag, QRW - 5, RW)
 
   // TONE TIMING
   reg [LATENCY:1] at_reg;
@@ -350,7 +305,7 @@ module hl_qrd_post #(
   end
 
   // roff waits for the record in the register file of qh rather than in flops.
-  wire [QH_BITS-1:0] qh_read;
+  wire [ QH_BITS-1:0] qh_read;
   wire [OFF_BITS-1:0] roff_read;
 
   hl_ram_1r1w #(
@@ -467,14 +422,14 @@ module hl_qrd_post #(
       rgrp[`HL_RGRP_PERM_LSB+2*i+:2]                    = side_read[SD_PERM+2*i+:2];
       rgrp[`HL_RGRP_RANK_LSB+i]                         = rank_read[i];
     end
-    record_pair = 0;
+    record_pair  = 0;
     record_index = 0;
     for (i = 0; i < 3; i = i + 1) begin
       for (j = i + 1; j < 4; j = j + 1) begin
         if (j < MAX_STREAMS) begin
-          rgrp[`HL_RGRP_RTIL_LSB+record_pair*CT+:CT]      = til_read[record_index*CT+:CT];
+          rgrp[`HL_RGRP_RTIL_LSB+record_pair*CT+:CT]     = til_read[record_index*CT+:CT];
           rgrp[`HL_RGRP_ROFF_LSB+record_pair*2*OW+:2*OW] = roff_read[record_index*2*OW+:2*OW];
-          record_index = record_index + 1;
+          record_index                                   = record_index + 1;
         end
         record_pair = record_pair + 1;
       end

@@ -1,5 +1,6 @@
 // Back-end S = sigma R^-1 above the diagonal and the per-stream sums wm and ws.
 `include "hl_defs.vh"
+`include "hl_sat.vh"
 
 module hl_qrd_post_smat #(
     parameter MAX_STREAMS = 4
@@ -72,19 +73,13 @@ module hl_qrd_post_smat #(
     end
   endfunction
 
+  `HL_SAT_SIGNED(sat_s, AW - 15, RW)
+
   // sat(-rnd(acc, 16), 20)
   function automatic [RW-1:0] neg_round;
     input [AW-1:15] acc;
-    reg [AW-16:0] rounded;
     begin
-      rounded = -({acc[AW-1], acc[AW-1:16]} +{{(AW - 16) {1'b0}}, acc[15]});
-      if ($signed(rounded) > $signed({{(AW - 14 - RW) {1'b0}}, {(RW - 1) {1'b1}}})) begin
-        neg_round = {1'b0, {(RW - 1) {1'b1}}};
-      end else if ($signed(rounded) < -$signed({{(AW - 14 - RW) {1'b0}}, {(RW - 1) {1'b1}}})) begin
-        neg_round = {1'b1, {(RW - 2) {1'b0}}, 1'b1};
-      end else begin
-        neg_round = rounded[RW-1:0];
-      end
+      neg_round = sat_s(-({acc[AW-1], acc[AW-1:16]} +{{(AW - 16) {1'b0}}, acc[15]}));
     end
   endfunction
 
@@ -102,7 +97,9 @@ module hl_qrd_post_smat #(
     input [2*RW-1:0] b;
     begin
       mul_complex = {
-        mul(a[TW+:TW], b[0+:RW]), mul(a[0+:TW], b[RW+:RW]), mul(a[TW+:TW], b[RW+:RW]),
+        mul(a[TW+:TW], b[0+:RW]),
+        mul(a[0+:TW], b[RW+:RW]),
+        mul(a[TW+:TW], b[RW+:RW]),
         mul(a[0+:TW], b[0+:RW])
       };
     end
@@ -171,28 +168,28 @@ module hl_qrd_post_smat #(
       // COMPLEX TIMES REAL, TWO UNITS, CYCLES 14 TO 17
       // unit 0: T23 = rtil23 S33 (14), T12 = rtil12 S22 (15), T02b = rtil02 S22 (16), T03c = rtil03 S33 (17)
       // unit 1: T13b = rtil13 S33 (15), T01 = rtil01 S11 (17)
-      reg [CT-1:0] unit0_a;
-      reg [RW-1:0] unit0_b;
-      reg [CT-1:0] unit1_a;
-      reg [RW-1:0] unit1_b;
+      reg  [  CT-1:0] unit0_a;
+      reg  [  RW-1:0] unit0_b;
+      reg  [  CT-1:0] unit1_a;
+      reg  [  RW-1:0] unit1_b;
       wire [2*MW-1:0] unit0_p = mul_real(unit0_a, unit0_b);
       wire [2*MW-1:0] unit1_p = mul_real(unit1_a, unit1_b);
 
       // COMPLEX TIMES COMPLEX, ONE UNIT, CYCLES 17 TO 20
       // T13a = rtil12 S23 (17), T02a = rtil01 S12 (18), T03b = rtil02 S23 (19), T03a = rtil01 S13 (20)
-      reg [CT-1:0] full_a;
-      reg [2*RW-1:0] full_b;
+      reg  [  CT-1:0] full_a;
+      reg  [2*RW-1:0] full_b;
       wire [4*MW-1:0] full_p = mul_complex(full_a, full_b);
-      reg [2*RW-1:0] s12_reg;
-      reg [2*RW-1:0] s12_next;
-      reg [2*RW-1:0] s01_reg;
-      reg [2*RW-1:0] s01_next;
-      reg [2*RW-1:0] s02_reg;
-      reg [2*RW-1:0] s02_next;
+      reg  [2*RW-1:0] s12_reg;
+      reg  [2*RW-1:0] s12_next;
+      reg  [2*RW-1:0] s01_reg;
+      reg  [2*RW-1:0] s01_next;
+      reg  [2*RW-1:0] s02_reg;
+      reg  [2*RW-1:0] s02_next;
       wire [2*RW-1:0] s23;
       wire [2*RW-1:0] s13;
       wire [2*RW-1:0] s03;
-      wire [RW-1:0] s33_hold;
+      wire [  RW-1:0] s33_hold;
 
       if (MAX_STREAMS > 3) begin : g_operands4
         always @(*) begin
@@ -265,22 +262,28 @@ module hl_qrd_post_smat #(
       wire [AW-1:0] t01_re = ext(t01_reg[0+:MW]);
       wire [AW-1:0] t01_im = ext(t01_reg[MW+:MW]);
       wire [AW-1:0] t02_re = ext(t02a_reg[0+:MW]) - ext(t02a_reg[MW+:MW]) + ext(t02b_reg[0+:MW]);
-      wire [AW-1:0] t02_im = ext(t02a_reg[2*MW+:MW]) + ext(t02a_reg[3*MW+:MW]) + ext(t02b_reg[MW+:MW]);
+      wire [AW-1:0] t02_im = ext(
+          t02a_reg[2*MW+:MW]
+      ) + ext(
+          t02a_reg[3*MW+:MW]
+      ) + ext(
+          t02b_reg[MW+:MW]
+      );
 
       always @(*) begin
-        t12_next   = at_reg[15] ? unit0_p : t12_reg;
-        t02b_next  = at_reg[16] ? unit0_p : t02b_reg;
-        t01_next   = at_reg[17] ? unit1_p : t01_reg;
-        t02a_next  = at_reg[18] ? full_p : t02a_reg;
+        t12_next = at_reg[15] ? unit0_p : t12_reg;
+        t02b_next = at_reg[16] ? unit0_p : t02b_reg;
+        t01_next = at_reg[17] ? unit1_p : t01_reg;
+        t02a_next = at_reg[18] ? full_p : t02a_reg;
         acc12_next = at_reg[16] ? {t12_im, t12_re} : acc12_reg;
         acc01_next = at_reg[18] ? {t01_im, t01_re} : acc01_reg;
         acc02_next = at_reg[19] ? {t02_im, t02_re} : acc02_reg;
-        s12_next = at_reg[17] ? {neg_round(acc12_reg[AW+15+:AW-15]), neg_round(acc12_reg[15+:AW-15])} :
-            s12_reg;
-        s01_next = at_reg[19] ? {neg_round(acc01_reg[AW+15+:AW-15]), neg_round(acc01_reg[15+:AW-15])} :
-            s01_reg;
-        s02_next = at_reg[20] ? {neg_round(acc02_reg[AW+15+:AW-15]), neg_round(acc02_reg[15+:AW-15])} :
-            s02_reg;
+        s12_next = at_reg[17] ?
+            {neg_round(acc12_reg[AW+15+:AW-15]), neg_round(acc12_reg[15+:AW-15])} : s12_reg;
+        s01_next = at_reg[19] ?
+            {neg_round(acc01_reg[AW+15+:AW-15]), neg_round(acc01_reg[15+:AW-15])} : s01_reg;
+        s02_next = at_reg[20] ?
+            {neg_round(acc02_reg[AW+15+:AW-15]), neg_round(acc02_reg[15+:AW-15])} : s02_reg;
       end
 
       always @(posedge clk) begin
@@ -329,28 +332,52 @@ module hl_qrd_post_smat #(
         wire [AW-1:0] t23_re = ext(t23_reg[0+:MW]);
         wire [AW-1:0] t23_im = ext(t23_reg[MW+:MW]);
         wire [AW-1:0] t13_re = ext(t13a_reg[0+:MW]) - ext(t13a_reg[MW+:MW]) + ext(t13b_reg[0+:MW]);
-        wire [AW-1:0] t13_im = ext(t13a_reg[2*MW+:MW]) + ext(t13a_reg[3*MW+:MW]) + ext(t13b_reg[MW+:MW]);
-        wire [AW-1:0] t03_re = ext(t03a_reg[0+:MW]) - ext(t03a_reg[MW+:MW]) + ext(t03b_reg[0+:MW]) -
-            ext(t03b_reg[MW+:MW]) + ext(t03c_reg[0+:MW]);
-        wire [AW-1:0] t03_im = ext(t03a_reg[2*MW+:MW]) + ext(t03a_reg[3*MW+:MW]) +
-            ext(t03b_reg[2*MW+:MW]) + ext(t03b_reg[3*MW+:MW]) + ext(t03c_reg[MW+:MW]);
+        wire [AW-1:0] t13_im = ext(
+            t13a_reg[2*MW+:MW]
+        ) + ext(
+            t13a_reg[3*MW+:MW]
+        ) + ext(
+            t13b_reg[MW+:MW]
+        );
+        wire [AW-1:0] t03_re = ext(
+            t03a_reg[0+:MW]
+        ) - ext(
+            t03a_reg[MW+:MW]
+        ) + ext(
+            t03b_reg[0+:MW]
+        ) - ext(
+            t03b_reg[MW+:MW]
+        ) + ext(
+            t03c_reg[0+:MW]
+        );
+        wire [AW-1:0] t03_im = ext(
+            t03a_reg[2*MW+:MW]
+        ) + ext(
+            t03a_reg[3*MW+:MW]
+        ) + ext(
+            t03b_reg[2*MW+:MW]
+        ) + ext(
+            t03b_reg[3*MW+:MW]
+        ) + ext(
+            t03c_reg[MW+:MW]
+        );
 
         always @(*) begin
-          t23_next   = at_reg[14] ? unit0_p : t23_reg;
-          t13b_next  = at_reg[15] ? unit1_p : t13b_reg;
-          t03c_next  = at_reg[17] ? unit0_p : t03c_reg;
-          t13a_next  = at_reg[17] ? full_p : t13a_reg;
-          t03b_next  = at_reg[19] ? full_p : t03b_reg;
-          t03a_next  = at_reg[20] ? full_p : t03a_reg;
+          t23_next = at_reg[14] ? unit0_p : t23_reg;
+          t13b_next = at_reg[15] ? unit1_p : t13b_reg;
+          t03c_next = at_reg[17] ? unit0_p : t03c_reg;
+          t13a_next = at_reg[17] ? full_p : t13a_reg;
+          t03b_next = at_reg[19] ? full_p : t03b_reg;
+          t03a_next = at_reg[20] ? full_p : t03a_reg;
           acc23_next = at_reg[15] ? {t23_im, t23_re} : acc23_reg;
           acc13_next = at_reg[18] ? {t13_im, t13_re} : acc13_reg;
           acc03_next = at_reg[21] ? {t03_im, t03_re} : acc03_reg;
-          s23_next = at_reg[16] ? {neg_round(acc23_reg[AW+15+:AW-15]), neg_round(acc23_reg[15+:AW-15])} :
-              s23_reg;
-          s13_next = at_reg[19] ? {neg_round(acc13_reg[AW+15+:AW-15]), neg_round(acc13_reg[15+:AW-15])} :
-              s13_reg;
-          s03_next = at_reg[22] ? {neg_round(acc03_reg[AW+15+:AW-15]), neg_round(acc03_reg[15+:AW-15])} :
-              s03_reg;
+          s23_next = at_reg[16] ?
+              {neg_round(acc23_reg[AW+15+:AW-15]), neg_round(acc23_reg[15+:AW-15])} : s23_reg;
+          s13_next = at_reg[19] ?
+              {neg_round(acc13_reg[AW+15+:AW-15]), neg_round(acc13_reg[15+:AW-15])} : s13_reg;
+          s03_next = at_reg[22] ?
+              {neg_round(acc03_reg[AW+15+:AW-15]), neg_round(acc03_reg[15+:AW-15])} : s03_reg;
           s33_hold_next = at_reg[17] ? s33_i : s33_hold_reg;
         end
 
@@ -549,8 +576,8 @@ module hl_qrd_post_smat #(
       always @(*) begin
         t01_next = at_reg[17] ? unit1_p : t01_reg;
         acc01_next = at_reg[18] ? {ext(t01_reg[MW+:MW]), ext(t01_reg[0+:MW])} : acc01_reg;
-        s01_next = at_reg[19] ? {neg_round(acc01_reg[AW+15+:AW-15]), neg_round(acc01_reg[15+:AW-15])} :
-            s01_reg;
+        s01_next = at_reg[19] ?
+            {neg_round(acc01_reg[AW+15+:AW-15]), neg_round(acc01_reg[15+:AW-15])} : s01_reg;
         s11_hold_next = at_reg[19] ? s11_i : s11_hold_reg;
         s00_hold_next = at_reg[19] ? s00_i : s00_hold_reg;
       end
@@ -589,14 +616,14 @@ module hl_qrd_post_smat #(
       wire [QW-1:0] sq_pair = {2'b00, square_reg[0+:SQW]} + {2'b00, square_reg[SQW+:SQW]};
 
       // W SUMS
-      reg [QW-1:0] sum_m1_reg;
-      reg [QW-1:0] sum_m1_next;
-      reg [QW-1:0] sum_s1_reg;
-      reg [QW-1:0] sum_s1_next;
-      reg [QW-1:0] sum_m0_reg;
-      reg [QW-1:0] sum_m0_next;
-      reg [QW-1:0] sum_s0_reg;
-      reg [QW-1:0] sum_s0_next;
+      reg  [QW-1:0] sum_m1_reg;
+      reg  [QW-1:0] sum_m1_next;
+      reg  [QW-1:0] sum_s1_reg;
+      reg  [QW-1:0] sum_s1_next;
+      reg  [QW-1:0] sum_m0_reg;
+      reg  [QW-1:0] sum_m0_next;
+      reg  [QW-1:0] sum_s0_reg;
+      reg  [QW-1:0] sum_s0_next;
 
       always @(*) begin
         sum_m1_next = sum_m1_reg;

@@ -1,17 +1,18 @@
 // Back-end pivot reciprocals, rtil, the diagonal of S and isig2 for one tone every four cycles.
 `include "hl_defs.vh"
+`include "hl_sat.vh"
 
 module hl_qrd_post_solve #(
     parameter MAX_STREAMS = 4
 ) (
-    input  wire                    clk,
-    input  wire                    rst_n,
-    input  wire                    start_i,   // cycle 0 of a tone
-    input  wire [            75:0] rdiag_i,   // 4 x 19, cycles 1 to 4
-    input  wire [           239:0] rr_i,      // six pairs of rounded R, cycles 1 to 4
-    input  wire [ `HL_SIGMA_W-1:0] sigma_i,   // cycles 1 to 4
-    output wire [4*`HL_RINV_W-1:0] rinv_o,    // all four at cycle 15
-    output wire [ `HL_ISIG2_W-1:0] isig2_o,   // cycles 13 to 16
+    input  wire                     clk,
+    input  wire                     rst_n,
+    input  wire                     start_i,   // cycle 0 of a tone
+    input  wire [             75:0] rdiag_i,   // 4 x 19, cycles 1 to 4
+    input  wire [            239:0] rr_i,      // six pairs of rounded R, cycles 1 to 4
+    input  wire [  `HL_SIGMA_W-1:0] sigma_i,   // cycles 1 to 4
+    output wire [ 4*`HL_RINV_W-1:0] rinv_o,    // all four at cycle 15
+    output wire [  `HL_ISIG2_W-1:0] isig2_o,   // cycles 13 to 16
     output wire [12*`HL_RTIL_W-1:0] rtil_o,    // all six at cycle 17
     output wire [ 2*`HL_RTIL_W-1:0] rtil01_o,  // cycles 17 to 20
     output wire [ 2*`HL_RTIL_W-1:0] rtil02_o,  // cycles 16 to 19
@@ -19,10 +20,10 @@ module hl_qrd_post_solve #(
     output wire [ 2*`HL_RTIL_W-1:0] rtil12_o,  // cycles 15 to 18
     output wire [ 2*`HL_RTIL_W-1:0] rtil13_o,  // cycles 15 to 18
     output wire [ 2*`HL_RTIL_W-1:0] rtil23_o,  // cycles 14 to 17
-    output wire [     `HL_R_W-1:0] s00_o,     // cycles 16 to 19
-    output wire [     `HL_R_W-1:0] s11_o,     // cycles 16 to 19
-    output wire [     `HL_R_W-1:0] s22_o,     // cycles 14 to 17
-    output wire [     `HL_R_W-1:0] s33_o      // cycles 14 to 17
+    output wire [      `HL_R_W-1:0] s00_o,     // cycles 16 to 19
+    output wire [      `HL_R_W-1:0] s11_o,     // cycles 16 to 19
+    output wire [      `HL_R_W-1:0] s22_o,     // cycles 14 to 17
+    output wire [      `HL_R_W-1:0] s33_o      // cycles 14 to 17
 );
 
   localparam RW = `HL_R_W;
@@ -179,29 +180,8 @@ module hl_qrd_post_solve #(
     end
   endfunction
 
-  function automatic [TW-1:0] sat_til;
-    input [PW-17:0] value;
-    begin
-      if ($signed(value) > $signed({{(PW - 15 - TW) {1'b0}}, {(TW - 1) {1'b1}}})) begin
-        sat_til = {1'b0, {(TW - 1) {1'b1}}};
-      end else if ($signed(value) < -$signed({{(PW - 15 - TW) {1'b0}}, {(TW - 1) {1'b1}}})) begin
-        sat_til = {1'b1, {(TW - 2) {1'b0}}, 1'b1};
-      end else begin
-        sat_til = value[TW-1:0];
-      end
-    end
-  endfunction
-
-  function automatic [RW-1:0] sat_diag;
-    input [PW-17:0] value;
-    begin
-      if ($signed(value) > $signed({{(PW - 15 - RW) {1'b0}}, {(RW - 1) {1'b1}}})) begin
-        sat_diag = {1'b0, {(RW - 1) {1'b1}}};
-      end else begin
-        sat_diag = value[RW-1:0];
-      end
-    end
-  endfunction
+  `HL_SAT_SIGNED(sat_til, PW - 16, TW)
+  `HL_SAT_HIGH(sat_diag, PW - 16, RW)
 
   function automatic [PW-1:0] lane_mul;
     input [RW-1:0] a;
@@ -247,22 +227,22 @@ module hl_qrd_post_solve #(
       // cycle 14: rtil02 and S00 with rinv0, S11 with rinv1
       // cycle 15: rtil01 and rtil03 with rinv0
       wire [VW-1:0] rinv3;
-      reg  [4*RW-1:0] lane_a;
-      reg  [4*VW-1:0] lane_b;
-      reg  [4*PW-1:0] lane_prod_reg;
-      reg  [4*PW-1:0] lane_prod_next;
-      reg  [CT-1:0] rtil01_reg;
-      reg  [CT-1:0] rtil01_next;
-      reg  [CT-1:0] rtil02_reg;
-      reg  [CT-1:0] rtil02_next;
-      reg  [CT-1:0] rtil12_reg;
-      reg  [CT-1:0] rtil12_next;
-      reg  [RW-1:0] s00_reg;
-      reg  [RW-1:0] s00_next;
-      reg  [RW-1:0] s11_reg;
-      reg  [RW-1:0] s11_next;
-      reg  [RW-1:0] s22_reg;
-      reg  [RW-1:0] s22_next;
+      reg [4*RW-1:0] lane_a;
+      reg [4*VW-1:0] lane_b;
+      reg [4*PW-1:0] lane_prod_reg;
+      reg [4*PW-1:0] lane_prod_next;
+      reg [CT-1:0] rtil01_reg;
+      reg [CT-1:0] rtil01_next;
+      reg [CT-1:0] rtil02_reg;
+      reg [CT-1:0] rtil02_next;
+      reg [CT-1:0] rtil12_reg;
+      reg [CT-1:0] rtil12_next;
+      reg [RW-1:0] s00_reg;
+      reg [RW-1:0] s00_next;
+      reg [RW-1:0] s11_reg;
+      reg [RW-1:0] s11_next;
+      reg [RW-1:0] s22_reg;
+      reg [RW-1:0] s22_next;
       integer lane;
 
       if (MAX_STREAMS > 3) begin : g_rinv3
