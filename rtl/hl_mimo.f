@@ -51,6 +51,7 @@ rtl/hl_recip_seed.v
 rtl/hl_rot.v
 rtl/hl_rot_admit.v
 rtl/hl_rot_cmul.v
+rtl/hl_strobe.v
 rtl/hl_tbuf.v
 rtl/mem/hl_ram_1r1w.v
 rtl/mem/hl_ram_sp.v

@@ -83,20 +83,16 @@ module hl_qrd_post #(
   `HL_SAT_UNSIGNED(usat_diag, QRW - 5, RW)
 
   // TONE TIMING
-  reg [LATENCY:1] at_reg;
-  reg [LATENCY:1] at_next;
+  wire [LATENCY:1] at;
 
-  always @(*) begin
-    at_next = {at_reg[LATENCY-1:1], in_valid_i};
-  end
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      at_reg <= {LATENCY{1'b0}};
-    end else begin
-      at_reg <= at_next;
-    end
-  end
+  hl_strobe #(
+      .LAST(LATENCY)
+  ) u_strobe (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .start_i(in_valid_i),
+      .at_o   (at)
+  );
 
   // INPUT ROUNDING
   reg [QH_BITS-1:0] qh;
@@ -282,10 +278,10 @@ module hl_qrd_post #(
 
   always @(*) begin
     side_wr_next = side_wr_reg + {3'd0, in_valid_i};
-    side_rd_next = side_rd_reg + {3'd0, at_reg[LATENCY]};
-    qh_rd_next   = qh_rd_reg + {3'd0, at_reg[LATENCY-1]};
-    inv_wr_next  = inv_wr_reg + {2'd0, at_reg[INV_AT]};
-    til_wr_next  = til_wr_reg + {2'd0, at_reg[TIL_AT]};
+    side_rd_next = side_rd_reg + {3'd0, at[LATENCY]};
+    qh_rd_next   = qh_rd_reg + {3'd0, at[LATENCY-1]};
+    inv_wr_next  = inv_wr_reg + {2'd0, at[INV_AT]};
+    til_wr_next  = til_wr_reg + {2'd0, at[TIL_AT]};
   end
 
   always @(posedge clk) begin
@@ -316,7 +312,7 @@ module hl_qrd_post #(
       .we_i   (in_valid_i),
       .waddr_i(side_wr_reg),
       .wdata_i({roff, qh}),
-      .re_i   (at_reg[LATENCY-1]),
+      .re_i   (at[LATENCY-1]),
       .raddr_i(qh_rd_reg),
       .rdata_o({roff_read, qh_read})
   );
@@ -361,10 +357,10 @@ module hl_qrd_post #(
     if (in_valid_i) begin
       side_mem[side_wr_reg] <= side_word;
     end
-    if (at_reg[INV_AT]) begin
+    if (at[INV_AT]) begin
       inv_mem[inv_wr_reg] <= {isig2, rinv[0+:MAX_STREAMS*VW]};
     end
-    if (at_reg[TIL_AT]) begin
+    if (at[TIL_AT]) begin
       til_mem[til_wr_reg] <= til_kept;
     end
   end
@@ -386,7 +382,7 @@ module hl_qrd_post #(
     endcase
   end
 
-  assign out_valid_o = at_reg[LATENCY];
+  assign out_valid_o = at[LATENCY];
   assign out_real_o  = side_read[SD_REAL];
   assign out_last_o  = side_read[SD_LAST];
   assign out_tone_o  = side_read[SD_TONE+:`HL_TONE_W];

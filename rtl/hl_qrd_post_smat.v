@@ -35,20 +35,19 @@ module hl_qrd_post_smat #(
   localparam [WW-1:0] W_FULL = {1'b1, {(WW - 1) {1'b0}}};
 
   // TONE TIMING
-  reg [LAST:1] at_reg;
-  reg [LAST:1] at_next;
+  wire [LAST:1] at;
 
-  always @(*) begin
-    at_next = {at_reg[LAST-1:1], start_i};
-  end
+  hl_strobe #(
+      .LAST(LAST)
+  ) u_strobe (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .start_i(start_i),
+      .at_o   (at)
+  );
 
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      at_reg <= {LAST{1'b0}};
-    end else begin
-      at_reg <= at_next;
-    end
-  end
+  // Not every cycle of the strobe has a use here.
+  wire unused_cycles = ^at;
 
   // ARITHMETIC HELPERS
   function automatic [MW-1:0] mul;
@@ -130,11 +129,11 @@ module hl_qrd_post_smat #(
   reg [1:0] nss_hold5_next;
 
   always @(*) begin
-    nss_hold1_next = at_reg[4] ? nss_m1_i : nss_hold1_reg;
-    nss_hold2_next = at_reg[8] ? nss_hold1_reg : nss_hold2_reg;
-    nss_hold3_next = at_reg[12] ? nss_hold2_reg : nss_hold3_reg;
-    nss_hold4_next = at_reg[16] ? nss_hold3_reg : nss_hold4_reg;
-    nss_hold5_next = at_reg[20] ? nss_hold4_reg : nss_hold5_reg;
+    nss_hold1_next = at[4] ? nss_m1_i : nss_hold1_reg;
+    nss_hold2_next = at[8] ? nss_hold1_reg : nss_hold2_reg;
+    nss_hold3_next = at[12] ? nss_hold2_reg : nss_hold3_reg;
+    nss_hold4_next = at[16] ? nss_hold3_reg : nss_hold4_reg;
+    nss_hold5_next = at[20] ? nss_hold4_reg : nss_hold5_reg;
   end
 
   always @(posedge clk) begin
@@ -193,33 +192,33 @@ module hl_qrd_post_smat #(
 
       if (MAX_STREAMS > 3) begin : g_operands4
         always @(*) begin
-          if (at_reg[14]) begin
+          if (at[14]) begin
             unit0_a = rtil23_i;
             unit0_b = s33_i;
-          end else if (at_reg[15]) begin
+          end else if (at[15]) begin
             unit0_a = rtil12_i;
             unit0_b = s22_i;
-          end else if (at_reg[16]) begin
+          end else if (at[16]) begin
             unit0_a = rtil02_i;
             unit0_b = s22_i;
           end else begin
             unit0_a = rtil03_i;
             unit0_b = s33_i;
           end
-          if (at_reg[15]) begin
+          if (at[15]) begin
             unit1_a = rtil13_i;
             unit1_b = s33_i;
           end else begin
             unit1_a = rtil01_i;
             unit1_b = s11_i;
           end
-          if (at_reg[17]) begin
+          if (at[17]) begin
             full_a = rtil12_i;
             full_b = s23;
-          end else if (at_reg[18]) begin
+          end else if (at[18]) begin
             full_a = rtil01_i;
             full_b = s12_reg;
-          end else if (at_reg[19]) begin
+          end else if (at[19]) begin
             full_a = rtil02_i;
             full_b = s23;
           end else begin
@@ -231,7 +230,7 @@ module hl_qrd_post_smat #(
         wire unused_stream3 = ^{rtil03_i, rtil13_i, rtil23_i, s33_i};
 
         always @(*) begin
-          unit0_a = at_reg[15] ? rtil12_i : rtil02_i;
+          unit0_a = at[15] ? rtil12_i : rtil02_i;
           unit0_b = s22_i;
           unit1_a = rtil01_i;
           unit1_b = s11_i;
@@ -271,19 +270,19 @@ module hl_qrd_post_smat #(
       );
 
       always @(*) begin
-        t12_next = at_reg[15] ? unit0_p : t12_reg;
-        t02b_next = at_reg[16] ? unit0_p : t02b_reg;
-        t01_next = at_reg[17] ? unit1_p : t01_reg;
-        t02a_next = at_reg[18] ? full_p : t02a_reg;
-        acc12_next = at_reg[16] ? {t12_im, t12_re} : acc12_reg;
-        acc01_next = at_reg[18] ? {t01_im, t01_re} : acc01_reg;
-        acc02_next = at_reg[19] ? {t02_im, t02_re} : acc02_reg;
-        s12_next = at_reg[17] ?
-            {neg_round(acc12_reg[AW+15+:AW-15]), neg_round(acc12_reg[15+:AW-15])} : s12_reg;
-        s01_next = at_reg[19] ?
-            {neg_round(acc01_reg[AW+15+:AW-15]), neg_round(acc01_reg[15+:AW-15])} : s01_reg;
-        s02_next = at_reg[20] ?
-            {neg_round(acc02_reg[AW+15+:AW-15]), neg_round(acc02_reg[15+:AW-15])} : s02_reg;
+        t12_next = at[15] ? unit0_p : t12_reg;
+        t02b_next = at[16] ? unit0_p : t02b_reg;
+        t01_next = at[17] ? unit1_p : t01_reg;
+        t02a_next = at[18] ? full_p : t02a_reg;
+        acc12_next = at[16] ? {t12_im, t12_re} : acc12_reg;
+        acc01_next = at[18] ? {t01_im, t01_re} : acc01_reg;
+        acc02_next = at[19] ? {t02_im, t02_re} : acc02_reg;
+        s12_next = at[17] ? {neg_round(acc12_reg[AW+15+:AW-15]), neg_round(acc12_reg[15+:AW-15])} :
+            s12_reg;
+        s01_next = at[19] ? {neg_round(acc01_reg[AW+15+:AW-15]), neg_round(acc01_reg[15+:AW-15])} :
+            s01_reg;
+        s02_next = at[20] ? {neg_round(acc02_reg[AW+15+:AW-15]), neg_round(acc02_reg[15+:AW-15])} :
+            s02_reg;
       end
 
       always @(posedge clk) begin
@@ -363,22 +362,22 @@ module hl_qrd_post_smat #(
         );
 
         always @(*) begin
-          t23_next = at_reg[14] ? unit0_p : t23_reg;
-          t13b_next = at_reg[15] ? unit1_p : t13b_reg;
-          t03c_next = at_reg[17] ? unit0_p : t03c_reg;
-          t13a_next = at_reg[17] ? full_p : t13a_reg;
-          t03b_next = at_reg[19] ? full_p : t03b_reg;
-          t03a_next = at_reg[20] ? full_p : t03a_reg;
-          acc23_next = at_reg[15] ? {t23_im, t23_re} : acc23_reg;
-          acc13_next = at_reg[18] ? {t13_im, t13_re} : acc13_reg;
-          acc03_next = at_reg[21] ? {t03_im, t03_re} : acc03_reg;
-          s23_next = at_reg[16] ?
+          t23_next = at[14] ? unit0_p : t23_reg;
+          t13b_next = at[15] ? unit1_p : t13b_reg;
+          t03c_next = at[17] ? unit0_p : t03c_reg;
+          t13a_next = at[17] ? full_p : t13a_reg;
+          t03b_next = at[19] ? full_p : t03b_reg;
+          t03a_next = at[20] ? full_p : t03a_reg;
+          acc23_next = at[15] ? {t23_im, t23_re} : acc23_reg;
+          acc13_next = at[18] ? {t13_im, t13_re} : acc13_reg;
+          acc03_next = at[21] ? {t03_im, t03_re} : acc03_reg;
+          s23_next = at[16] ?
               {neg_round(acc23_reg[AW+15+:AW-15]), neg_round(acc23_reg[15+:AW-15])} : s23_reg;
-          s13_next = at_reg[19] ?
+          s13_next = at[19] ?
               {neg_round(acc13_reg[AW+15+:AW-15]), neg_round(acc13_reg[15+:AW-15])} : s13_reg;
-          s03_next = at_reg[22] ?
+          s03_next = at[22] ?
               {neg_round(acc03_reg[AW+15+:AW-15]), neg_round(acc03_reg[15+:AW-15])} : s03_reg;
-          s33_hold_next = at_reg[17] ? s33_i : s33_hold_reg;
+          s33_hold_next = at[17] ? s33_i : s33_hold_reg;
         end
 
         always @(posedge clk) begin
@@ -417,9 +416,9 @@ module hl_qrd_post_smat #(
       reg [RW-1:0] s00_hold_next;
 
       always @(*) begin
-        s22_hold_next = at_reg[17] ? s22_i : s22_hold_reg;
-        s11_hold_next = at_reg[19] ? s11_i : s11_hold_reg;
-        s00_hold_next = at_reg[19] ? s00_i : s00_hold_reg;
+        s22_hold_next = at[17] ? s22_i : s22_hold_reg;
+        s11_hold_next = at[19] ? s11_i : s11_hold_reg;
+        s00_hold_next = at[19] ? s00_i : s00_hold_reg;
       end
 
       always @(posedge clk) begin
@@ -436,11 +435,11 @@ module hl_qrd_post_smat #(
       integer lane;
 
       always @(*) begin
-        if (at_reg[20]) begin
+        if (at[20]) begin
           square_in = {s23, s22_hold_reg, s33_hold};
-        end else if (at_reg[21]) begin
+        end else if (at[21]) begin
           square_in = {s12_reg, s00_hold_reg, s11_hold_reg};
-        end else if (at_reg[22]) begin
+        end else if (at[22]) begin
           square_in = {s01_reg, s13};
         end else begin
           square_in = {s03, s02_reg};
@@ -482,21 +481,21 @@ module hl_qrd_post_smat #(
         sum_s1_next = sum_s1_reg;
         sum_m0_next = sum_m0_reg;
         sum_s0_next = sum_s0_reg;
-        if (at_reg[21]) begin
+        if (at[21]) begin
           sum_m2_next = has2 ? sq_lane1 + (has3 ? sq_pair_high : {QW{1'b0}}) : {QW{1'b0}};
           sum_s2_next = sq_lane1;
         end
-        if (at_reg[22]) begin
+        if (at[22]) begin
           sum_m1_next = has1 ? sq_lane0 + (has2 ? sq_pair_high : {QW{1'b0}}) : {QW{1'b0}};
           sum_s1_next = sq_lane0;
           sum_m0_next = sq_lane1;
           sum_s0_next = sq_lane1;
         end
-        if (at_reg[23]) begin
+        if (at[23]) begin
           sum_m1_next = sum_m1_reg + (has3 ? sq_pair_low : {QW{1'b0}});
           sum_m0_next = sum_m0_reg + (has1 ? sq_pair_high : {QW{1'b0}});
         end
-        if (at_reg[24]) begin
+        if (at[24]) begin
           sum_m0_next = sum_m0_reg + (has2 ? sq_pair_low : {QW{1'b0}}) + (has3 ? sq_pair_high : {QW{1'b0}});
         end
       end
@@ -517,8 +516,8 @@ module hl_qrd_post_smat #(
         reg [QW-1:0] sum_s3_next;
 
         always @(*) begin
-          sum_m3_next = at_reg[21] ? (has3 ? sq_lane0 : {QW{1'b0}}) : sum_m3_reg;
-          sum_s3_next = at_reg[21] ? sq_lane0 : sum_s3_reg;
+          sum_m3_next = at[21] ? (has3 ? sq_lane0 : {QW{1'b0}}) : sum_m3_reg;
+          sum_s3_next = at[21] ? sq_lane0 : sum_s3_reg;
         end
 
         always @(posedge clk) begin
@@ -537,17 +536,17 @@ module hl_qrd_post_smat #(
       always @(*) begin
         wm_next = wm_reg;
         ws_next = ws_reg;
-        if (at_reg[22]) begin
+        if (at[22]) begin
           wm_next[3*WW+:WW] = limit_w(w3_m);
           ws_next[3*WW+:WW] = limit_w(w3_s);
           wm_next[2*WW+:WW] = limit_w(sum_m2_reg[QW-1:8]);
           ws_next[2*WW+:WW] = limit_w(sum_s2_reg[QW-1:8]);
         end
-        if (at_reg[24]) begin
+        if (at[24]) begin
           wm_next[1*WW+:WW] = limit_w(sum_m1_reg[QW-1:8]);
           ws_next[1*WW+:WW] = limit_w(sum_s1_reg[QW-1:8]);
         end
-        if (at_reg[25]) begin
+        if (at[25]) begin
           wm_next[0+:WW] = limit_w(sum_m0_reg[QW-1:8]);
           ws_next[0+:WW] = limit_w(sum_s0_reg[QW-1:8]);
         end
@@ -574,12 +573,12 @@ module hl_qrd_post_smat #(
       reg [RW-1:0] s00_hold_next;
 
       always @(*) begin
-        t01_next = at_reg[17] ? unit1_p : t01_reg;
-        acc01_next = at_reg[18] ? {ext(t01_reg[MW+:MW]), ext(t01_reg[0+:MW])} : acc01_reg;
-        s01_next = at_reg[19] ?
-            {neg_round(acc01_reg[AW+15+:AW-15]), neg_round(acc01_reg[15+:AW-15])} : s01_reg;
-        s11_hold_next = at_reg[19] ? s11_i : s11_hold_reg;
-        s00_hold_next = at_reg[19] ? s00_i : s00_hold_reg;
+        t01_next = at[17] ? unit1_p : t01_reg;
+        acc01_next = at[18] ? {ext(t01_reg[MW+:MW]), ext(t01_reg[0+:MW])} : acc01_reg;
+        s01_next = at[19] ? {neg_round(acc01_reg[AW+15+:AW-15]), neg_round(acc01_reg[15+:AW-15])} :
+            s01_reg;
+        s11_hold_next = at[19] ? s11_i : s11_hold_reg;
+        s00_hold_next = at[19] ? s00_i : s00_hold_reg;
       end
 
       always @(posedge clk) begin
@@ -597,7 +596,7 @@ module hl_qrd_post_smat #(
       integer lane;
 
       always @(*) begin
-        if (at_reg[21]) begin
+        if (at[21]) begin
           square_in = {s00_hold_reg, s11_hold_reg};
         end else begin
           square_in = s01_reg;
@@ -630,13 +629,13 @@ module hl_qrd_post_smat #(
         sum_s1_next = sum_s1_reg;
         sum_m0_next = sum_m0_reg;
         sum_s0_next = sum_s0_reg;
-        if (at_reg[22]) begin
+        if (at[22]) begin
           sum_m1_next = has1 ? sq_lane0 : {QW{1'b0}};
           sum_s1_next = sq_lane0;
           sum_m0_next = sq_lane1;
           sum_s0_next = sq_lane1;
         end
-        if (at_reg[23]) begin
+        if (at[23]) begin
           sum_m0_next = sum_m0_reg + (has1 ? sq_pair : {QW{1'b0}});
         end
       end
@@ -654,11 +653,11 @@ module hl_qrd_post_smat #(
         ws_next = ws_reg;
         wm_next[2*WW+:2*WW] = {2 * WW{1'b0}};
         ws_next[2*WW+:2*WW] = {2 * WW{1'b0}};
-        if (at_reg[24]) begin
+        if (at[24]) begin
           wm_next[1*WW+:WW] = limit_w(sum_m1_reg[QW-1:8]);
           ws_next[1*WW+:WW] = limit_w(sum_s1_reg[QW-1:8]);
         end
-        if (at_reg[25]) begin
+        if (at[25]) begin
           wm_next[0+:WW] = limit_w(sum_m0_reg[QW-1:8]);
           ws_next[0+:WW] = limit_w(sum_s0_reg[QW-1:8]);
         end

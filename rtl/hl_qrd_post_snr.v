@@ -27,33 +27,29 @@ module hl_qrd_post_snr #(
   localparam [QW-1:0] SINR_LIMIT = {1'b0, {SW{1'b1}}} + OFFSET;
 
   // TONE TIMING
-  reg [LAST:1] at_reg;
-  reg [LAST:1] at_next;
+  wire [LAST:1] at;
 
-  always @(*) begin
-    at_next = {at_reg[LAST-1:1], start_i};
-  end
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      at_reg <= {LAST{1'b0}};
-    end else begin
-      at_reg <= at_next;
-    end
-  end
+  hl_strobe #(
+      .LAST(LAST)
+  ) u_strobe (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .start_i(start_i),
+      .at_o   (at)
+  );
 
   // STREAM SELECT, LAST STREAM FIRST
   reg [WW-1:0] wm_pick;
   reg [WW-1:0] ws_pick;
 
   always @(*) begin
-    if (at_reg[FIRST_IN]) begin
+    if (at[FIRST_IN]) begin
       wm_pick = wm_i[3*WW+:WW];
       ws_pick = ws_i[3*WW+:WW];
-    end else if (at_reg[FIRST_IN+1]) begin
+    end else if (at[FIRST_IN+1]) begin
       wm_pick = wm_i[2*WW+:WW];
       ws_pick = ws_i[2*WW+:WW];
-    end else if (at_reg[FIRST_IN+2]) begin
+    end else if (at[FIRST_IN+2]) begin
       wm_pick = wm_i[1*WW+:WW];
       ws_pick = ws_i[1*WW+:WW];
     end else begin
@@ -139,7 +135,7 @@ module hl_qrd_post_snr #(
     unb_m_next  = unb_m_reg;
     unb_s_next  = unb_s_reg;
     for (stream = 0; stream < MAX_STREAMS; stream = stream + 1) begin
-      if (at_reg[FIRST_OUT+3-stream]) begin
+      if (at[FIRST_OUT+3-stream]) begin
         sinr_m_next[stream*SW+:SW] = sinr_of(sinr_m_q);
         sinr_s_next[stream*SW+:SW] = sinr_of(sinr_s_q);
         unb_m_next[stream*UW+:UW]  = unb_m_q;

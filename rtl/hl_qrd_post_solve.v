@@ -43,31 +43,27 @@ module hl_qrd_post_solve #(
   localparam P23 = 5;
 
   // TONE TIMING
-  reg [LAST:1] at_reg;
-  reg [LAST:1] at_next;
+  wire [LAST:1] at;
 
-  always @(*) begin
-    at_next = {at_reg[LAST-1:1], start_i};
-  end
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      at_reg <= {LAST{1'b0}};
-    end else begin
-      at_reg <= at_next;
-    end
-  end
+  hl_strobe #(
+      .LAST(LAST)
+  ) u_strobe (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .start_i(start_i),
+      .at_o   (at)
+  );
 
   // RINV RECIPROCALS, LAST PIVOT FIRST
   reg  [  18:0] rinv_x;
   wire [VW-1:0] rinv_q;
 
   always @(*) begin
-    if (at_reg[1]) begin
+    if (at[1]) begin
       rinv_x = rdiag_i[3*19+:19];
-    end else if (at_reg[2]) begin
+    end else if (at[2]) begin
       rinv_x = rdiag_i[2*19+:19];
-    end else if (at_reg[3]) begin
+    end else if (at[3]) begin
       rinv_x = rdiag_i[1*19+:19];
     end else begin
       rinv_x = rdiag_i[0+:19];
@@ -92,7 +88,7 @@ module hl_qrd_post_solve #(
   always @(*) begin
     rinv_next = rinv_reg;
     for (stream = 0; stream < MAX_STREAMS; stream = stream + 1) begin
-      if (at_reg[14-stream]) begin
+      if (at[14-stream]) begin
         rinv_next[stream*VW+:VW] = rinv_q;
       end
     end
@@ -119,7 +115,7 @@ module hl_qrd_post_solve #(
 
   always @(*) begin
     power_next = {{`HL_SIGMA_W{1'b0}}, sigma_i} * {{`HL_SIGMA_W{1'b0}}, sigma_i};
-    isig2_next = at_reg[12] ? isig2_q : isig2_reg;
+    isig2_next = at[12] ? isig2_q : isig2_reg;
   end
 
   hl_recip #(
@@ -154,12 +150,12 @@ module hl_qrd_post_solve #(
   reg [`HL_SIGMA_W-1:0] sigma_hold3_next;
 
   always @(*) begin
-    rr_hold1_next    = at_reg[4] ? rr_i : rr_hold1_reg;
-    rr_hold2_next    = at_reg[8] ? rr_hold1_reg : rr_hold2_reg;
-    rr_hold3_next    = at_reg[12] ? rr_hold2_reg : rr_hold3_reg;
-    sigma_hold1_next = at_reg[4] ? sigma_i : sigma_hold1_reg;
-    sigma_hold2_next = at_reg[8] ? sigma_hold1_reg : sigma_hold2_reg;
-    sigma_hold3_next = at_reg[12] ? sigma_hold2_reg : sigma_hold3_reg;
+    rr_hold1_next    = at[4] ? rr_i : rr_hold1_reg;
+    rr_hold2_next    = at[8] ? rr_hold1_reg : rr_hold2_reg;
+    rr_hold3_next    = at[12] ? rr_hold2_reg : rr_hold3_reg;
+    sigma_hold1_next = at[4] ? sigma_i : sigma_hold1_reg;
+    sigma_hold2_next = at[8] ? sigma_hold1_reg : sigma_hold2_reg;
+    sigma_hold3_next = at[12] ? sigma_hold2_reg : sigma_hold3_reg;
   end
 
   always @(posedge clk) begin
@@ -252,13 +248,13 @@ module hl_qrd_post_solve #(
       end
 
       always @(*) begin
-        if (at_reg[12]) begin
+        if (at[12]) begin
           lane_a = {sigma_rw2, sigma_rw2, rr_hold2_reg[P23*40+:40]};
           lane_b = {rinv3, rinv_q, rinv_q, rinv_q};
-        end else if (at_reg[13]) begin
+        end else if (at[13]) begin
           lane_a = {rr_hold3_reg[P13*40+:40], rr_hold3_reg[P12*40+:40]};
           lane_b = {rinv_q, rinv_q, rinv_q, rinv_q};
-        end else if (at_reg[14]) begin
+        end else if (at[14]) begin
           lane_a = {sigma_rw3, sigma_rw3, rr_hold3_reg[P02*40+:40]};
           lane_b = {rinv_q, rinv_reg[1*VW+:VW], rinv_q, rinv_q};
         end else begin
@@ -284,12 +280,12 @@ module hl_qrd_post_solve #(
 
       // RESULTS BY CYCLE
       always @(*) begin
-        rtil01_next = at_reg[16] ? til_pair(lane_top[0+:LW], lane_top[LW+:LW]) : rtil01_reg;
-        rtil02_next = at_reg[15] ? til_pair(lane_top[0+:LW], lane_top[LW+:LW]) : rtil02_reg;
-        rtil12_next = at_reg[14] ? til_pair(lane_top[0+:LW], lane_top[LW+:LW]) : rtil12_reg;
-        s00_next    = at_reg[15] ? diag_lane(lane_top[3*LW+:LW]) : s00_reg;
-        s11_next    = at_reg[15] ? diag_lane(lane_top[2*LW+:LW]) : s11_reg;
-        s22_next    = at_reg[13] ? diag_lane(lane_top[2*LW+:LW]) : s22_reg;
+        rtil01_next = at[16] ? til_pair(lane_top[0+:LW], lane_top[LW+:LW]) : rtil01_reg;
+        rtil02_next = at[15] ? til_pair(lane_top[0+:LW], lane_top[LW+:LW]) : rtil02_reg;
+        rtil12_next = at[14] ? til_pair(lane_top[0+:LW], lane_top[LW+:LW]) : rtil12_reg;
+        s00_next    = at[15] ? diag_lane(lane_top[3*LW+:LW]) : s00_reg;
+        s11_next    = at[15] ? diag_lane(lane_top[2*LW+:LW]) : s11_reg;
+        s22_next    = at[13] ? diag_lane(lane_top[2*LW+:LW]) : s22_reg;
       end
 
       always @(posedge clk) begin
@@ -319,10 +315,10 @@ module hl_qrd_post_solve #(
         reg [RW-1:0] s33_next;
 
         always @(*) begin
-          rtil03_next = at_reg[16] ? til_pair(lane_top[2*LW+:LW], lane_top[3*LW+:LW]) : rtil03_reg;
-          rtil13_next = at_reg[14] ? til_pair(lane_top[2*LW+:LW], lane_top[3*LW+:LW]) : rtil13_reg;
-          rtil23_next = at_reg[13] ? til_pair(lane_top[0+:LW], lane_top[LW+:LW]) : rtil23_reg;
-          s33_next    = at_reg[13] ? diag_lane(lane_top[3*LW+:LW]) : s33_reg;
+          rtil03_next = at[16] ? til_pair(lane_top[2*LW+:LW], lane_top[3*LW+:LW]) : rtil03_reg;
+          rtil13_next = at[14] ? til_pair(lane_top[2*LW+:LW], lane_top[3*LW+:LW]) : rtil13_reg;
+          rtil23_next = at[13] ? til_pair(lane_top[0+:LW], lane_top[LW+:LW]) : rtil23_reg;
+          s33_next    = at[13] ? diag_lane(lane_top[3*LW+:LW]) : s33_reg;
         end
 
         always @(posedge clk) begin
@@ -362,7 +358,7 @@ module hl_qrd_post_solve #(
       wire unused_lanes = ^{rr_hold2_reg, rr_hold3_reg[40+:200], sigma_rw2};
 
       always @(*) begin
-        if (at_reg[14]) begin
+        if (at[14]) begin
           lane_a = {sigma_rw3, sigma_rw3};
           lane_b = {rinv_q, rinv_reg[1*VW+:VW]};
         end else begin
@@ -387,9 +383,9 @@ module hl_qrd_post_solve #(
       end
 
       always @(*) begin
-        rtil01_next = at_reg[16] ? til_pair(lane_top[0+:LW], lane_top[LW+:LW]) : rtil01_reg;
-        s00_next    = at_reg[15] ? diag_lane(lane_top[LW+:LW]) : s00_reg;
-        s11_next    = at_reg[15] ? diag_lane(lane_top[0+:LW]) : s11_reg;
+        rtil01_next = at[16] ? til_pair(lane_top[0+:LW], lane_top[LW+:LW]) : rtil01_reg;
+        s00_next    = at[15] ? diag_lane(lane_top[LW+:LW]) : s00_reg;
+        s11_next    = at[15] ? diag_lane(lane_top[0+:LW]) : s11_reg;
       end
 
       always @(posedge clk) begin

@@ -3,6 +3,7 @@ rtl/sim/fakeregfile_64x64.v
 rtl/mem/hl_ram_1r1w.v
 rtl/hl_recip_seed.v
 rtl/hl_recip.v
+rtl/hl_strobe.v
 rtl/hl_qrd_post_solve.v
 rtl/hl_qrd_post_smat.v
 rtl/hl_qrd_post_snr.v
