@@ -104,6 +104,30 @@ module hl_qrd_post_smat #(
     end
   endfunction
 
+  // sums of the real and imaginary pairs of a complex product
+  function automatic [AW-1:0] pair_diff;
+    input [2*MW-1:0] pair;
+    begin
+      pair_diff = ext(pair[0+:MW]) - ext(pair[MW+:MW]);
+    end
+  endfunction
+
+  function automatic [AW-1:0] pair_sum;
+    input [2*MW-1:0] pair;
+    begin
+      pair_sum = ext(pair[0+:MW]) + ext(pair[MW+:MW]);
+    end
+  endfunction
+
+  // both parts of an S entry from the kept bits of its sum
+  function automatic [2*RW-1:0] s_entry;
+    input [AW-1:15] acc_im;
+    input [AW-1:15] acc_re;
+    begin
+      s_entry = {neg_round(acc_im), neg_round(acc_re)};
+    end
+  endfunction
+
   // W = min(2^24, sum >> 8)
   function automatic [WW-1:0] limit_w;
     input [QW-1:8] sum;
@@ -149,30 +173,133 @@ module hl_qrd_post_smat #(
   wire has2 = (nss_hold5_reg >= 2'd2);
   wire has3 = (nss_hold5_reg == 2'd3);
 
-  reg [4*WW-1:0] wm_reg;
-  reg [4*WW-1:0] wm_next;
-  reg [4*WW-1:0] ws_reg;
-  reg [4*WW-1:0] ws_next;
+  // COMPLEX TIMES REAL, UNIT 1
+  // T01 = rtil01 S11 (17), with four streams also T13b = rtil13 S33 (15)
+  reg [CT-1:0] unit1_a;
+  reg [RW-1:0] unit1_b;
+  wire [2*MW-1:0] unit1_p = mul_real(unit1_a, unit1_b);
 
-  always @(posedge clk) begin
-    wm_reg <= wm_next;
-    ws_reg <= ws_next;
+  // TERM AND SUM OF S01, S01 FROM 20
+  reg [2*MW-1:0] t01_reg;
+  reg [2*MW-1:0] t01_next;
+  reg [2*AW-1:0] acc01_reg;
+  reg [2*AW-1:0] acc01_next;
+  reg [2*RW-1:0] s01_reg;
+  reg [2*RW-1:0] s01_next;
+  wire [AW-1:0] t01_re = ext(t01_reg[0+:MW]);
+  wire [AW-1:0] t01_im = ext(t01_reg[MW+:MW]);
+
+  always @(*) begin
+    t01_next   = at[17] ? unit1_p : t01_reg;
+    acc01_next = at[18] ? {t01_im, t01_re} : acc01_reg;
+    s01_next   = at[19] ? s_entry(acc01_reg[AW+15+:AW-15], acc01_reg[15+:AW-15]) : s01_reg;
   end
 
-  assign wm_o = wm_reg;
-  assign ws_o = ws_reg;
+  always @(posedge clk) begin
+    t01_reg   <= t01_next;
+    acc01_reg <= acc01_next;
+    s01_reg   <= s01_next;
+  end
+
+  // DIAGONAL HOLDS FOR THE SQUARES
+  reg [RW-1:0] s11_hold_reg;
+  reg [RW-1:0] s11_hold_next;
+  reg [RW-1:0] s00_hold_reg;
+  reg [RW-1:0] s00_hold_next;
+
+  always @(*) begin
+    s11_hold_next = at[19] ? s11_i : s11_hold_reg;
+    s00_hold_next = at[19] ? s00_i : s00_hold_reg;
+  end
+
+  always @(posedge clk) begin
+    s11_hold_reg <= s11_hold_next;
+    s00_hold_reg <= s00_hold_next;
+  end
+
+  // SQUARE LANES
+  localparam LANES = (MAX_STREAMS > 2) ? 4 : 2;
+  reg [LANES*RW-1:0] square_in;
+  reg [LANES*SQW-1:0] square_reg;
+  reg [LANES*SQW-1:0] square_next;
+  integer lane;
+
+  always @(*) begin
+    for (lane = 0; lane < LANES; lane = lane + 1) begin
+      square_next[lane*SQW+:SQW] = square(square_in[lane*RW+:RW]);
+    end
+  end
+
+  always @(posedge clk) begin
+    square_reg <= square_next;
+  end
+
+  wire [QW-1:0] sq_lane0 = {2'b00, square_reg[0+:SQW]};
+  wire [QW-1:0] sq_lane1 = {2'b00, square_reg[SQW+:SQW]};
+  wire [QW-1:0] sq_pair_low = {2'b00, square_reg[0+:SQW]} + {2'b00, square_reg[SQW+:SQW]};
+
+  // W SUMS OF ROWS 1 AND 0
+  reg  [QW-1:0] sum_m1_reg;
+  reg  [QW-1:0] sum_m1_next;
+  reg  [QW-1:0] sum_s1_reg;
+  reg  [QW-1:0] sum_s1_next;
+  reg  [QW-1:0] sum_m0_reg;
+  reg  [QW-1:0] sum_m0_next;
+  reg  [QW-1:0] sum_s0_reg;
+  reg  [QW-1:0] sum_s0_next;
+
+  always @(*) begin
+    sum_s1_next = at[22] ? sq_lane0 : sum_s1_reg;
+    sum_s0_next = at[22] ? sq_lane1 : sum_s0_reg;
+  end
+
+  always @(posedge clk) begin
+    sum_m1_reg <= sum_m1_next;
+    sum_s1_reg <= sum_s1_next;
+    sum_m0_reg <= sum_m0_next;
+    sum_s0_reg <= sum_s0_next;
+  end
+
+  // W OF ROWS 1 AND 0, AT 24 AND 25
+  reg [2*WW-1:0] wm_low_reg;
+  reg [2*WW-1:0] wm_low_next;
+  reg [2*WW-1:0] ws_low_reg;
+  reg [2*WW-1:0] ws_low_next;
+  reg [2*WW-1:0] wm_high_reg;
+  reg [2*WW-1:0] wm_high_next;
+  reg [2*WW-1:0] ws_high_reg;
+  reg [2*WW-1:0] ws_high_next;
+
+  always @(*) begin
+    wm_low_next = wm_low_reg;
+    ws_low_next = ws_low_reg;
+    if (at[24]) begin
+      wm_low_next[WW+:WW] = limit_w(sum_m1_reg[QW-1:8]);
+      ws_low_next[WW+:WW] = limit_w(sum_s1_reg[QW-1:8]);
+    end
+    if (at[25]) begin
+      wm_low_next[0+:WW] = limit_w(sum_m0_reg[QW-1:8]);
+      ws_low_next[0+:WW] = limit_w(sum_s0_reg[QW-1:8]);
+    end
+  end
+
+  always @(posedge clk) begin
+    wm_low_reg  <= wm_low_next;
+    ws_low_reg  <= ws_low_next;
+    wm_high_reg <= wm_high_next;
+    ws_high_reg <= ws_high_next;
+  end
+
+  assign wm_o = {wm_high_reg, wm_low_reg};
+  assign ws_o = {ws_high_reg, ws_low_reg};
 
   generate
     if (MAX_STREAMS > 2) begin : g_three
-      // COMPLEX TIMES REAL, TWO UNITS, CYCLES 14 TO 17
-      // unit 0: T23 = rtil23 S33 (14), T12 = rtil12 S22 (15), T02b = rtil02 S22 (16), T03c = rtil03 S33 (17)
-      // unit 1: T13b = rtil13 S33 (15), T01 = rtil01 S11 (17)
+      // COMPLEX TIMES REAL, UNIT 0, CYCLES 14 TO 17
+      // T23 = rtil23 S33 (14), T12 = rtil12 S22 (15), T02b = rtil02 S22 (16), T03c = rtil03 S33 (17)
       reg  [  CT-1:0] unit0_a;
       reg  [  RW-1:0] unit0_b;
-      reg  [  CT-1:0] unit1_a;
-      reg  [  RW-1:0] unit1_b;
       wire [2*MW-1:0] unit0_p = mul_real(unit0_a, unit0_b);
-      wire [2*MW-1:0] unit1_p = mul_real(unit1_a, unit1_b);
 
       // COMPLEX TIMES COMPLEX, ONE UNIT, CYCLES 17 TO 20
       // T13a = rtil12 S23 (17), T02a = rtil01 S12 (18), T03b = rtil02 S23 (19), T03a = rtil01 S13 (20)
@@ -181,8 +308,6 @@ module hl_qrd_post_smat #(
       wire [4*MW-1:0] full_p = mul_complex(full_a, full_b);
       reg  [2*RW-1:0] s12_reg;
       reg  [2*RW-1:0] s12_next;
-      reg  [2*RW-1:0] s01_reg;
-      reg  [2*RW-1:0] s01_next;
       reg  [2*RW-1:0] s02_reg;
       reg  [2*RW-1:0] s02_next;
       wire [2*RW-1:0] s23;
@@ -239,144 +364,94 @@ module hl_qrd_post_smat #(
         end
       end
 
-      // TERMS AND SUMS OF STREAMS 0 TO 2
-      // S12 from 17, S01 from 20, S02 from 21
-      reg [2*MW-1:0] t12_reg;
-      reg [2*MW-1:0] t12_next;
-      reg [2*MW-1:0] t02b_reg;
-      reg [2*MW-1:0] t02b_next;
-      reg [2*MW-1:0] t01_reg;
-      reg [2*MW-1:0] t01_next;
-      reg [4*MW-1:0] t02a_reg;
-      reg [4*MW-1:0] t02a_next;
-      reg [2*AW-1:0] acc12_reg;
-      reg [2*AW-1:0] acc12_next;
-      reg [2*AW-1:0] acc01_reg;
-      reg [2*AW-1:0] acc01_next;
-      reg [2*AW-1:0] acc02_reg;
-      reg [2*AW-1:0] acc02_next;
-
-      wire [AW-1:0] t12_re = ext(t12_reg[0+:MW]);
-      wire [AW-1:0] t12_im = ext(t12_reg[MW+:MW]);
-      wire [AW-1:0] t01_re = ext(t01_reg[0+:MW]);
-      wire [AW-1:0] t01_im = ext(t01_reg[MW+:MW]);
-      wire [AW-1:0] t02_re = ext(t02a_reg[0+:MW]) - ext(t02a_reg[MW+:MW]) + ext(t02b_reg[0+:MW]);
-      wire [AW-1:0] t02_im = ext(
-          t02a_reg[2*MW+:MW]
-      ) + ext(
-          t02a_reg[3*MW+:MW]
-      ) + ext(
-          t02b_reg[MW+:MW]
-      );
+      // TERMS AND SUMS OF S12 AND S02
+      // S12 from 17, S02 from 21
+      reg  [2*MW-1:0] t12_reg;
+      reg  [2*MW-1:0] t12_next;
+      reg  [2*MW-1:0] t02b_reg;
+      reg  [2*MW-1:0] t02b_next;
+      reg  [4*MW-1:0] t02a_reg;
+      reg  [4*MW-1:0] t02a_next;
+      reg  [2*AW-1:0] acc12_reg;
+      reg  [2*AW-1:0] acc12_next;
+      reg  [2*AW-1:0] acc02_reg;
+      reg  [2*AW-1:0] acc02_next;
+      wire [  AW-1:0] t12_re = ext(t12_reg[0+:MW]);
+      wire [  AW-1:0] t12_im = ext(t12_reg[MW+:MW]);
+      wire [  AW-1:0] t02_re = pair_diff(t02a_reg[0+:2*MW]) + ext(t02b_reg[0+:MW]);
+      wire [  AW-1:0] t02_im = pair_sum(t02a_reg[2*MW+:2*MW]) + ext(t02b_reg[MW+:MW]);
 
       always @(*) begin
-        t12_next = at[15] ? unit0_p : t12_reg;
-        t02b_next = at[16] ? unit0_p : t02b_reg;
-        t01_next = at[17] ? unit1_p : t01_reg;
-        t02a_next = at[18] ? full_p : t02a_reg;
+        t12_next   = at[15] ? unit0_p : t12_reg;
+        t02b_next  = at[16] ? unit0_p : t02b_reg;
+        t02a_next  = at[18] ? full_p : t02a_reg;
         acc12_next = at[16] ? {t12_im, t12_re} : acc12_reg;
-        acc01_next = at[18] ? {t01_im, t01_re} : acc01_reg;
         acc02_next = at[19] ? {t02_im, t02_re} : acc02_reg;
-        s12_next = at[17] ? {neg_round(acc12_reg[AW+15+:AW-15]), neg_round(acc12_reg[15+:AW-15])} :
-            s12_reg;
-        s01_next = at[19] ? {neg_round(acc01_reg[AW+15+:AW-15]), neg_round(acc01_reg[15+:AW-15])} :
-            s01_reg;
-        s02_next = at[20] ? {neg_round(acc02_reg[AW+15+:AW-15]), neg_round(acc02_reg[15+:AW-15])} :
-            s02_reg;
+        s12_next   = at[17] ? s_entry(acc12_reg[AW+15+:AW-15], acc12_reg[15+:AW-15]) : s12_reg;
+        s02_next   = at[20] ? s_entry(acc02_reg[AW+15+:AW-15], acc02_reg[15+:AW-15]) : s02_reg;
       end
 
       always @(posedge clk) begin
         t12_reg   <= t12_next;
         t02b_reg  <= t02b_next;
-        t01_reg   <= t01_next;
         t02a_reg  <= t02a_next;
         acc12_reg <= acc12_next;
-        acc01_reg <= acc01_next;
         acc02_reg <= acc02_next;
         s12_reg   <= s12_next;
-        s01_reg   <= s01_next;
         s02_reg   <= s02_next;
       end
 
       // TERMS AND SUMS OF STREAM 3
       // S23 from 17, S13 from 20, S03 from 23
       if (MAX_STREAMS > 3) begin : g_terms4
-        reg [2*MW-1:0] t23_reg;
-        reg [2*MW-1:0] t23_next;
-        reg [2*MW-1:0] t13b_reg;
-        reg [2*MW-1:0] t13b_next;
-        reg [2*MW-1:0] t03c_reg;
-        reg [2*MW-1:0] t03c_next;
-        reg [4*MW-1:0] t13a_reg;
-        reg [4*MW-1:0] t13a_next;
-        reg [4*MW-1:0] t03b_reg;
-        reg [4*MW-1:0] t03b_next;
-        reg [4*MW-1:0] t03a_reg;
-        reg [4*MW-1:0] t03a_next;
-        reg [2*AW-1:0] acc23_reg;
-        reg [2*AW-1:0] acc23_next;
-        reg [2*AW-1:0] acc13_reg;
-        reg [2*AW-1:0] acc13_next;
-        reg [2*AW-1:0] acc03_reg;
-        reg [2*AW-1:0] acc03_next;
-        reg [2*RW-1:0] s23_reg;
-        reg [2*RW-1:0] s23_next;
-        reg [2*RW-1:0] s13_reg;
-        reg [2*RW-1:0] s13_next;
-        reg [2*RW-1:0] s03_reg;
-        reg [2*RW-1:0] s03_next;
-        reg [RW-1:0] s33_hold_reg;
-        reg [RW-1:0] s33_hold_next;
-
-        wire [AW-1:0] t23_re = ext(t23_reg[0+:MW]);
-        wire [AW-1:0] t23_im = ext(t23_reg[MW+:MW]);
-        wire [AW-1:0] t13_re = ext(t13a_reg[0+:MW]) - ext(t13a_reg[MW+:MW]) + ext(t13b_reg[0+:MW]);
-        wire [AW-1:0] t13_im = ext(
-            t13a_reg[2*MW+:MW]
-        ) + ext(
-            t13a_reg[3*MW+:MW]
-        ) + ext(
-            t13b_reg[MW+:MW]
-        );
-        wire [AW-1:0] t03_re = ext(
-            t03a_reg[0+:MW]
-        ) - ext(
-            t03a_reg[MW+:MW]
-        ) + ext(
-            t03b_reg[0+:MW]
-        ) - ext(
-            t03b_reg[MW+:MW]
-        ) + ext(
-            t03c_reg[0+:MW]
-        );
-        wire [AW-1:0] t03_im = ext(
-            t03a_reg[2*MW+:MW]
-        ) + ext(
-            t03a_reg[3*MW+:MW]
-        ) + ext(
-            t03b_reg[2*MW+:MW]
-        ) + ext(
-            t03b_reg[3*MW+:MW]
-        ) + ext(
-            t03c_reg[MW+:MW]
-        );
+        reg  [2*MW-1:0] t23_reg;
+        reg  [2*MW-1:0] t23_next;
+        reg  [2*MW-1:0] t13b_reg;
+        reg  [2*MW-1:0] t13b_next;
+        reg  [2*MW-1:0] t03c_reg;
+        reg  [2*MW-1:0] t03c_next;
+        reg  [4*MW-1:0] t13a_reg;
+        reg  [4*MW-1:0] t13a_next;
+        reg  [4*MW-1:0] t03b_reg;
+        reg  [4*MW-1:0] t03b_next;
+        reg  [4*MW-1:0] t03a_reg;
+        reg  [4*MW-1:0] t03a_next;
+        reg  [2*AW-1:0] acc23_reg;
+        reg  [2*AW-1:0] acc23_next;
+        reg  [2*AW-1:0] acc13_reg;
+        reg  [2*AW-1:0] acc13_next;
+        reg  [2*AW-1:0] acc03_reg;
+        reg  [2*AW-1:0] acc03_next;
+        reg  [2*RW-1:0] s23_reg;
+        reg  [2*RW-1:0] s23_next;
+        reg  [2*RW-1:0] s13_reg;
+        reg  [2*RW-1:0] s13_next;
+        reg  [2*RW-1:0] s03_reg;
+        reg  [2*RW-1:0] s03_next;
+        reg  [  RW-1:0] s33_hold_reg;
+        reg  [  RW-1:0] s33_hold_next;
+        wire [  AW-1:0] t23_re = ext(t23_reg[0+:MW]);
+        wire [  AW-1:0] t23_im = ext(t23_reg[MW+:MW]);
+        wire [  AW-1:0] t13_re = pair_diff(t13a_reg[0+:2*MW]) + ext(t13b_reg[0+:MW]);
+        wire [  AW-1:0] t13_im = pair_sum(t13a_reg[2*MW+:2*MW]) + ext(t13b_reg[MW+:MW]);
+        wire [  AW-1:0] t03_a_re = pair_diff(t03a_reg[0+:2*MW]) + ext(t03b_reg[0+:MW]);
+        wire [  AW-1:0] t03_a_im = pair_sum(t03a_reg[2*MW+:2*MW]) + ext(t03b_reg[2*MW+:MW]);
+        wire [  AW-1:0] t03_re = t03_a_re - ext(t03b_reg[MW+:MW]) + ext(t03c_reg[0+:MW]);
+        wire [  AW-1:0] t03_im = t03_a_im + ext(t03b_reg[3*MW+:MW]) + ext(t03c_reg[MW+:MW]);
 
         always @(*) begin
-          t23_next = at[14] ? unit0_p : t23_reg;
-          t13b_next = at[15] ? unit1_p : t13b_reg;
-          t03c_next = at[17] ? unit0_p : t03c_reg;
-          t13a_next = at[17] ? full_p : t13a_reg;
-          t03b_next = at[19] ? full_p : t03b_reg;
-          t03a_next = at[20] ? full_p : t03a_reg;
-          acc23_next = at[15] ? {t23_im, t23_re} : acc23_reg;
-          acc13_next = at[18] ? {t13_im, t13_re} : acc13_reg;
-          acc03_next = at[21] ? {t03_im, t03_re} : acc03_reg;
-          s23_next = at[16] ?
-              {neg_round(acc23_reg[AW+15+:AW-15]), neg_round(acc23_reg[15+:AW-15])} : s23_reg;
-          s13_next = at[19] ?
-              {neg_round(acc13_reg[AW+15+:AW-15]), neg_round(acc13_reg[15+:AW-15])} : s13_reg;
-          s03_next = at[22] ?
-              {neg_round(acc03_reg[AW+15+:AW-15]), neg_round(acc03_reg[15+:AW-15])} : s03_reg;
+          t23_next      = at[14] ? unit0_p : t23_reg;
+          t13b_next     = at[15] ? unit1_p : t13b_reg;
+          t03c_next     = at[17] ? unit0_p : t03c_reg;
+          t13a_next     = at[17] ? full_p : t13a_reg;
+          t03b_next     = at[19] ? full_p : t03b_reg;
+          t03a_next     = at[20] ? full_p : t03a_reg;
+          acc23_next    = at[15] ? {t23_im, t23_re} : acc23_reg;
+          acc13_next    = at[18] ? {t13_im, t13_re} : acc13_reg;
+          acc03_next    = at[21] ? {t03_im, t03_re} : acc03_reg;
+          s23_next      = at[16] ? s_entry(acc23_reg[AW+15+:AW-15], acc23_reg[15+:AW-15]) : s23_reg;
+          s13_next      = at[19] ? s_entry(acc13_reg[AW+15+:AW-15], acc13_reg[15+:AW-15]) : s13_reg;
+          s03_next      = at[22] ? s_entry(acc03_reg[AW+15+:AW-15], acc03_reg[15+:AW-15]) : s03_reg;
           s33_hold_next = at[17] ? s33_i : s33_hold_reg;
         end
 
@@ -407,33 +482,19 @@ module hl_qrd_post_smat #(
         assign s33_hold = {RW{1'b0}};
       end
 
-      // DIAGONAL HOLDS FOR THE SQUARES
       reg [RW-1:0] s22_hold_reg;
       reg [RW-1:0] s22_hold_next;
-      reg [RW-1:0] s11_hold_reg;
-      reg [RW-1:0] s11_hold_next;
-      reg [RW-1:0] s00_hold_reg;
-      reg [RW-1:0] s00_hold_next;
 
       always @(*) begin
         s22_hold_next = at[17] ? s22_i : s22_hold_reg;
-        s11_hold_next = at[19] ? s11_i : s11_hold_reg;
-        s00_hold_next = at[19] ? s00_i : s00_hold_reg;
       end
 
       always @(posedge clk) begin
         s22_hold_reg <= s22_hold_next;
-        s11_hold_reg <= s11_hold_next;
-        s00_hold_reg <= s00_hold_next;
       end
 
-      // SQUARE LANES, CYCLES 20 TO 23
+      // SQUARES OF CYCLES 20 TO 23
       // 20: S33, S22, S23; 21: S11, S00, S12; 22: S13, S01; 23: S02, S03
-      reg [4*RW-1:0] square_in;
-      reg [4*SQW-1:0] square_reg;
-      reg [4*SQW-1:0] square_next;
-      integer lane;
-
       always @(*) begin
         if (at[20]) begin
           square_in = {s23, s22_hold_reg, s33_hold};
@@ -444,18 +505,8 @@ module hl_qrd_post_smat #(
         end else begin
           square_in = {s03, s02_reg};
         end
-        for (lane = 0; lane < 4; lane = lane + 1) begin
-          square_next[lane*SQW+:SQW] = square(square_in[lane*RW+:RW]);
-        end
       end
 
-      always @(posedge clk) begin
-        square_reg <= square_next;
-      end
-
-      wire [QW-1:0] sq_lane0 = {2'b00, square_reg[0+:SQW]};
-      wire [QW-1:0] sq_lane1 = {2'b00, square_reg[SQW+:SQW]};
-      wire [QW-1:0] sq_pair_low = {2'b00, square_reg[0+:SQW]} + {2'b00, square_reg[SQW+:SQW]};
       wire [QW-1:0] sq_pair_high = {2'b00, square_reg[2*SQW+:SQW]} + {2'b00, square_reg[3*SQW+:SQW]};
 
       // W SUMS
@@ -463,14 +514,6 @@ module hl_qrd_post_smat #(
       reg [QW-1:0] sum_m2_next;
       reg [QW-1:0] sum_s2_reg;
       reg [QW-1:0] sum_s2_next;
-      reg [QW-1:0] sum_m1_reg;
-      reg [QW-1:0] sum_m1_next;
-      reg [QW-1:0] sum_s1_reg;
-      reg [QW-1:0] sum_s1_next;
-      reg [QW-1:0] sum_m0_reg;
-      reg [QW-1:0] sum_m0_next;
-      reg [QW-1:0] sum_s0_reg;
-      reg [QW-1:0] sum_s0_next;
       wire [QW-1:8] w3_m;
       wire [QW-1:8] w3_s;
 
@@ -478,18 +521,14 @@ module hl_qrd_post_smat #(
         sum_m2_next = sum_m2_reg;
         sum_s2_next = sum_s2_reg;
         sum_m1_next = sum_m1_reg;
-        sum_s1_next = sum_s1_reg;
         sum_m0_next = sum_m0_reg;
-        sum_s0_next = sum_s0_reg;
         if (at[21]) begin
           sum_m2_next = has2 ? sq_lane1 + (has3 ? sq_pair_high : {QW{1'b0}}) : {QW{1'b0}};
           sum_s2_next = sq_lane1;
         end
         if (at[22]) begin
           sum_m1_next = has1 ? sq_lane0 + (has2 ? sq_pair_high : {QW{1'b0}}) : {QW{1'b0}};
-          sum_s1_next = sq_lane0;
           sum_m0_next = sq_lane1;
-          sum_s0_next = sq_lane1;
         end
         if (at[23]) begin
           sum_m1_next = sum_m1_reg + (has3 ? sq_pair_low : {QW{1'b0}});
@@ -503,10 +542,6 @@ module hl_qrd_post_smat #(
       always @(posedge clk) begin
         sum_m2_reg <= sum_m2_next;
         sum_s2_reg <= sum_s2_next;
-        sum_m1_reg <= sum_m1_next;
-        sum_s1_reg <= sum_s1_next;
-        sum_m0_reg <= sum_m0_next;
-        sum_s0_reg <= sum_s0_next;
       end
 
       if (MAX_STREAMS > 3) begin : g_sum3
@@ -532,135 +567,44 @@ module hl_qrd_post_smat #(
         assign w3_s = {(QW - 8) {1'b0}};
       end
 
-      // rows 3 and 2 at 22, row 1 at 24, row 0 at 25
+      // W OF ROWS 3 AND 2, AT 22
       always @(*) begin
-        wm_next = wm_reg;
-        ws_next = ws_reg;
+        wm_high_next = wm_high_reg;
+        ws_high_next = ws_high_reg;
         if (at[22]) begin
-          wm_next[3*WW+:WW] = limit_w(w3_m);
-          ws_next[3*WW+:WW] = limit_w(w3_s);
-          wm_next[2*WW+:WW] = limit_w(sum_m2_reg[QW-1:8]);
-          ws_next[2*WW+:WW] = limit_w(sum_s2_reg[QW-1:8]);
-        end
-        if (at[24]) begin
-          wm_next[1*WW+:WW] = limit_w(sum_m1_reg[QW-1:8]);
-          ws_next[1*WW+:WW] = limit_w(sum_s1_reg[QW-1:8]);
-        end
-        if (at[25]) begin
-          wm_next[0+:WW] = limit_w(sum_m0_reg[QW-1:8]);
-          ws_next[0+:WW] = limit_w(sum_s0_reg[QW-1:8]);
+          wm_high_next[WW+:WW] = limit_w(w3_m);
+          ws_high_next[WW+:WW] = limit_w(w3_s);
+          wm_high_next[0+:WW]  = limit_w(sum_m2_reg[QW-1:8]);
+          ws_high_next[0+:WW]  = limit_w(sum_s2_reg[QW-1:8]);
         end
         if (MAX_STREAMS < 4) begin
-          wm_next[3*WW+:WW] = {WW{1'b0}};
-          ws_next[3*WW+:WW] = {WW{1'b0}};
+          wm_high_next[WW+:WW] = {WW{1'b0}};
+          ws_high_next[WW+:WW] = {WW{1'b0}};
         end
       end
     end else begin : g_two
       // TWO STREAMS
-      // T01 = rtil01 S11 (17), S01 from 20; squares of S11 and S00 at 21, of S01 at 22
+      // squares of S11 and S00 at 21, of S01 at 22
       wire unused_streams = ^{rtil02_i, rtil03_i, rtil12_i, rtil13_i, rtil23_i, s22_i, s33_i, has2,
                               has3};
-      wire [2*MW-1:0] unit1_p = mul_real(rtil01_i, s11_i);
-      reg [2*MW-1:0] t01_reg;
-      reg [2*MW-1:0] t01_next;
-      reg [2*AW-1:0] acc01_reg;
-      reg [2*AW-1:0] acc01_next;
-      reg [2*RW-1:0] s01_reg;
-      reg [2*RW-1:0] s01_next;
-      reg [RW-1:0] s11_hold_reg;
-      reg [RW-1:0] s11_hold_next;
-      reg [RW-1:0] s00_hold_reg;
-      reg [RW-1:0] s00_hold_next;
 
       always @(*) begin
-        t01_next = at[17] ? unit1_p : t01_reg;
-        acc01_next = at[18] ? {ext(t01_reg[MW+:MW]), ext(t01_reg[0+:MW])} : acc01_reg;
-        s01_next = at[19] ? {neg_round(acc01_reg[AW+15+:AW-15]), neg_round(acc01_reg[15+:AW-15])} :
-            s01_reg;
-        s11_hold_next = at[19] ? s11_i : s11_hold_reg;
-        s00_hold_next = at[19] ? s00_i : s00_hold_reg;
+        unit1_a   = rtil01_i;
+        unit1_b   = s11_i;
+        square_in = at[21] ? {s00_hold_reg, s11_hold_reg} : s01_reg;
       end
-
-      always @(posedge clk) begin
-        t01_reg      <= t01_next;
-        acc01_reg    <= acc01_next;
-        s01_reg      <= s01_next;
-        s11_hold_reg <= s11_hold_next;
-        s00_hold_reg <= s00_hold_next;
-      end
-
-      // SQUARE LANES, CYCLES 21 AND 22
-      reg [2*RW-1:0] square_in;
-      reg [2*SQW-1:0] square_reg;
-      reg [2*SQW-1:0] square_next;
-      integer lane;
 
       always @(*) begin
-        if (at[21]) begin
-          square_in = {s00_hold_reg, s11_hold_reg};
-        end else begin
-          square_in = s01_reg;
-        end
-        for (lane = 0; lane < 2; lane = lane + 1) begin
-          square_next[lane*SQW+:SQW] = square(square_in[lane*RW+:RW]);
-        end
-      end
-
-      always @(posedge clk) begin
-        square_reg <= square_next;
-      end
-
-      wire [QW-1:0] sq_lane0 = {2'b00, square_reg[0+:SQW]};
-      wire [QW-1:0] sq_lane1 = {2'b00, square_reg[SQW+:SQW]};
-      wire [QW-1:0] sq_pair = {2'b00, square_reg[0+:SQW]} + {2'b00, square_reg[SQW+:SQW]};
-
-      // W SUMS
-      reg  [QW-1:0] sum_m1_reg;
-      reg  [QW-1:0] sum_m1_next;
-      reg  [QW-1:0] sum_s1_reg;
-      reg  [QW-1:0] sum_s1_next;
-      reg  [QW-1:0] sum_m0_reg;
-      reg  [QW-1:0] sum_m0_next;
-      reg  [QW-1:0] sum_s0_reg;
-      reg  [QW-1:0] sum_s0_next;
-
-      always @(*) begin
-        sum_m1_next = sum_m1_reg;
-        sum_s1_next = sum_s1_reg;
+        sum_m1_next = at[22] ? (has1 ? sq_lane0 : {QW{1'b0}}) : sum_m1_reg;
         sum_m0_next = sum_m0_reg;
-        sum_s0_next = sum_s0_reg;
         if (at[22]) begin
-          sum_m1_next = has1 ? sq_lane0 : {QW{1'b0}};
-          sum_s1_next = sq_lane0;
           sum_m0_next = sq_lane1;
-          sum_s0_next = sq_lane1;
         end
         if (at[23]) begin
-          sum_m0_next = sum_m0_reg + (has1 ? sq_pair : {QW{1'b0}});
+          sum_m0_next = sum_m0_reg + (has1 ? sq_pair_low : {QW{1'b0}});
         end
-      end
-
-      always @(posedge clk) begin
-        sum_m1_reg <= sum_m1_next;
-        sum_s1_reg <= sum_s1_next;
-        sum_m0_reg <= sum_m0_next;
-        sum_s0_reg <= sum_s0_next;
-      end
-
-      // row 1 at 24, row 0 at 25
-      always @(*) begin
-        wm_next = wm_reg;
-        ws_next = ws_reg;
-        wm_next[2*WW+:2*WW] = {2 * WW{1'b0}};
-        ws_next[2*WW+:2*WW] = {2 * WW{1'b0}};
-        if (at[24]) begin
-          wm_next[1*WW+:WW] = limit_w(sum_m1_reg[QW-1:8]);
-          ws_next[1*WW+:WW] = limit_w(sum_s1_reg[QW-1:8]);
-        end
-        if (at[25]) begin
-          wm_next[0+:WW] = limit_w(sum_m0_reg[QW-1:8]);
-          ws_next[0+:WW] = limit_w(sum_s0_reg[QW-1:8]);
-        end
+        wm_high_next = {2 * WW{1'b0}};
+        ws_high_next = {2 * WW{1'b0}};
       end
     end
   endgenerate
