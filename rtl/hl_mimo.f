@@ -54,4 +54,5 @@ rtl/hl_rot_cmul.v
 rtl/hl_strobe.v
 rtl/hl_tbuf.v
 rtl/mem/hl_ram_1r1w.v
+rtl/mem/hl_ram_pad.v
 rtl/mem/hl_ram_sp.v

@@ -24,23 +24,19 @@ module hl_ram_sp #(
   wire [MACRO_A-1:0] addr_pad;
 
   // PADDING
-  generate
-    if (PAD_W > WIDTH) begin : g_wpad
-      wire unused_rdata_pad;
-      assign wdata_pad = {{(PAD_W - WIDTH) {1'b0}}, wdata_i};
-      assign unused_rdata_pad = ^rdata_pad[PAD_W-1:WIDTH];
-    end else begin : g_wfit
-      assign wdata_pad = wdata_i;
-    end
-
-    if (MACRO_A > ADDR_W) begin : g_apad
-      assign addr_pad = {{(MACRO_A - ADDR_W) {1'b0}}, addr_i};
-    end else begin : g_afit
-      assign addr_pad = addr_i;
-    end
-  endgenerate
-
-  assign rdata_o = rdata_pad[WIDTH-1:0];
+  hl_ram_pad #(
+      .WIDTH  (WIDTH),
+      .ADDR_W (ADDR_W),
+      .MACRO_A(MACRO_A),
+      .PAD_W  (PAD_W)
+  ) u_pad (
+      .addr_i     (addr_i),
+      .wdata_i    (wdata_i),
+      .rdata_pad_i(rdata_pad),
+      .addr_pad_o (addr_pad),
+      .wdata_pad_o(wdata_pad),
+      .rdata_o    (rdata_o)
+  );
 
   // MACRO TILES
   genvar m;

@@ -9,6 +9,7 @@ rtl/hl_lin_est.v
 rtl/hl_lin_pair.v
 rtl/hl_lin_bsub.v
 rtl/hl_lin.v
+rtl/mem/hl_ram_pad.v
 rtl/mem/hl_ram_1r1w.v
 rtl/sim/fakeregfile_64x64.v
 dv/unit/lin/tb_lin.sv

@@ -1,6 +1,7 @@
 +incdir+rtl/include
 +incdir+dv/model
 dv/model/hl_model_pkg.sv
+rtl/mem/hl_ram_pad.v
 rtl/mem/hl_ram_1r1w.v
 rtl/sim/fakeregfile_64x64.v
 rtl/hl_lin_rdelay.v

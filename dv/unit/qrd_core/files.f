@@ -1,4 +1,5 @@
 +incdir+rtl/include
+rtl/mem/hl_ram_pad.v
 rtl/mem/hl_ram_1r1w.v
 rtl/sim/fakeregfile_64x64.v
 rtl/hl_cordic_iter.v

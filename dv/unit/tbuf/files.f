@@ -2,6 +2,7 @@
 +incdir+dv/unit/common
 rtl/sim/fakeram7_2048x39.v
 rtl/sim/fakeram7_256x34.v
+rtl/mem/hl_ram_pad.v
 rtl/mem/hl_ram_sp.v
 rtl/hl_tbuf.v
 dv/checkers/hl_tbuf_checker.sv
