@@ -19,14 +19,15 @@ cover: smtbmc yices
 [script]
 # order: lanes tied to zero, vectors told apart by tone, flags and tlast.
 # data: full 384-bit lanes, shallower.
-data: read_slang --top hl_out_props -G DATA_CHECK=1 hl_defs.vh fakeregfile_64x64.v hl_ram_pad.v hl_ram_1r1w.v hl_out.v hl_out_props.sv
-order: read_slang --top hl_out_props -G DATA_CHECK=0 hl_defs.vh fakeregfile_64x64.v hl_ram_pad.v hl_ram_1r1w.v hl_out.v hl_out_props.sv
-cover: read_slang --top hl_out_props -G DATA_CHECK=0 hl_defs.vh fakeregfile_64x64.v hl_ram_pad.v hl_ram_1r1w.v hl_out.v hl_out_props.sv
+data: read_slang --top hl_out_props -G DATA_CHECK=1 hl_defs.vh fakeregfile_64x64.v hl_sim_ram.v hl_ram_pad.v hl_ram_1r1w.v hl_out.v hl_out_props.sv
+order: read_slang --top hl_out_props -G DATA_CHECK=0 hl_defs.vh fakeregfile_64x64.v hl_sim_ram.v hl_ram_pad.v hl_ram_1r1w.v hl_out.v hl_out_props.sv
+cover: read_slang --top hl_out_props -G DATA_CHECK=0 hl_defs.vh fakeregfile_64x64.v hl_sim_ram.v hl_ram_pad.v hl_ram_1r1w.v hl_out.v hl_out_props.sv
 prep -top hl_out_props
 
 [files]
 ../../rtl/include/hl_defs.vh
 ../../rtl/sim/fakeregfile_64x64.v
+../../rtl/sim/hl_sim_ram.v
 ../../rtl/mem/hl_ram_pad.v
 ../../rtl/mem/hl_ram_1r1w.v
 ../../rtl/hl_out.v

@@ -8,18 +8,20 @@ module fakeram7_2048x39 (
     output wire [38:0] rd_out
 );
 
-  reg [38:0] mem[0:2047];
-  reg [38:0] rdata_reg;
-
-  assign rd_out = rdata_reg;
-
-  always @(posedge clk) begin
-    if (ce_in && we_in) begin
-      mem[addr_in] <= wd_in;
-    end
-    if (ce_in && !we_in) begin
-      rdata_reg <= mem[addr_in];
-    end
-  end
+  // A write cycle leaves the read word as it was.
+  hl_sim_ram #(
+      .WIDTH (39),
+      .ADDR_W(11)
+  ) u_ram (
+      .wclk   (clk),
+      .wen_i  (ce_in && we_in),
+      .waddr_i(addr_in),
+      .wdata_i(wd_in),
+      .wmask_i({39{1'b1}}),
+      .rclk   (clk),
+      .ren_i  (ce_in && !we_in),
+      .raddr_i(addr_in),
+      .rdata_o(rd_out)
+  );
 
 endmodule

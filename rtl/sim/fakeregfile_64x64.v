@@ -11,24 +11,19 @@ module fakeregfile_64x64 (
     input  wire [63:0] wmask_in
 );
 
-  reg [63:0] mem[0:63];
-  reg [63:0] rdata_reg;
-
-  assign rdata_out = rdata_reg;
-
-  // WRITE PORT
-  always @(posedge wclk) begin
-    if (wen_in) begin
-      mem[waddr_in] <= (mem[waddr_in] & ~wmask_in) | (wdata_in & wmask_in);
-    end
-  end
-
-  // READ PORT
-  // A read of the word written in the same cycle returns the old word.
-  always @(posedge rclk) begin
-    if (ren_in) begin
-      rdata_reg <= mem[raddr_in];
-    end
-  end
+  hl_sim_ram #(
+      .WIDTH (64),
+      .ADDR_W(6)
+  ) u_ram (
+      .wclk   (wclk),
+      .wen_i  (wen_in),
+      .waddr_i(waddr_in),
+      .wdata_i(wdata_in),
+      .wmask_i(wmask_in),
+      .rclk   (rclk),
+      .ren_i  (ren_in),
+      .raddr_i(raddr_in),
+      .rdata_o(rdata_out)
+  );
 
 endmodule

@@ -3,6 +3,7 @@
 +incdir+dv/unit/common
 dv/model/hl_model_pkg.sv
 rtl/sim/fakeregfile_64x64.v
+rtl/sim/hl_sim_ram.v
 rtl/mem/hl_ram_pad.v
 rtl/mem/hl_ram_1r1w.v
 rtl/hl_lin_delay.v

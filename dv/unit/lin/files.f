@@ -12,4 +12,5 @@ rtl/hl_lin.v
 rtl/mem/hl_ram_pad.v
 rtl/mem/hl_ram_1r1w.v
 rtl/sim/fakeregfile_64x64.v
+rtl/sim/hl_sim_ram.v
 dv/unit/lin/tb_lin.sv

@@ -2,6 +2,7 @@
 rtl/mem/hl_ram_pad.v
 rtl/mem/hl_ram_1r1w.v
 rtl/sim/fakeregfile_64x64.v
+rtl/sim/hl_sim_ram.v
 rtl/hl_cordic_iter.v
 rtl/hl_cordic_gain.v
 rtl/hl_cordic_vec.v

@@ -1,5 +1,6 @@
 +incdir+rtl/include
 rtl/sim/fakeregfile_64x64.v
+rtl/sim/hl_sim_ram.v
 rtl/mem/hl_ram_pad.v
 rtl/mem/hl_ram_1r1w.v
 rtl/hl_recip_seed.v

@@ -4,6 +4,7 @@
 rtl/sim/fakeram7_2048x39.v
 rtl/sim/fakeram7_256x34.v
 rtl/sim/fakeregfile_64x64.v
+rtl/sim/hl_sim_ram.v
 rtl/mem/hl_ram_sp.v
 rtl/mem/hl_ram_pad.v
 rtl/mem/hl_ram_1r1w.v
