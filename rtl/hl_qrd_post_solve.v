@@ -1,17 +1,18 @@
 // Back-end pivot reciprocals, rtil, the diagonal of S and isig2 for one tone every four cycles.
 `include "hl_defs.vh"
+`include "hl_sat.vh"
 
 module hl_qrd_post_solve #(
     parameter MAX_STREAMS = 4
 ) (
-    input  wire                    clk,
-    input  wire                    rst_n,
-    input  wire                    start_i,   // cycle 0 of a tone
-    input  wire [            75:0] rdiag_i,   // 4 x 19, cycles 1 to 4
-    input  wire [           239:0] rr_i,      // six pairs of rounded R, cycles 1 to 4
-    input  wire [ `HL_SIGMA_W-1:0] sigma_i,   // cycles 1 to 4
-    output wire [4*`HL_RINV_W-1:0] rinv_o,    // all four at cycle 15
-    output wire [ `HL_ISIG2_W-1:0] isig2_o,   // cycles 13 to 16
+    input  wire                     clk,
+    input  wire                     rst_n,
+    input  wire                     start_i,   // cycle 0 of a tone
+    input  wire [             75:0] rdiag_i,   // 4 x 19, cycles 1 to 4
+    input  wire [            239:0] rr_i,      // six pairs of rounded R, cycles 1 to 4
+    input  wire [  `HL_SIGMA_W-1:0] sigma_i,   // cycles 1 to 4
+    output wire [ 4*`HL_RINV_W-1:0] rinv_o,    // all four at cycle 15
+    output wire [  `HL_ISIG2_W-1:0] isig2_o,   // cycles 13 to 16
     output wire [12*`HL_RTIL_W-1:0] rtil_o,    // all six at cycle 17
     output wire [ 2*`HL_RTIL_W-1:0] rtil01_o,  // cycles 17 to 20
     output wire [ 2*`HL_RTIL_W-1:0] rtil02_o,  // cycles 16 to 19
@@ -19,10 +20,10 @@ module hl_qrd_post_solve #(
     output wire [ 2*`HL_RTIL_W-1:0] rtil12_o,  // cycles 15 to 18
     output wire [ 2*`HL_RTIL_W-1:0] rtil13_o,  // cycles 15 to 18
     output wire [ 2*`HL_RTIL_W-1:0] rtil23_o,  // cycles 14 to 17
-    output wire [     `HL_R_W-1:0] s00_o,     // cycles 16 to 19
-    output wire [     `HL_R_W-1:0] s11_o,     // cycles 16 to 19
-    output wire [     `HL_R_W-1:0] s22_o,     // cycles 14 to 17
-    output wire [     `HL_R_W-1:0] s33_o      // cycles 14 to 17
+    output wire [      `HL_R_W-1:0] s00_o,     // cycles 16 to 19
+    output wire [      `HL_R_W-1:0] s11_o,     // cycles 16 to 19
+    output wire [      `HL_R_W-1:0] s22_o,     // cycles 14 to 17
+    output wire [      `HL_R_W-1:0] s33_o      // cycles 14 to 17
 );
 
   localparam RW = `HL_R_W;
@@ -42,31 +43,27 @@ module hl_qrd_post_solve #(
   localparam P23 = 5;
 
   // TONE TIMING
-  reg [LAST:1] at_reg;
-  reg [LAST:1] at_next;
+  wire [LAST:1] at;
 
-  always @(*) begin
-    at_next = {at_reg[LAST-1:1], start_i};
-  end
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      at_reg <= {LAST{1'b0}};
-    end else begin
-      at_reg <= at_next;
-    end
-  end
+  hl_strobe #(
+      .LAST(LAST)
+  ) u_strobe (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .start_i(start_i),
+      .at_o   (at)
+  );
 
   // RINV RECIPROCALS, LAST PIVOT FIRST
   reg  [  18:0] rinv_x;
   wire [VW-1:0] rinv_q;
 
   always @(*) begin
-    if (at_reg[1]) begin
+    if (at[1]) begin
       rinv_x = rdiag_i[3*19+:19];
-    end else if (at_reg[2]) begin
+    end else if (at[2]) begin
       rinv_x = rdiag_i[2*19+:19];
-    end else if (at_reg[3]) begin
+    end else if (at[3]) begin
       rinv_x = rdiag_i[1*19+:19];
     end else begin
       rinv_x = rdiag_i[0+:19];
@@ -91,7 +88,7 @@ module hl_qrd_post_solve #(
   always @(*) begin
     rinv_next = rinv_reg;
     for (stream = 0; stream < MAX_STREAMS; stream = stream + 1) begin
-      if (at_reg[14-stream]) begin
+      if (at[14-stream]) begin
         rinv_next[stream*VW+:VW] = rinv_q;
       end
     end
@@ -118,7 +115,7 @@ module hl_qrd_post_solve #(
 
   always @(*) begin
     power_next = {{`HL_SIGMA_W{1'b0}}, sigma_i} * {{`HL_SIGMA_W{1'b0}}, sigma_i};
-    isig2_next = at_reg[12] ? isig2_q : isig2_reg;
+    isig2_next = at[12] ? isig2_q : isig2_reg;
   end
 
   hl_recip #(
@@ -153,12 +150,12 @@ module hl_qrd_post_solve #(
   reg [`HL_SIGMA_W-1:0] sigma_hold3_next;
 
   always @(*) begin
-    rr_hold1_next    = at_reg[4] ? rr_i : rr_hold1_reg;
-    rr_hold2_next    = at_reg[8] ? rr_hold1_reg : rr_hold2_reg;
-    rr_hold3_next    = at_reg[12] ? rr_hold2_reg : rr_hold3_reg;
-    sigma_hold1_next = at_reg[4] ? sigma_i : sigma_hold1_reg;
-    sigma_hold2_next = at_reg[8] ? sigma_hold1_reg : sigma_hold2_reg;
-    sigma_hold3_next = at_reg[12] ? sigma_hold2_reg : sigma_hold3_reg;
+    rr_hold1_next    = at[4] ? rr_i : rr_hold1_reg;
+    rr_hold2_next    = at[8] ? rr_hold1_reg : rr_hold2_reg;
+    rr_hold3_next    = at[12] ? rr_hold2_reg : rr_hold3_reg;
+    sigma_hold1_next = at[4] ? sigma_i : sigma_hold1_reg;
+    sigma_hold2_next = at[8] ? sigma_hold1_reg : sigma_hold2_reg;
+    sigma_hold3_next = at[12] ? sigma_hold2_reg : sigma_hold3_reg;
   end
 
   always @(posedge clk) begin
@@ -179,29 +176,8 @@ module hl_qrd_post_solve #(
     end
   endfunction
 
-  function automatic [TW-1:0] sat_til;
-    input [PW-17:0] value;
-    begin
-      if ($signed(value) > $signed({{(PW - 15 - TW) {1'b0}}, {(TW - 1) {1'b1}}})) begin
-        sat_til = {1'b0, {(TW - 1) {1'b1}}};
-      end else if ($signed(value) < -$signed({{(PW - 15 - TW) {1'b0}}, {(TW - 1) {1'b1}}})) begin
-        sat_til = {1'b1, {(TW - 2) {1'b0}}, 1'b1};
-      end else begin
-        sat_til = value[TW-1:0];
-      end
-    end
-  endfunction
-
-  function automatic [RW-1:0] sat_diag;
-    input [PW-17:0] value;
-    begin
-      if ($signed(value) > $signed({{(PW - 15 - RW) {1'b0}}, {(RW - 1) {1'b1}}})) begin
-        sat_diag = {1'b0, {(RW - 1) {1'b1}}};
-      end else begin
-        sat_diag = value[RW-1:0];
-      end
-    end
-  endfunction
+  `HL_SAT_SIGNED(sat_til, PW - 16, TW)
+  `HL_SAT_HIGH(sat_diag, PW - 16, RW)
 
   function automatic [PW-1:0] lane_mul;
     input [RW-1:0] a;
@@ -247,22 +223,22 @@ module hl_qrd_post_solve #(
       // cycle 14: rtil02 and S00 with rinv0, S11 with rinv1
       // cycle 15: rtil01 and rtil03 with rinv0
       wire [VW-1:0] rinv3;
-      reg  [4*RW-1:0] lane_a;
-      reg  [4*VW-1:0] lane_b;
-      reg  [4*PW-1:0] lane_prod_reg;
-      reg  [4*PW-1:0] lane_prod_next;
-      reg  [CT-1:0] rtil01_reg;
-      reg  [CT-1:0] rtil01_next;
-      reg  [CT-1:0] rtil02_reg;
-      reg  [CT-1:0] rtil02_next;
-      reg  [CT-1:0] rtil12_reg;
-      reg  [CT-1:0] rtil12_next;
-      reg  [RW-1:0] s00_reg;
-      reg  [RW-1:0] s00_next;
-      reg  [RW-1:0] s11_reg;
-      reg  [RW-1:0] s11_next;
-      reg  [RW-1:0] s22_reg;
-      reg  [RW-1:0] s22_next;
+      reg [4*RW-1:0] lane_a;
+      reg [4*VW-1:0] lane_b;
+      reg [4*PW-1:0] lane_prod_reg;
+      reg [4*PW-1:0] lane_prod_next;
+      reg [CT-1:0] rtil01_reg;
+      reg [CT-1:0] rtil01_next;
+      reg [CT-1:0] rtil02_reg;
+      reg [CT-1:0] rtil02_next;
+      reg [CT-1:0] rtil12_reg;
+      reg [CT-1:0] rtil12_next;
+      reg [RW-1:0] s00_reg;
+      reg [RW-1:0] s00_next;
+      reg [RW-1:0] s11_reg;
+      reg [RW-1:0] s11_next;
+      reg [RW-1:0] s22_reg;
+      reg [RW-1:0] s22_next;
       integer lane;
 
       if (MAX_STREAMS > 3) begin : g_rinv3
@@ -272,13 +248,13 @@ module hl_qrd_post_solve #(
       end
 
       always @(*) begin
-        if (at_reg[12]) begin
+        if (at[12]) begin
           lane_a = {sigma_rw2, sigma_rw2, rr_hold2_reg[P23*40+:40]};
           lane_b = {rinv3, rinv_q, rinv_q, rinv_q};
-        end else if (at_reg[13]) begin
+        end else if (at[13]) begin
           lane_a = {rr_hold3_reg[P13*40+:40], rr_hold3_reg[P12*40+:40]};
           lane_b = {rinv_q, rinv_q, rinv_q, rinv_q};
-        end else if (at_reg[14]) begin
+        end else if (at[14]) begin
           lane_a = {sigma_rw3, sigma_rw3, rr_hold3_reg[P02*40+:40]};
           lane_b = {rinv_q, rinv_reg[1*VW+:VW], rinv_q, rinv_q};
         end else begin
@@ -304,12 +280,12 @@ module hl_qrd_post_solve #(
 
       // RESULTS BY CYCLE
       always @(*) begin
-        rtil01_next = at_reg[16] ? til_pair(lane_top[0+:LW], lane_top[LW+:LW]) : rtil01_reg;
-        rtil02_next = at_reg[15] ? til_pair(lane_top[0+:LW], lane_top[LW+:LW]) : rtil02_reg;
-        rtil12_next = at_reg[14] ? til_pair(lane_top[0+:LW], lane_top[LW+:LW]) : rtil12_reg;
-        s00_next    = at_reg[15] ? diag_lane(lane_top[3*LW+:LW]) : s00_reg;
-        s11_next    = at_reg[15] ? diag_lane(lane_top[2*LW+:LW]) : s11_reg;
-        s22_next    = at_reg[13] ? diag_lane(lane_top[2*LW+:LW]) : s22_reg;
+        rtil01_next = at[16] ? til_pair(lane_top[0+:LW], lane_top[LW+:LW]) : rtil01_reg;
+        rtil02_next = at[15] ? til_pair(lane_top[0+:LW], lane_top[LW+:LW]) : rtil02_reg;
+        rtil12_next = at[14] ? til_pair(lane_top[0+:LW], lane_top[LW+:LW]) : rtil12_reg;
+        s00_next    = at[15] ? diag_lane(lane_top[3*LW+:LW]) : s00_reg;
+        s11_next    = at[15] ? diag_lane(lane_top[2*LW+:LW]) : s11_reg;
+        s22_next    = at[13] ? diag_lane(lane_top[2*LW+:LW]) : s22_reg;
       end
 
       always @(posedge clk) begin
@@ -339,10 +315,10 @@ module hl_qrd_post_solve #(
         reg [RW-1:0] s33_next;
 
         always @(*) begin
-          rtil03_next = at_reg[16] ? til_pair(lane_top[2*LW+:LW], lane_top[3*LW+:LW]) : rtil03_reg;
-          rtil13_next = at_reg[14] ? til_pair(lane_top[2*LW+:LW], lane_top[3*LW+:LW]) : rtil13_reg;
-          rtil23_next = at_reg[13] ? til_pair(lane_top[0+:LW], lane_top[LW+:LW]) : rtil23_reg;
-          s33_next    = at_reg[13] ? diag_lane(lane_top[3*LW+:LW]) : s33_reg;
+          rtil03_next = at[16] ? til_pair(lane_top[2*LW+:LW], lane_top[3*LW+:LW]) : rtil03_reg;
+          rtil13_next = at[14] ? til_pair(lane_top[2*LW+:LW], lane_top[3*LW+:LW]) : rtil13_reg;
+          rtil23_next = at[13] ? til_pair(lane_top[0+:LW], lane_top[LW+:LW]) : rtil23_reg;
+          s33_next    = at[13] ? diag_lane(lane_top[3*LW+:LW]) : s33_reg;
         end
 
         always @(posedge clk) begin
@@ -382,7 +358,7 @@ module hl_qrd_post_solve #(
       wire unused_lanes = ^{rr_hold2_reg, rr_hold3_reg[40+:200], sigma_rw2};
 
       always @(*) begin
-        if (at_reg[14]) begin
+        if (at[14]) begin
           lane_a = {sigma_rw3, sigma_rw3};
           lane_b = {rinv_q, rinv_reg[1*VW+:VW]};
         end else begin
@@ -407,9 +383,9 @@ module hl_qrd_post_solve #(
       end
 
       always @(*) begin
-        rtil01_next = at_reg[16] ? til_pair(lane_top[0+:LW], lane_top[LW+:LW]) : rtil01_reg;
-        s00_next    = at_reg[15] ? diag_lane(lane_top[LW+:LW]) : s00_reg;
-        s11_next    = at_reg[15] ? diag_lane(lane_top[0+:LW]) : s11_reg;
+        rtil01_next = at[16] ? til_pair(lane_top[0+:LW], lane_top[LW+:LW]) : rtil01_reg;
+        s00_next    = at[15] ? diag_lane(lane_top[LW+:LW]) : s00_reg;
+        s11_next    = at[15] ? diag_lane(lane_top[0+:LW]) : s11_reg;
       end
 
       always @(posedge clk) begin
