@@ -404,6 +404,22 @@ Unit tests
        couplings. It fails and is a listed known issue: near the coupling
        bound R moves by up to about 1e-3 from numpy's R, while Q R still
        meets the target.
+   * - ``unit_qrd_rank``
+     - The ``unit_qrd`` testbench on 432 tones whose weakest pivot is 17 to
+       60 LSB of rdiag, just above the rank threshold. The pivot comes from a
+       zero H column and sigma, from a weak H column with sigma taking half
+       its power, 4 LSB or none of it, or from a cancelling pair at the
+       second step, beside strong columns near the axes or Rayleigh, in 4x4,
+       3x3, 2x2 and 4x2. Every record bit is compared with the model, and the run log
+       gives per case the condition number of [H; sigma I] (numpy) and the
+       largest element error of Q R against the permuted extended matrix,
+       the H rows with the record's Q1 and the sigma rows with numpy's Q2.
+       A case at condition number 1,000 or less must be within 2^-12. It
+       fails and is a listed known issue: 14 of the 61 judged cases are over,
+       up to 1.65e-3 at condition 943 (a 4x4 weak column, pivot 56, sigma
+       40), all in the sigma rows, from the coarse R of the pivot's row. The
+       H rows stay within 1.9e-5. The zero column with sigma 17 gives
+       3.9e-4 at condition 2,554, which is not judged.
    * - ``unit_rot``
      - Admission, bank rules and rotation against a cycle model in the
        testbench.

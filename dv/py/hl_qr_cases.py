@@ -274,6 +274,10 @@ def build_sets(seed, max_streams=4, max_rx=4):
     for nrx, nss in ((4, 4), (4, 2), (2, 2)):
         if nss <= max_streams and nrx <= max_rx:
             sets.append(worst_cases(worst_rng, nrx, nss))
+    return number_sets(rng, sets)
+
+
+def number_sets(rng, sets):
     for number, tones in enumerate(sets):
         start = int(rng.integers(0, 2048 - len(tones)))
         for offset, tone in enumerate(tones):
@@ -281,6 +285,92 @@ def build_sets(seed, max_streams=4, max_rx=4):
             tone["bank"] = number % 2
             tone["set"] = number
     return sets
+
+
+# RANK THRESHOLD
+# A weak column whose extended norm is a pivot of 17 to 60 LSB of rdiag, from a zero H column and
+# sigma, from the channel alone or from both, beside strong columns that are either near the axes
+# with peaks just above one half (condition numbers down to about 500) or Rayleigh (above 1,000).
+# A cancelling pair instead gives the small pivot at the second step.
+RANK_PIVOTS = (17, 20, 24, 28, 33, 36, 40, 44, 48, 52, 56, 60)
+NOISE_SHARES = (("sigma", 1.0), ("mixed", np.sqrt(0.5)), ("small", None), ("channel", 0.0))
+
+
+def extended_condition(tone):
+    return float(np.linalg.cond(extended(tone)))
+
+
+def strong_columns(rng, nrx, count, strong):
+    if strong == "rayleigh":
+        return hl_float.rayleigh(rng, 1, nrx, count)[0]
+    h = 0.05 * hl_float.rayleigh(rng, 1, nrx, count)[0]
+    for j in range(count):
+        phase = 0.0 if j == 0 else rng.uniform(0, 2 * np.pi)
+        h[(j + 1) % nrx, j] += 0.55 * np.exp(1j * phase)
+    return h
+
+
+def weak_tone(rng, nrx, nss, strong, pivot, share, kind):
+    """Column 0 and sigma share the pivot; sigma takes the share given, the column the rest."""
+    h = np.zeros((nrx, nss), dtype=complex)
+    h[:, 1:] = strong_columns(rng, nrx, nss - 1, strong)
+    re, im = quantize(h)
+    direction = hl_float.rayleigh(rng, 1, nrx, 1)[0][:, 0]
+    direction /= np.linalg.norm(direction)
+    sigma = 4 if share is None else int(np.round(pivot * share))
+    column = np.sqrt(max(0.0, pivot ** 2 - sigma ** 2)) / 2.0 * direction
+    re[:, 0], im[:, 0] = np.round(column.real), np.round(column.imag)
+    tone = make_tone(nrx, nss, re, im, sigma, int(rng.integers(0, 15)), kind)
+    tone["strong"], tone["pivot"] = strong, pivot
+    return tone
+
+
+def cancel_tone(rng, nrx, nss, pivot, sigma):
+    """Column 1 is column 0 turned in phase plus a part orthogonal to it of the pivot size."""
+    h = np.zeros((nrx, nss), dtype=complex)
+    h[:, 0] = strong_columns(rng, nrx, 1, "tight")[:, 0]
+    h[:, 1] = h[:, 0] * np.exp(1j * rng.uniform(0, 2 * np.pi))
+    h[:, 2:] = 1.3 * hl_float.rayleigh(rng, 1, nrx, nss - 2)[0]
+
+    # The pair is scaled to the normalized range before the residual is added, so that the pivot
+    # keeps its size in LSB.
+    re, im = quantize(h)
+    h = (re + 1j * im) / 32768.0
+    residual = hl_float.rayleigh(rng, 1, nrx, 1)[0][:, 0]
+    residual -= h[:, 0] * np.vdot(h[:, 0], residual) / np.vdot(h[:, 0], h[:, 0])
+    h[:, 1] += residual * pivot / 65536.0 / np.linalg.norm(residual)
+    re, im = np.round(h.real * 32768).astype(np.int64), np.round(h.imag * 32768).astype(np.int64)
+    tone = make_tone(nrx, nss, re, im, sigma, int(rng.integers(0, 15)), "cancel")
+    tone["strong"], tone["pivot"] = "pair", pivot
+    return tone
+
+
+def rank_threshold_sets(seed, max_streams=4, max_rx=4):
+    rng = np.random.default_rng(seed)
+    sets = []
+    for nrx, nss in ((4, 4), (3, 3), (2, 2), (4, 2)):
+        if nss > max_streams or nrx > max_rx:
+            continue
+        tones = []
+        for strong in ("tight", "rayleigh"):
+            for pivot in RANK_PIVOTS:
+                for noise, share in NOISE_SHARES:
+                    kind = "zero_column" if noise == "sigma" else "weak_" + noise
+                    tones.append(weak_tone(rng, nrx, nss, strong, pivot, share, kind))
+        sets.append(tones)
+    tones = []
+    for nrx, nss in ((4, 4), (3, 3)):
+        if nss > max_streams or nrx > max_rx:
+            continue
+        for pivot in RANK_PIVOTS:
+            for sigma in (0, pivot // 2):
+                tones.append(cancel_tone(rng, nrx, nss, pivot, sigma))
+    if tones:
+        sets.append(tones)
+    for tones in sets:
+        for tone in tones:
+            tone["condition"] = extended_condition(tone)
+    return number_sets(rng, sets)
 
 
 # RECORD DECODING

@@ -17,10 +17,10 @@ def pack(tone, last):
     return word | hl_qr_cases.pack_h(tone)
 
 
-def main(max_streams=4, max_rx=4):
+def main(max_streams=4, max_rx=4, build_sets=hl_qr_cases.build_sets, seed=SEED):
     build = sys.argv[1]
     os.makedirs(build, exist_ok=True)
-    sets = hl_qr_cases.build_sets(SEED, max_streams, max_rx)
+    sets = build_sets(seed, max_streams, max_rx)
 
     # STIMULUS WORDS
     lines, cases = [], []

@@ -1,0 +1,125 @@
+import json
+import os
+import sys
+
+import numpy as np
+
+sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "qrd"))
+
+import post
+from post import cases, fail, hl_float
+
+CONDITION_LIMIT = 1000.0
+
+
+def describe(n, tone):
+    return "case %d (set %d index %d, %s %s %dx%d, sigma %d, pivot %d)" % (
+        n, tone["set"], tone["tone"], tone["kind"], tone["strong"], tone["nrx"], tone["nss"], tone["sigma"],
+        tone["pivot"])
+
+
+def errors(tone, record):
+    """Largest element errors of Q R: H rows from rtil, H rows from roff, sigma rows; and of |R|."""
+    nss, nrx = tone["nss"], tone["nrx"]
+    perm = record["perm"][:nss]
+    h = np.zeros((4, 4), dtype=complex)
+    h[:nrx, :nss] = cases.channel(tone)
+    target = h[:, perm]
+    q1 = record["qh"].conj().T[:, :nss]
+    raw = post.roff_r(record, record["roff"])[:nss, :nss]
+    lost = cases.unrepresentable(record, nss)
+    clipped = {j for (i, j), parts in record["roff"].items() if j < nss and cases.ROFF_MAX in map(abs, parts)}
+
+    # H ROWS
+    from_rtil = np.abs(q1 @ cases.record_r(record)[:nss, :nss] - target)
+    from_roff = np.abs(q1 @ raw - target)
+    kept = [j for j in range(nss) if not any((i, j) in lost for i in range(j))]
+    whole = [j for j in range(nss) if j not in clipped]
+    h_rows = max([float(from_rtil[:, j].max()) for j in kept] + [float(from_roff[:, j].max()) for j in whole])
+
+    # SIGMA ROWS
+    # The record holds no Q2, so the sigma rows use that of numpy.linalg.qr.
+    q_float, reference = hl_float.numpy_qr(cases.channel(tone), cases.sigma_value(tone), perm)
+    sigma_rows = np.abs(q_float[nrx:] @ raw - cases.sigma_value(tone) * np.eye(nss)[:, perm])
+    sigma_rows = max([float(sigma_rows[:, j].max()) for j in whole], default=0.0)
+
+    rabs = max(abs(abs(raw[i, j]) - abs(reference[i, j])) for i in range(nss) for j in range(i, nss))
+    return h_rows, sigma_rows, float(rabs), len(lost) + len(clipped)
+
+
+def main():
+    build = sys.argv[1]
+    try:
+        tones = json.load(open(os.path.join(build, "qrd_cases.json")))
+        inputs, writes, dones, ranks, models = post.read_log(os.path.join(build, "qrd_out.txt"))
+    except (OSError, ValueError) as error:
+        print("RESULT: FAIL cannot read simulation output: %s" % error)
+        return 1
+    for tone in tones:
+        tone["re"] = np.array(tone["re"])
+        tone["im"] = np.array(tone["im"])
+
+    post.check_flow(tones, inputs, writes, dones)
+    differing = post.check_model(tones, writes, models)
+    print("FIGURE qr_small_pivot_model_mismatches %d target 0 (records differing from the reference model)" % (
+        differing))
+
+    judged, above, rank_tones = [], [], 0
+    for n, (tone, write) in enumerate(zip(tones, writes)):
+        record = cases.decode(write[3], write[4])
+        if not post.check_fields(n, tone, record):
+            continue
+        post.check_pivots(n, tone, record)
+        nss = tone["nss"]
+        rank_tones += int(any(record["rank"][:nss]))
+
+        condition = cases.extended_condition(tone)
+        h_rows, sigma_rows, rabs, skipped = errors(tone, record)
+        error = max(h_rows, sigma_rows)
+        entry = (error, h_rows, sigma_rows, rabs, condition, n)
+        if condition <= CONDITION_LIMIT:
+            judged.append(entry)
+            verdict = "over 2^-12" if error > post.ERROR_LIMIT else "within 2^-12"
+        else:
+            above.append(entry)
+            verdict = "not judged"
+        print("CASE %s: rdiag %s, condition %.1f, error %.3g (H rows %.3g, sigma rows %.3g), |R| %.3g, "
+              "%d entries skipped, %s" % (describe(n, tone), record["rdiag"][:nss], condition, error, h_rows,
+                                          sigma_rows, rabs, skipped, verdict))
+        if condition <= CONDITION_LIMIT and error > post.ERROR_LIMIT:
+            fail("%s: Q R is %.3g from the permuted extended matrix at condition %.1f (H rows %.3g, "
+                 "sigma rows %.3g)" % (describe(n, tone), error, condition, h_rows, sigma_rows))
+
+    # RANK EVENTS
+    if len(ranks) != rank_tones:
+        fail("%d rank events for %d tones with a rank flag among present streams" % (len(ranks), rank_tones))
+
+    # FIGURES
+    if not judged:
+        fail("no case at condition number 1,000 or less")
+    over = [e for e in judged if e[0] > post.ERROR_LIMIT]
+    worst = max(judged, default=(0.0,) * 5 + (0,))
+    print("FIGURE qr_small_pivot_cases %d, %d at condition 1,000 or less, %d over 2^-12" % (
+        len(tones), len(judged), len(over)))
+    print("FIGURE qr_small_pivot_error_max_cond1000 %.3g target <=2^-12 (%s, condition %.1f)" % (
+        worst[0], describe(worst[5], tones[worst[5]]), worst[4]))
+    print("FIGURE qr_small_pivot_error_h_rows_cond1000 %.3g target <=2^-12" % max(e[1] for e in judged))
+    print("FIGURE qr_small_pivot_error_sigma_rows_cond1000 %.3g target <=2^-12 (Q2 of numpy.linalg.qr)" % (
+        max(e[2] for e in judged)))
+    print("FIGURE qr_small_pivot_rabs_error_cond1000 %.3g reported (|R| against numpy.linalg.qr)" % (
+        max(e[3] for e in judged)))
+    if above:
+        print("FIGURE qr_small_pivot_error_above_cond1000 %.3g not judged (%d cases, condition %.0f to %.0f, "
+              "H rows %.3g, sigma rows %.3g)" % (max(above)[0], len(above), min(e[4] for e in above),
+                                                 max(e[4] for e in above), max(e[1] for e in above),
+                                                 max(e[2] for e in above)))
+
+    if post.failures:
+        print("RESULT: FAIL %d errors" % len(post.failures))
+        return 1
+    print("RESULT: PASS")
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

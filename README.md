@@ -103,7 +103,7 @@ with `FLOW_HOME` set and are not part of CI.
 | throughput, linear and tree modes | one vector every two cycles | 0.5000 vectors per cycle in both classes and across a linear-to-tree change | `make test` (`top_latency`, `top_latency_tree`, `top_throughput_tree`) |
 | BER of K-best at K = 16 over exhaustive max-log, preselection off | at most 1.3 | 4x4 16-QAM 1.023 at 1e-2 and 1.025 at 1e-3, 3x3 64-QAM 1.095 at 1e-2 and 1.051 at 1e-3 | `make test` (`top_ber_*`) |
 | the same, preselection on | at most 1.3 | 1.062, 1.050, 1.095 and 1.074 | `make test` (`top_ber_*`) |
-| QR element error | at most 2^-12 up to condition number 1,000 | 3.3e-5, and 2.9e-5 on directed worst couplings at condition 1,000 | `make test` (`unit_qrd`) |
+| QR element error | at most 2^-12 up to condition number 1,000 | 3.3e-5, and 2.9e-5 on directed worst couplings at condition 1,000; missed with a pivot of 40 to 60 LSB, 1.65e-3 in the sigma rows at condition 943 | `make test` (`unit_qrd`, `unit_qrd_rank`) |
 | record fields at condition numbers 100, 300, 1,000 | none saturated | none saturated, largest rtil 500.0 of 1,024 | `make test` (`unit_qrd`, `unit_qrd_small`) |
 | latency and throughput of the reduced build | as at full size | 44 and 127 cycles, 0.5 vectors per cycle | `make test` (`top_latency_small`, `top_latency_tree_small`) |
 | QR rate | one tone every four cycles | 4.00 cycles per tone | `make test` (`unit_qrd`) |
@@ -237,11 +237,14 @@ result, see the known issues.
   differs from `numpy.linalg.qr` by up to about 1e-3, above the 2^-11 limit
   of that forward check, while Q R stays within 2^-12 of the permuted
   extended matrix and no field saturates.
-- A pivot just above the rank threshold (17 to about 60 LSB of rdiag) leaves
-  the off-diagonal R of its row coarse. A probe run outside `make test`
-  gave an error of 6.0e-4 on that row for a zero H column with sigma 17;
-  no test in `make test` measures it. Only that stream's back-substitution
-  row uses it.
+- `unit_qrd_rank` fails and is listed in `dv/known_failures.txt`. A pivot
+  just above the rank threshold (17 to about 60 LSB of rdiag) leaves the
+  off-diagonal R of its row coarse. At condition numbers of 640 to 943,
+  with pivots of 40 to 60 LSB, 14 of 61 cases miss the 2^-12 target in the
+  sigma rows of Q R (with numpy's Q2), by up to 1.65e-3, while the H rows
+  stay within 1.9e-5. A zero H column with sigma 17 gives 3.9e-4 at
+  condition 2,554. Only that stream's back-substitution row uses the coarse
+  values.
 - The SINR field caps at about 42 dB, from its format in the specification
   (every tone with sigma 0 reaches the cap), so LLRs of 4096-QAM above that
   SNR come out low. No test measures the loss. unb and isig2 cap only where
