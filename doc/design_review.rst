@@ -53,9 +53,10 @@ are named by their proof file and task in ``make formal``.
      - The QR back end stores 1/sigma^2 and per-stream SINR and unbias
        factors for MMSE and MMSE-SIC. Reciprocals use a table, a Newton step
        and a remainder correction.
-     - ``unit_qrd_post``, ``unit_recip``. The absence of dividers is not
-       checked, because no test or lint rule looks for them. The divides in
-       the RTL are all in parameter and index expressions.
+     - ``unit_qrd_post``, ``unit_recip``. ``make elab`` fails on a divide,
+       modulo or power cell with an operand that is not constant, in every
+       build. The divides in the RTL are all in parameter and index
+       expressions.
    * - DR4
      - Two channel sets arrive after reset before any data. The first
        packet's swap took an arbitrary ready bank.

@@ -461,6 +461,18 @@ The unit models in these testbenches were written by the unit's designer
 from the specification. They catch coding slips, not a misreading shared
 with the RTL, which the top-level comparison with ``hl_model`` covers.
 
+Elaboration
+-----------
+
+``make elab`` reads the design into Yosys at full size, with 256-tone banks
+and at the reduced size. Each build fails on a latch, a combinational loop,
+an undriven or a multiply driven net, and on a divide, modulo or power cell
+(``$div``, ``$mod``, ``$divfloor``, ``$modfloor``, ``$pow``) with an operand
+that is not constant after ``opt_clean``. The message names the cell, the
+module and the source line. Divides of parameters and in ``$clog2`` widths
+fold away during elaboration and do not count. A scratch copy with a divide
+of two signals added to ``hl_ctl`` failed the check, and the tree passes.
+
 Planted faults
 --------------
 

@@ -46,4 +46,25 @@ foreach build $builds {
 
   # LOOPS, UNDRIVEN AND MULTIPLE DRIVERS
   yosys check -assert -noinit
+
+  # DIVIDERS
+  # A cell of these types is allowed only where both operands are constants. opt_clean
+  # carries constant drivers into the cell ports, so an operand that is still a wire is not
+  # constant. read_slang flattens the design, so the source file names the module.
+  set dividers {}
+  foreach type {$div $mod $divfloor $modfloor $pow} {
+    yosys tee -q -o build/elab/dividers.txt printattrs t:$type %ci:+\[A,B\] w:* %i %co:+\[A,B\] t:$type %i
+    set handle [open build/elab/dividers.txt r]
+    foreach line [split [read $handle] "\n"] {
+      if {[regexp {^(\S+)$} $line -> cell]} {
+        lappend dividers "$type cell $cell"
+      } elseif {[regexp {src="([^":|]+):([0-9]+)} $line -> file row]} {
+        lset dividers end "[lindex $dividers end] in module [file rootname [file tail $file]] ($file:$row)"
+      }
+    }
+    close $handle
+  }
+  if {[llength $dividers]} {
+    error "divider in $build: [join $dividers {, }]"
+  }
 }

@@ -82,7 +82,7 @@ disk use of a full run small.
 | target | what it does |
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on the full-size, 256-tone and reduced builds |
-| `make elab` | Yosys reads the whole design and fails on a latch, a combinational loop, an undriven or a multiply driven net |
+| `make elab` | Yosys reads the whole design and fails on a latch, a combinational loop, an undriven or a multiply driven net, or a divide, modulo or power cell with an operand that is not constant |
 | `make test` | unit and top-level tests, measured figures |
 | `make formal` | SymbiYosys proofs of admission, bank ownership, output order and registers |
 | `make mutants` | the planted test bugs of `dv/mutants.tsv`, each applied to a copy of the tree |
@@ -273,6 +273,4 @@ result, see the known issues.
   (`hl_kbest_merge` at `K_MAX` 4 over two levels) is bounded at depth 24,
   which covers two vectors back to back, and lets the metrics vary only in
   their low four bits. k-induction did not close.
-- No check in CI shows that the receive path has no divider. A search of
-  `rtl/` finds the divide operator only in parameter and index expressions.
 - No gate-level simulation of a synthesized netlist has run.
