@@ -1,4 +1,5 @@
 `include "hl_defs.vh"
+`include "tb_lane_ports.svh"
 
 module tb_csi_lane #(
     parameter int BANK_TONES = 2048,
@@ -6,9 +7,7 @@ module tb_csi_lane #(
     parameter int MAX_RX = 4,
     parameter int SEED = 1
 ) (
-    input  logic clk,
-    output logic done,
-    output int   errors
+    `TB_LANE_PORTS
 );
 
   typedef struct {

@@ -1,4 +1,5 @@
 `include "hl_defs.vh"
+`include "tb_lane_ports.svh"
 
 module tb_kbest_lane
   import hl_model_pkg::*;
@@ -8,9 +9,7 @@ module tb_kbest_lane
     parameter int SEED    = 1,
     parameter int VECTORS = 2000
 ) (
-    input  logic clk,
-    output logic done,
-    output int   errors,
+    `TB_LANE_PORTS,
     output int   checked,
     output int   latency
 );

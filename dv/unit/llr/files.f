@@ -1,5 +1,6 @@
 +incdir+rtl/include
 +incdir+dv/model
++incdir+dv/unit/common
 dv/model/hl_model_pkg.sv
 rtl/mem/hl_ram_1r1w.v
 rtl/sim/fakeregfile_64x64.v

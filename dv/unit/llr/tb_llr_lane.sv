@@ -1,4 +1,5 @@
 `include "hl_defs.vh"
+`include "tb_lane_ports.svh"
 
 module tb_llr_lane
   import hl_model_pkg::*;
@@ -7,9 +8,7 @@ module tb_llr_lane
     parameter int MaxStreams = 4,
     parameter int Seed = 1
 ) (
-    input  logic clk,
-    output logic done,
-    output int   errors,
+    `TB_LANE_PORTS,
     output int   checked_lin,
     output int   checked_tree,
     output int   dropped,

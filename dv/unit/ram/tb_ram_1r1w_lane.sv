@@ -1,12 +1,12 @@
+`include "tb_lane_ports.svh"
+
 module tb_ram_1r1w_lane #(
     parameter int WIDTH = 64,
     parameter int DEPTH = 64,
     parameter int SEED  = 1,
     parameter int OPS   = 20000
 ) (
-    input  logic clk,
-    output logic done,
-    output int   errors
+    `TB_LANE_PORTS
 );
 
   localparam int ADDR_W = $clog2(DEPTH);

@@ -1,12 +1,12 @@
+`include "tb_lane_ports.svh"
+
 module tb_ram_sp_lane #(
     parameter int WIDTH = 39,
     parameter int DEPTH = 2048,
     parameter int SEED  = 1,
     parameter int OPS   = 20000
 ) (
-    input  logic clk,
-    output logic done,
-    output int   errors
+    `TB_LANE_PORTS
 );
 
   localparam int ADDR_W = $clog2(DEPTH);

@@ -256,7 +256,10 @@ result, see the known issues.
   testbench: two blocks of `hl_tests_stress.sv`, a block of `hl_tests.sv`
   and `hl_tests_tree.sv`, the output checker and its formal property file,
   the `hl_rot_admit` port maps of a formal and a unit testbench, and the
-  module headers of the unit test lanes.
+  module headers of the unit test lanes. The lanes take their clock, done
+  and error ports from `dv/unit/common/tb_lane_ports.svh` (all but the
+  `hl_tbuf` and `hl_recip` lanes), and their parameter lists still pair
+  by shape.
 - Coverage is measured on the two full-size top-level builds and the unit
   testbenches. The tests of the reduced build run in `make test` only.
 - Before clock tree synthesis the fast corner shows up to -2.3 ps of hold
