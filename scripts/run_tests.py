@@ -197,12 +197,35 @@ NOT_MEASURED = ["*dv/model/*", "*dv/checkers/*", "*dv/formal/*", "*dv/unit/*", "
                 "*dv/tb/hl_check_pkg.sv", "*verilated_std*"]
 
 
-def cover_flags():
-    # the coverage tables are one long function per model that takes GCC very long at -O1
-    base = list(VERILATOR_FLAGS)
+def without_cflags(flags):
+    base = list(flags)
     if "-CFLAGS" in base:
         del base[base.index("-CFLAGS"):base.index("-CFLAGS") + 2]
-    return base + ["-MAKEFLAGS", "OPT_FAST=-O1", "-MAKEFLAGS", "OPT_SLOW=-O0", "--output-split-cfuncs", "2000"]
+    return base
+
+
+def cover_flags(fast="-O1"):
+    # the coverage tables are one long function per model that takes GCC very long at -O1
+    return without_cflags(VERILATOR_FLAGS) + ["-MAKEFLAGS", "OPT_FAST=" + fast, "-MAKEFLAGS", "OPT_SLOW=-O0",
+                                              "--output-split-cfuncs", "2000"]
+
+
+# UNIT BUILD OPTIMIZATION
+# A unit testbench calls its tasks from hundreds of places and Verilator inlines
+# every call, so its C++ is mostly testbench code that runs for seconds. Unit
+# builds compile it at -O0, in half the CPU time of -O1 (292 against 600 s for
+# the hl_ctl testbench with coverage). unit_recip runs longer than it compiles.
+UNIT_OPTIMIZED = ("unit_recip",)
+
+
+def unit_fast(name):
+    return "-O1" if name in UNIT_OPTIMIZED else "-O0"
+
+
+def unit_flags(name):
+    if unit_fast(name) == "-O1":
+        return None
+    return without_cflags(VERILATOR_FLAGS) + ["-MAKEFLAGS", "OPT_FAST=-O0", "-MAKEFLAGS", "OPT_SLOW=-O0"]
 
 
 def cover_config_file(folder):
@@ -414,7 +437,8 @@ def main():
     tests = unit_tests(select)
     builds = {}
     for t in tests:
-        builds.setdefault(t["build"], {"filelist": t["filelist"], "top": t["top"], "extra": []})
+        builds.setdefault(t["build"], {"filelist": t["filelist"], "top": t["top"], "extra": [],
+                                       "flags": unit_flags(t["build"])})
 
     # TOP-LEVEL TESTS
     # One build per distinct size; the sizes reach tb_hl_mimo as defines.
@@ -438,7 +462,7 @@ def main():
                 builds[t["build"]]["cover"] = True
         for name, b in builds.items():
             if b.get("cover"):
-                b["flags"] = cover_flags()
+                b["flags"] = cover_flags() if name.startswith("top") else cover_flags(unit_fast(name))
                 b["extra"] = COVER_FLAGS + [config] + b["extra"]
                 if name.startswith("top") and os.path.exists(os.path.join(ROOT, COVER_FILE)):
                     b["extra"] = b["extra"] + [COVER_FILE]

@@ -67,4 +67,8 @@ foreach build $builds {
   if {[llength $dividers]} {
     error "divider in $build: [join $dividers {, }]"
   }
+  # The list above is read from a report; the selection itself decides.
+  foreach type {$div $mod $divfloor $modfloor $pow} {
+    yosys select -assert-none t:$type %ci:+\[A,B\] w:* %i %co:+\[A,B\] t:$type %i
+  }
 }
