@@ -105,9 +105,49 @@ module hl_out #(
     end
   end
 
+  // WRITE STAGE
+  reg                wr_valid_reg;
+  reg                wr_valid_next;
+  reg [ ADDR_W-1:0]  wr_addr_reg;
+  reg [ ADDR_W-1:0]  wr_addr_next;
+  reg [ENTRY_W-1:0]  wr_entry_reg;
+  reg [ENTRY_W-1:0]  wr_entry_next;
+  reg                bypass_reg;
+  reg                bypass_next;
+
+  // A read of the entry that is in the write stage returns the old word, which the
+  // staged entry then replaces. LLR writes are never in adjacent cycles, so the stage
+  // still holds that entry in the cycle of the beat.
+  always @(*) begin
+    wr_valid_next = llr_valid_i;
+    wr_addr_next  = wr_addr_reg;
+    wr_entry_next = wr_entry_reg;
+    if (llr_valid_i) begin
+      wr_addr_next  = wr_ptr_reg;
+      wr_entry_next = {llr_ctx_i[KEEP_W-1:0], llr_data_i[DATA_W-1:0]};
+    end
+    bypass_next = wr_valid_reg & (wr_addr_reg == rd_ptr_next);
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      wr_valid_reg <= 1'b0;
+      bypass_reg   <= 1'b0;
+    end else begin
+      wr_valid_reg <= wr_valid_next;
+      bypass_reg   <= bypass_next;
+    end
+  end
+
+  always @(posedge clk) begin
+    wr_addr_reg  <= wr_addr_next;
+    wr_entry_reg <= wr_entry_next;
+  end
+
   // BUFFER
   // The head is read again in every cycle in which a beat is due, so a held beat
   // stays stable without relying on the read port keeping its last word.
+  wire [ENTRY_W-1:0] stored;
   wire [ENTRY_W-1:0] entry;
 
   hl_ram_1r1w #(
@@ -115,13 +155,15 @@ module hl_out #(
       .DEPTH(DEPTH)
   ) u_buffer (
       .clk    (clk),
-      .we_i   (llr_valid_i),
-      .waddr_i(wr_ptr_reg),
-      .wdata_i({llr_ctx_i[KEEP_W-1:0], llr_data_i[DATA_W-1:0]}),
+      .we_i   (wr_valid_reg),
+      .waddr_i(wr_addr_reg),
+      .wdata_i(wr_entry_reg),
       .re_i   (valid_next),
       .raddr_i(rd_ptr_next),
-      .rdata_o(entry)
+      .rdata_o(stored)
   );
+
+  assign entry = bypass_reg ? wr_entry_reg : stored;
 
   // OUTPUT BEAT
   // The payload is forced to zero while no beat is presented so that no port shows

@@ -258,6 +258,58 @@ module hl_tbuf #(
   assign r_full[`HL_RGRP_SIGMA_LSB+:`HL_SIGMA_W] = r_word[PR_SIGMA+:`HL_SIGMA_W];
   assign r_full[`HL_RGRP_CLAMP_BIT] = r_word[PR_CLAMP];
 
+  // WRITE STAGE
+  // Record writes and set completion are registered together, so a bank turns ready only
+  // after its last record has reached the macros.
+  reg wr_valid_reg;
+  reg wr_valid_next;
+  reg wr_bank_reg;
+  reg wr_bank_next;
+  reg [ADDR_W-1:0] wr_addr_reg;
+  reg [ADDR_W-1:0] wr_addr_next;
+  reg [PQ_W-1:0] wr_q_reg;
+  reg [PQ_W-1:0] wr_q_next;
+  reg [PR_W-1:0] wr_r_reg;
+  reg [PR_W-1:0] wr_r_next;
+  reg done_reg;
+  reg done_next;
+  reg done_bank_reg;
+  reg done_bank_next;
+
+  always @(*) begin
+    wr_valid_next = wr_en_i;
+    wr_bank_next = wr_bank_reg;
+    wr_addr_next = wr_addr_reg;
+    wr_q_next = wr_q_reg;
+    wr_r_next = wr_r_reg;
+    if (wr_en_i) begin
+      wr_bank_next = wr_bank_i;
+      wr_addr_next = wr_addr;
+      wr_q_next = q_write;
+      wr_r_next = r_write;
+    end
+    done_next = set_done_i;
+    done_bank_next = set_done_bank_i;
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      wr_valid_reg <= 1'b0;
+      done_reg <= 1'b0;
+    end else begin
+      wr_valid_reg <= wr_valid_next;
+      done_reg <= done_next;
+    end
+  end
+
+  always @(posedge clk) begin
+    wr_bank_reg <= wr_bank_next;
+    wr_addr_reg <= wr_addr_next;
+    wr_q_reg <= wr_q_next;
+    wr_r_reg <= wr_r_next;
+    done_bank_reg <= done_bank_next;
+  end
+
   // TRANSITIONS
   integer b;
   reg [ST_W-1:0] state;
@@ -303,7 +355,7 @@ module hl_tbuf #(
           end
         end
         `HL_BANK_WRITING: begin
-          if (set_done_i && set_done_bank_i == b[0]) begin
+          if (done_reg && done_bank_reg == b[0]) begin
             state_next[b*ST_W+:ST_W] = `HL_BANK_READY;
           end
         end
@@ -375,7 +427,7 @@ module hl_tbuf #(
   genvar g;
   generate
     for (g = 0; g < BANKS; g = g + 1) begin : g_bank
-      wire write = wr_en_i && wr_bank_i == g;
+      wire write = wr_valid_reg && wr_bank_reg == g;
       wire q_read = q_rd_i && q_bank_i == g;
       wire r_read = r_rd_i && r_bank_i == g;
 
@@ -389,7 +441,7 @@ module hl_tbuf #(
           map_next = {BANK_TONES{1'b0}};
         end
         if (write) begin
-          map_next[wr_addr] = 1'b1;
+          map_next[wr_addr_reg] = 1'b1;
         end
       end
 
@@ -410,8 +462,8 @@ module hl_tbuf #(
           .clk    (clk),
           .ce_i   (write | q_read),
           .we_i   (write),
-          .addr_i (write ? wr_addr : q_addr),
-          .wdata_i(q_write),
+          .addr_i (write ? wr_addr_reg : q_addr),
+          .wdata_i(wr_q_reg),
           .rdata_o(q_rdata[g*PQ_W+:PQ_W])
       );
 
@@ -422,8 +474,8 @@ module hl_tbuf #(
           .clk    (clk),
           .ce_i   (write | r_read),
           .we_i   (write),
-          .addr_i (write ? wr_addr : r_addr),
-          .wdata_i(r_write),
+          .addr_i (write ? wr_addr_reg : r_addr),
+          .wdata_i(wr_r_reg),
           .rdata_o(r_rdata[g*PR_W+:PR_W])
       );
     end

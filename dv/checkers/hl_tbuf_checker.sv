@@ -39,7 +39,9 @@ module hl_tbuf_checker #(
     input logic [     `HL_RGRP_W-1:0] r_data_o,
     input logic                       sent_i,
     input logic                       sent_bank_i,
-    input logic                       ev_discard_o
+    input logic                       ev_discard_o,
+    input logic                       wr_valid_reg,
+    input logic                       wr_bank_reg
 );
 
   logic [`HL_BANK_ST_W-1:0] state0;
@@ -47,12 +49,16 @@ module hl_tbuf_checker #(
   logic [`HL_BANK_ST_W-1:0] q_state;
   logic [`HL_BANK_ST_W-1:0] r_state;
   logic [`HL_BANK_ST_W-1:0] swap_state;
+  logic [`HL_BANK_ST_W-1:0] wr_state;
+  logic [`HL_BANK_ST_W-1:0] done_state;
 
   assign state0 = bank_state_o[0+:`HL_BANK_ST_W];
   assign state1 = bank_state_o[`HL_BANK_ST_W+:`HL_BANK_ST_W];
   assign q_state = q_bank_i ? state1 : state0;
   assign r_state = r_bank_i ? state1 : state0;
   assign swap_state = swap_bank_i ? state1 : state0;
+  assign wr_state = wr_bank_i ? state1 : state0;
+  assign done_state = set_done_bank_i ? state1 : state0;
 
   // READS ONLY FROM FILLED BANKS
   q_read_filled :
@@ -83,5 +89,28 @@ module hl_tbuf_checker #(
   free1_ready :
   assert property (@(posedge clk) disable iff (!rst_n) free_i[1] |-> state1 == `HL_BANK_READY)
   else $error("rule-3 free of bank 1 in state %0d", state1);
+
+  // RECORD WRITES INTO OPEN SETS ONLY
+  wr_writing :
+  assert property (@(posedge clk) disable iff (!rst_n) wr_en_i |-> wr_state == `HL_BANK_WRITING)
+  else $error("record write to bank %0d in state %0d", wr_bank_i, wr_state);
+
+  done_writing :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      set_done_i |-> done_state == `HL_BANK_WRITING)
+  else $error("set completion of bank %0d in state %0d", set_done_bank_i, done_state);
+
+  // The write stage lands a record one cycle after the port, so a write right after the
+  // completion of its set would reach a bank that can already be read.
+  wr_after_done :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      set_done_i |=> !(wr_en_i && wr_bank_i == $past(set_done_bank_i)))
+  else $error("record write to bank %0d after its set completed", wr_bank_i);
+
+  // NO READ AND WRITE OF A BANK IN ONE CYCLE
+  read_write_apart :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      wr_valid_reg |-> !(q_rd_i && q_bank_i == wr_bank_reg) && !(r_rd_i && r_bank_i == wr_bank_reg))
+  else $error("bank %0d read while its record write lands", wr_bank_reg);
 
 endmodule

@@ -255,14 +255,21 @@ module tb_out #(
     ready_pct = 60;
     run(6000);
 
+    // WRITES AT THE PIPE SCHEDULE
+    // Each write comes two cycles before its beat is due, the latest the pipe allows.
+    delay_lin  = `HL_T_WR_LIN;
+    delay_tree = `HL_T_WR_TREE;
+    ready_pct  = 90;
+    run(6000);
+
     // SHORT PIPE DELAYS
     delay_lin  = 20;
     delay_tree = 100;
     tree_pct   = 20;
     ready_pct  = 40;
     run(4000);
-    delay_lin  = 38;
-    delay_tree = 118;
+    delay_lin  = `HL_T_WR_LIN;
+    delay_tree = `HL_T_WR_TREE;
 
     // STALL WITH 64 HELD
     admit_pct  = 0;

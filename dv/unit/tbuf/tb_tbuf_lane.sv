@@ -166,6 +166,9 @@ module tb_tbuf_lane #(
   int m_nrx[2];
   int m_count[2];
   bit m_map[2][4096];
+  bit m_closed[2];  // set completed, no further record writes
+  bit m_done;  // set completion in the write stage
+  bit m_done_bank;
   bit m_discard_event;
   logic [`HL_QGRP_W-1:0] q_shadow[int];  // keyed by bank * 4096 + tone
   logic [`HL_RGRP_W-1:0] r_shadow[int];
@@ -199,8 +202,11 @@ module tb_tbuf_lane #(
       m_nss[b]   = 0;
       m_nrx[b]   = 0;
       m_count[b] = 0;
+      m_closed[b] = 0;
       foreach (m_map[b][t]) m_map[b][t] = 0;
     end
+    m_done = 0;
+    m_done_bank = 0;
     m_discard_event = 0;
     q_pending = 0;
     r_pending = 0;
@@ -239,9 +245,10 @@ module tb_tbuf_lane #(
           m_set[b] = int'(claim_set);
           m_nss[b] = int'(claim_nss_m1);
           m_nrx[b] = int'(claim_nrx_m1);
+          m_closed[b] = 0;
           foreach (m_map[b][t]) m_map[b][t] = 0;
         end
-        WRITING: if (set_done && set_done_bank == b) next_state[b] = READY;
+        WRITING: if (m_done && m_done_bank == b) next_state[b] = READY;
         READY:
         if (swap && swap_bank == b) next_state[b] = READING;
         else if (discard || free[b]) begin
@@ -261,6 +268,9 @@ module tb_tbuf_lane #(
       q_shadow[key(wr_bank, wr_tone)] = keep_q(wr_qgrp);
       r_shadow[key(wr_bank, wr_tone)] = keep_r(wr_rgrp);
     end
+    m_done = set_done;
+    m_done_bank = set_done_bank;
+    if (set_done) m_closed[set_done_bank] = 1;
 
     for (int b = 0; b < 2; b++) begin
       transitions[m_state[b]][next_state[b]]++;
@@ -362,6 +372,7 @@ module tb_tbuf_lane #(
     int writer;
     int swap_to;
     writer  = bank_in(WRITING);
+    if (writer >= 0 && m_closed[writer]) writer = -1;
     swap_to = -1;
     if (model_claim_ok() && below(8) == 0) begin
       claim = 1;
@@ -445,7 +456,48 @@ module tb_tbuf_lane #(
     set_done = 1;
     set_done_bank = 1'(b);
     step();
+    step();
     expect_state(b, READY, "load");
+  endtask
+
+  // The last record of a set is read in the first cycle its bank shows ready, with the set
+  // completed in the cycle of that write or in the next one.
+  task automatic read_first_ready(int set, bit late);
+    int b;
+    int waited;
+    b = model_claim_bank();
+    claim = 1;
+    claim_set = 4'(set);
+    step();
+    wr_en   = 1;
+    wr_bank = 1'(b);
+    wr_tone = 11'd5;
+    wr_qgrp = random_q();
+    wr_rgrp = random_r();
+    if (!late) begin
+      set_done = 1;
+      set_done_bank = 1'(b);
+    end
+    step();
+    if (late) begin
+      set_done = 1;
+      set_done_bank = 1'(b);
+      step();
+    end
+    waited = 0;
+    while (int'(bank_state[3*b+:3]) != READY && waited < 4) begin
+      step();
+      waited++;
+    end
+    if (int'(bank_state[3*b+:3]) != READY) fail("set never became ready");
+    q_rd   = 1;
+    q_bank = 1'(b);
+    q_tone = 11'd5;
+    r_rd   = 1;
+    r_bank = 1'(b);
+    r_tone = 11'd5;
+    step();
+    step();
   endtask
 
   initial begin
@@ -526,6 +578,13 @@ module tb_tbuf_lane #(
     swap_bank = 1;
     step();
     expect_state(0, FREE, "reading bank with no vectors");
+
+    // first ready cycle after the last record write
+    for (int late = 0; late < 2; late++) begin
+      do_reset();
+      read_first_ready(6 + late, 1'(late));
+      read_first_ready(8 + late, 1'(late));
+    end
 
     // random traffic with resets
     for (int k = 0; k < 40000; k++) begin
