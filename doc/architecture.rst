@@ -52,6 +52,13 @@ counts, written maps and drain counts. Each bank stores the Q group and the
 R group of a record in separate single-port memories, so a vector reads each
 group once and a bank is never read and written in one cycle.
 
+Record writes pass one register stage before the memories, so no memory pin
+is driven from a port through logic alone. The set completion from
+``hl_qrd`` passes the same stage, so a bank never turns ready before its
+last record is in the memories, and a vector admitted in the first ready
+cycle reads the new record. The written map is set by the staged write
+together with the record.
+
 Receive path
 ------------
 
@@ -122,6 +129,12 @@ from a one-bit delay line per class fed at admission, so a vector leaves
 exactly the class latency after its handshake whatever the fill level, and
 the decoder stalls ``s_rx`` through the credit count instead of stretching
 latency.
+
+The LLR write is registered before the memory as well. A vector written two
+cycles before its beat is read in the cycle in which its write lands, and
+the memory then returns the old word, so the staged entry is presented
+instead. Writes are never in adjacent cycles, which keeps that entry in the
+stage until its beat. Neither latency changes.
 
 Build sizes
 -----------

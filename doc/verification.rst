@@ -355,7 +355,10 @@ Bound checkers with concurrent assertions run in every top-level test.
   no write into a full buffer, no beat without a stored vector, sequence
   numbers in order.
 * ``hl_tbuf_checker`` on ``hl_tbuf``: no read of a writing or free bank, at
-  most one bank reading, swaps and rule-3 frees only of ready banks.
+  most one bank reading, swaps and rule-3 frees only of ready banks, record
+  writes and set completions only on writing banks, no record write in the
+  cycle after its set completed, no read of a bank while its staged record
+  write lands.
 * ``hl_enum_checker`` on every enumerator: live children form a prefix, the
   partial metric never decreases, absent children have zero fields.
 * ``hl_kbest_checker`` on ``hl_kbest``: vectors at least two cycles apart,
@@ -380,7 +383,8 @@ Unit tests
        independent integer square root, the four-cycle spacing and claims.
    * - ``unit_tbuf``
      - Every bank transition, the meetings of the specification's table, the
-       written map after claim and reset, drain to free, both sizes.
+       written map after claim and reset, drain to free, a read of the last
+       record in the first ready cycle, both sizes.
    * - ``unit_qrd_core``
      - The CORDIC QR against an independent Python implementation of the
        specification, every output bit, 724 tones with corner cases, and the
@@ -433,7 +437,8 @@ Unit tests
        error and non-tree vectors, back-to-back vectors.
    * - ``unit_out``
      - Exact latency of both classes under random ready, stall and release
-       with 64 held, reset in flight.
+       with 64 held, reset in flight, writes early and at the pipe schedule
+       of two cycles before the beat.
    * - ``unit_ctl``
      - Every register, PSLVERR case, strobe and meeting of the specification
        against a register model in the testbench.
