@@ -6,8 +6,8 @@ and got only the requirements and the plan. They worked concrete cases
 through it and recomputed its budgets. A second reading of the plan added the
 cases DR13 to DR16. The tree search specification got the same review before
 its RTL was written, which added DR17 to DR24. The build-size parameters and
-the wider record added DR25 to DR30, and the synthesis runs of both sizes
-added DR31 to DR33. Each row gives the failing case, its severity, the fix
+the wider record added DR25 to DR30, the synthesis runs of both sizes
+added DR31 to DR33, and the layout and closing checks added DR34 to DR36. Each row gives the failing case, its severity, the fix
 that went into the plan and the specification, and the test or run that
 covers it. Test names are those printed by ``make test``, and formal jobs
 are named by their proof file and task in ``make formal``.
@@ -359,3 +359,36 @@ are named by their proof file and task in ``make formal``.
      - ``unit_llr`` and ``top_random_tree``. ``make synth`` gives 332,460
        cells at full size and 109,667 at the reduced size, still over the
        budget of 50,000.
+   * - DR34
+     - ``hl_tbuf`` writes its record ports (1,762 bits at full size) and
+       ``hl_out`` its LLR ports straight into their macros. The macros'
+       clock pins sit 190 to 440 ps into the clock tree, so 2,051 endpoints
+       of ``hl_tbuf`` failed hold by up to 334 ps and its layout stopped at
+       the repair buffer limit.
+     - high
+     - A register stage in front of the macros of both units. The bank
+       turns ready on the staged completion, so a vector admitted in the
+       first ready cycle reads the new record. ``hl_out`` returns the staged
+       entry when its beat reads the address being written, which relies on
+       LLR writes never coming in adjacent cycles. No latency changes.
+     - ``top_bank_ready_read``, ``top_out_buffer_read`` (both sizes),
+       ``unit_tbuf``, ``unit_out``, ``make pnr PARTS="hl_tbuf hl_out"``
+   * - DR35
+     - The port constraints launched every input 50 ps after an ideal clock
+       edge, while the flops of the partitions sit 59 to 150 ps into their
+       own clock trees. Hold across a unit boundary was checked against a
+       launch earlier than any real one could be, and setup against one
+       later than none.
+     - medium
+     - ``syn/constraints.sdc`` adds the clock insertion delay of the
+       neighbouring unit to every input launch, 45 ps for hold and 280 ps
+       for setup, the same for every partition.
+     - ``make pnr``, insertion delays read from the routed partitions
+   * - DR36
+     - A pivot 40 to 60 LSB above the rank threshold, at condition numbers
+       of 640 to 943. The Q R error of the sigma rows, taken with the
+       float Q of those rows, reaches 1.65e-3 against the 2^-12 target.
+     - high
+     - None yet. The H rows of Q R stay within 1.9e-5. The case is a known
+       failure.
+     - ``unit_qrd_rank``, listed in ``dv/known_failures.txt``
