@@ -376,9 +376,9 @@ are named by their proof file and task in ``make formal``.
    * - DR35
      - The port constraints launched every input 50 ps after an ideal clock
        edge, while the flops of the partitions sit 59 to 150 ps into their
-       own clock trees. Hold across a unit boundary was checked against a
-       launch earlier than any real one could be, and setup against one
-       later than none.
+       own clock trees. Setup across a unit boundary was checked against a
+       launch earlier than the real one, and hold against a launch that
+       ignores the clock tree of the driving unit.
      - medium
      - ``syn/constraints.sdc`` adds the clock insertion delay of the
        neighbouring unit to every input launch, 45 ps for hold and 280 ps
