@@ -66,3 +66,7 @@ coverage:
 # SYNTHESIS AND LAYOUT
 # Targets synth, synth-unit and pnr run the OpenROAD flow scripts; not part of CI.
 include syn/synth.mk
+
+# GATE LEVEL
+# make gls runs the reduced netlist in simulation; not part of CI.
+include syn/gls.mk
