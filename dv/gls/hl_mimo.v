@@ -76,29 +76,21 @@ module hl_mimo #(
       .irq          (irq)
   );
 
-  // BANK REGISTER PROBES
-  // Yosys splits the vectors between the blocks into one net per bit.
+  // PROBES
+  // Nets of the RTL top that the testbenches read. Yosys splits the vectors
+  // between the blocks into one net per bit; hl_gls_probes.vh is written by
+  // the gate-level runner and assigns every bit from its net in the netlist.
   wire [2*`HL_BANK_ST_W-1:0] bank_state;
   wire [2*`HL_SET_ID_W-1:0]  bank_set;
+  wire                       vec_valid;
+  wire [`HL_CTX_W-1:0]       vec_ctx;
+  wire                       llr_valid;
+  wire [`HL_CTX_W-1:0]       llr_ctx;
+  wire                       q_rd;
+  wire                       q_bank;
+  wire                       r_rd;
+  wire                       r_bank;
 
-  assign bank_state = {
-    u_gate.\bank_state[5] ,
-    u_gate.\bank_state[4] ,
-    u_gate.\bank_state[3] ,
-    u_gate.\bank_state[2] ,
-    u_gate.\bank_state[1] ,
-    u_gate.\bank_state[0]
-  };
-
-  assign bank_set = {
-    u_gate.\bank_set[7] ,
-    u_gate.\bank_set[6] ,
-    u_gate.\bank_set[5] ,
-    u_gate.\bank_set[4] ,
-    u_gate.\bank_set[3] ,
-    u_gate.\bank_set[2] ,
-    u_gate.\bank_set[1] ,
-    u_gate.\bank_set[0]
-  };
+  `include "hl_gls_probes.vh"
 
 endmodule

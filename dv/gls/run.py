@@ -16,12 +16,16 @@ GLS = os.path.join("dv", "gls")
 CELL_FILES = ("*RVT*.v", "empty.v")
 MACRO_FILES = ("rtl/sim/fakeram7_2048x39.v", "rtl/sim/fakeram7_256x34.v", "rtl/sim/fakeregfile_64x64.v")
 
-# The testbench files of dv/tb/files.f less the RTL libraries and the bound
-# checkers, which reach into modules and nets that the netlist no longer has.
-NOT_GATE_LEVEL = ("-y ", "+libext", "dv/checkers/", "dv/formal/")
+# The testbench files of dv/tb/files.f less the RTL libraries and the binds,
+# which reach into units that the netlist has mapped; dv/gls/hl_gls_bind.sv
+# keeps the top-level checkers.
+NOT_GATE_LEVEL = ("-y ", "+libext", "dv/checkers/hl_bind.sv")
 
-# Same flags as make test; the netlist also names its cells' timescale.
-VERILATOR_FLAGS = run_tests.VERILATOR_FLAGS + ["--timescale", "1ns/1ps", "-Wno-SPECIFYIGN"]
+# The flags of make test. The cell models bring a timescale and specify blocks,
+# and the evaluation of the flat netlist is split into short functions, which
+# GCC compiles much faster than a few very long ones.
+VERILATOR_FLAGS = run_tests.VERILATOR_FLAGS + ["--timescale", "1ns/1ps", "-Wno-SPECIFYIGN",
+                                               "--output-split-cfuncs", "2000"]
 
 
 def log_run(cmd, log, timeout, cwd=ROOT):
@@ -71,43 +75,71 @@ def count_cells(text):
     return len(re.findall(r"^\s+(?:\w+_ASAP7_75t_R|fakeram\w+|fakeregfile\w+)\s+\S+\s*\(", text, re.M))
 
 
-def reference(name):
+def reference(prefix, name):
     if re.match(r"^[A-Za-z_]\w*$", name):
-        return "dut.u_gate." + name
-    return "dut.u_gate.\\" + name + " "
+        return prefix + name
+    return prefix + "\\" + name + " "
 
 
-def net_bits(name, nets):
-    """Hierarchical references of every bit of one net, or None when the netlist has no such net."""
-    if name in nets:
-        if nets[name] is None:
-            return [(name, reference(name))]
-        msb, lsb = nets[name]
-        step = -1 if msb >= lsb else 1
-        return [("%s[%d]" % (name, i), "%s[%d]" % (reference(name), i)) for i in range(msb, lsb + step, step)]
-    bits = sorted((int(m.group(1)) for m in (re.match(re.escape(name) + r"\[(\d+)\]$", n) for n in nets) if m),
-                  reverse=True)
-    if not bits:
-        return None
-    return [("%s[%d]" % (name, i), reference("%s[%d]" % (name, i))) for i in bits]
-
-
-def reset_nets(nets):
-    """(label, reference) of every bit in dv/gls/reset_nets.txt, and the names the netlist lacks."""
-    checks, missing = [], []
-    for line in open(os.path.join(ROOT, GLS, "reset_nets.txt")):
+def names(filename):
+    """Fields of each line of a list in dv/gls/."""
+    rows = []
+    for line in open(os.path.join(ROOT, GLS, filename)):
         fields = line.split("#")[0].split()
-        if not fields:
-            continue
-        bits = net_bits(fields[-1], nets)
-        if bits is None:
-            missing.append(" as ".join(dict.fromkeys([fields[0], fields[-1]])))
-            continue
-        checks += [(label.replace(fields[-1], fields[0], 1), ref) for label, ref in bits]
-    return checks, missing
+        if fields:
+            rows.append(fields)
+    return rows
 
 
-def write_reset_checks(path, checks):
+def net_bits(name, nets, prefix):
+    """(label, index, reference) of every bit of an RTL net, most significant first, or a reason it has none.
+    The index is None for a scalar."""
+    gate = dict((row[0], row[1]) for row in names("renamed.txt")).get(name, name)
+    label = lambda i: name if i is None else "%s[%d]" % (name, i)
+    if gate in nets:
+        if nets[gate] is None:
+            return [(label(None), None, reference(prefix, gate))], ""
+        msb, lsb = nets[gate]
+        if lsb != 0 or msb < lsb:
+            return None, "%s is [%d:%d] in the netlist" % (name, msb, lsb)
+        return [(label(i), i, "%s[%d]" % (reference(prefix, gate), i)) for i in range(msb, -1, -1)], ""
+    pattern = re.compile(re.escape(gate) + r"\[(\d+)\]$")
+    bits = sorted((int(m.group(1)) for m in map(pattern.match, nets) if m), reverse=True)
+    if not bits:
+        return None, "%s not in the netlist" % (name if gate == name else "%s (%s)" % (name, gate))
+    if bits != list(range(bits[0], -1, -1)):
+        return None, "%s lacks bits %s in the netlist" % (
+            name, " ".join(str(i) for i in sorted(set(range(bits[0] + 1)) - set(bits))))
+    return [(label(i), i, reference(prefix, "%s[%d]" % (gate, i))) for i in bits], ""
+
+
+def write_probes(path, nets):
+    """Assignments of the probes of dv/gls/hl_mimo.v, each with a check of its width."""
+    errors = []
+    with open(path, "w") as out:
+        out.write("// written by dv/gls/run.py from dv/gls/probes.txt\n")
+        for (name,) in names("probes.txt"):
+            bits, error = net_bits(name, nets, "u_gate.")
+            if error:
+                errors.append(error)
+                continue
+            out.write("assign %s = {\n%s\n};\n" % (name, ",\n".join("  " + ref for _, _, ref in bits)))
+            out.write('initial if ($bits(%s) != %d) $fatal(1, "probe %s has %d bits in the netlist");\n'
+                      % (name, len(bits), name, len(bits)))
+    return errors
+
+
+def write_reset_checks(path, nets):
+    """The task check_nets of tb_gls_reset, one check_net call per bit of dv/gls/reset_nets.txt."""
+    checks, errors = [], []
+    for (name,) in names("reset_nets.txt"):
+        bits, error = net_bits(name, nets, "dut.u_gate.")
+        if error:
+            errors.append(error)
+        else:
+            checks += [(label, ref) for label, _, ref in bits]
+    if errors:
+        return 0, errors
     width = max(len(label) for label, _ in checks)
     with open(path, "w") as out:
         out.write("// written by dv/gls/run.py from dv/gls/reset_nets.txt\n")
@@ -117,6 +149,7 @@ def write_reset_checks(path, checks):
         for i, (label, ref) in enumerate(checks):
             out.write('    check_net(%d, "%s", %s);\n' % (i, label, ref))
         out.write("  end\nendtask\n")
+    return len(checks), []
 
 
 def gate_files(work):
@@ -149,11 +182,11 @@ def run_top(work, files, sizes, jobs):
         for line in run_tests.filelist_lines("dv/tb/files.f"):
             if not line.startswith(NOT_GATE_LEVEL):
                 out.write(line + "\n")
-        out.write("\n".join(files) + "\n")
+        out.write("\n".join(files + [os.path.join(GLS, "hl_gls_bind.sv")]) + "\n")
     log = os.path.join(mdir, "build.log")
     open(log, "w").close()
     defines = ["-DHL_TB_%s=%d" % (k, v) for k, v in sorted(sizes.items())]
-    cmd = ["verilator"] + VERILATOR_FLAGS + defines + ["-j", str(jobs), "-f", flist, "--top-module", "tb_hl_mimo",
+    cmd = ["verilator"] + VERILATOR_FLAGS + defines + ["-I" + work, "-j", str(jobs), "-f", flist, "--top-module", "tb_hl_mimo",
                                                        "-Mdir", mdir, "-o", "sim"]
     start = time.time()
     code = log_run(cmd, log, 4 * 3600)
@@ -189,25 +222,23 @@ def run_top(work, files, sizes, jobs):
 
 # RESET FROM X
 def run_reset(work, files, nets):
-    checks, missing = reset_nets(nets)
-    if missing:
-        return fail("reset check: not in the netlist: %s (map them in %s)" % (", ".join(missing),
-                                                                              os.path.join(GLS, "reset_nets.txt")))
     idir = os.path.join(work, "icarus")
     os.makedirs(idir, exist_ok=True)
-    write_reset_checks(os.path.join(idir, "reset_nets.vh"), checks)
+    count, errors = write_reset_checks(os.path.join(idir, "reset_nets.vh"), nets)
+    if errors:
+        return fail("reset check: %s (see %s)" % ("; ".join(errors), os.path.join(GLS, "renamed.txt")))
     log = os.path.join(idir, "build.log")
     open(log, "w").close()
     image = os.path.join(idir, "tb_gls_reset.vvp")
     if os.path.exists(image):
         os.remove(image)
-    cmd = ["iverilog", "-g2005", "-Irtl/include", "-I" + idir, "-s", "tb_gls_reset", "-o", image,
+    cmd = ["iverilog", "-g2012", "-Irtl/include", "-I" + idir, "-I" + work, "-s", "tb_gls_reset", "-o", image,
            os.path.join(GLS, "tb_gls_reset.v")] + files
     start = time.time()
     code = log_run(cmd, log, 3600)
     if code != 0 or not os.path.exists(image):
         return fail("reset check build, see %s" % os.path.relpath(log, ROOT))
-    print("BUILT  icarus %.0f s, %d net bits" % (time.time() - start, len(checks)))
+    print("BUILT  icarus %.0f s, %d net bits" % (time.time() - start, count))
 
     ok = True
     for cycles in (1, 8):
@@ -262,6 +293,9 @@ def main():
     os.makedirs(opts.work, exist_ok=True)
     with open(os.path.join(opts.work, "hl_mimo_gate.v"), "w") as out:
         out.write(text)
+    errors = write_probes(os.path.join(opts.work, "hl_gls_probes.vh"), nets)
+    if errors:
+        return fail("probes: %s (see %s)" % ("; ".join(errors), os.path.join(GLS, "renamed.txt"))) or 1
     print("NETLIST %s, %d cells and macros" % (os.path.relpath(opts.netlist, ROOT), count_cells(text)))
     files, error = gate_files(opts.work)
     if error:

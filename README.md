@@ -90,9 +90,10 @@ disk use of a full run small.
 | `make synth-unit UNIT=<module>` | one unit through synthesis and timing on ASAP7 |
 | `make synth`, `make synth SYN_SIZE=reduced`, `make pnr` | the design at full or reduced size, and the layout partitions, see below |
 | `make study` | float study of the K-best search, `doc/kbest_study.rst` |
+| `make gls` | the reduced netlist of `make synth SYN_SIZE=reduced` with the cell and macro models: one top-level test under Verilator and a start from X under Icarus Verilog, `doc/verification.rst` |
 
-`make synth`, `make synth-unit` and `make pnr` need the OpenROAD flow scripts
-with `FLOW_HOME` set and are not part of CI.
+`make synth`, `make synth-unit`, `make pnr` and `make gls` need the OpenROAD
+flow scripts with `FLOW_HOME` set and are not part of CI.
 
 ## Measured results
 
