@@ -533,7 +533,73 @@ detectors, every ``nss`` and ``nrx``, each cause of an error vector, each
 counter, the interrupt and each cause of ``PSLVERR``. Verilator measures
 procedural code only, so continuous assignments are not part of the figure.
 
+Gate-level checks
+-----------------
+
+``make gls`` runs the joined netlist of ``make synth SYN_SIZE=reduced`` in
+simulation, with the ASAP7 cell models of the flow scripts (the RVT files and
+``empty.v``) and the macro models of ``rtl/sim/`` in place of the SRAM and
+register-file macros. It makes the netlist first when the netlist is missing
+or older than a source, and it is not part of CI. The cell models have zero
+delays, so the checks are of function and of X after reset, not of timing.
+
+* Top-level test. The testbench of ``dv/tb/`` is built with Verilator and
+  the flags of ``make test`` and runs the lines of ``dv/gls/tests.txt``,
+  whose arguments have the form of ``dv/tests.txt``. ``gls_mixed_small`` is
+  ``random_mixed`` with seed 87 and three channel sets: MMSE, MMSE-SIC and
+  K-best packets with stalls, every ``m_llr`` beat compared with the model,
+  the admission predictor and the interrupt checks on. The three AXI-Stream
+  checkers and ``hl_mimo_checker`` stay bound (``dv/gls/hl_gls_bind.sv``).
+  The other binds of ``dv/checkers/hl_bind.sv`` are left out, because they
+  reach into units that the netlist has mapped to cells.
+* Start from X. ``dv/gls/tb_gls_reset.v`` runs under Icarus Verilog, where
+  every flop and memory starts at X. It holds ``rst_n`` low for one cycle
+  (the minimum of ``doc/interface.rst``) and, in a second run, for eight,
+  with every input idle (no valid, no select, data zero, ``m_llr_tready``
+  high). For 300 cycles after reset it checks every bit of the nets of
+  ``dv/gls/reset_nets.txt`` for X and Z: the six control outputs
+  ``s_csi_tready``, ``s_rx_tready``, ``m_llr_tvalid``, ``s_apb_pready``,
+  ``s_apb_pslverr`` and ``irq``, and the valids, strobes, bank state and mode
+  registers between the units. It also checks that the four flow-control
+  outputs are low in reset and in the first cycle after it. A failing run
+  prints the name of each net that was X or Z and the cycle it was first seen.
+
+The netlist keeps the nets between the blocks, but Yosys splits every
+vector among them into one net per bit (``\bank_state[0]`` and so on), so
+``dut.bank_state`` is not in it. ``dv/gls/hl_mimo.v`` puts the netlist
+under the RTL name and parameters and rebuilds each probed vector
+(``dv/gls/probes.txt``) from its bits. ``dv/gls/renamed.txt`` maps the nets
+that the netlist knows under another name (``wr_en`` is
+``u_qrd.wr_en_o``). A probe or a checked net that is missing, or a vector
+with a missing bit, fails the run, as do a missing netlist, a netlist older
+than the RTL, a failed build and a missing ``RESULT`` line.
+
+``make gls`` has not yet completed a run on the whole reduced netlist. Its
+parts were run on the netlists of single blocks: the top level synthesized
+with the blocks as black boxes, joined with the ``hl_ctl`` netlist and the
+RTL of the other units, passed ``smoke_small`` and ``gls_mixed_small``
+(1,835 cycles, 82 vectors of which 55 K-best) under Verilator, and under
+Icarus the same netlist with every unit but ``hl_kbest`` in RTL kept every
+checked net known for 200 cycles after a one-cycle reset. These runs test
+the flow, not the netlist. Icarus needs a lot of memory for the cell models:
+an elaboration with the ``hl_qrd_core``, ``hl_kbest``, ``hl_csi``,
+``hl_out`` and ``hl_ctl`` netlists (about 580,000 cells) and RTL for the rest
+grew past 3.4 GB and was stopped by the kernel for lack of memory on the
+shared machine.
+
+What the checks leave out:
+
+* timing, because the cells have no delays and no SDF is read,
+* the full-size netlist and the layout netlists (clock tree, hold and
+  repair buffers),
+* the unit checkers and assertions bound inside the units,
+* more than one top-level test, and X on data inputs: the top-level run
+  under Verilator has two-state cells started from random values, and the
+  Icarus run drives idle data at zero,
+* a reset in the middle of traffic, which only the RTL tests make.
+
 Not run yet
 -----------
 
-* No gate-level simulation has been run.
+* No gate-level simulation of the whole reduced netlist has completed, see
+  Gate-level checks.

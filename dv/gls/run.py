@@ -22,8 +22,8 @@ MACRO_FILES = ("rtl/sim/fakeram7_2048x39.v", "rtl/sim/fakeram7_256x34.v", "rtl/s
 NOT_GATE_LEVEL = ("-y ", "+libext", "dv/checkers/hl_bind.sv")
 
 # The flags of make test. The cell models bring a timescale and specify blocks,
-# and the evaluation of the flat netlist is split into short functions, which
-# GCC compiles much faster than a few very long ones.
+# and the evaluation of the netlist is split into short functions, because GCC
+# is slow on very long ones.
 VERILATOR_FLAGS = run_tests.VERILATOR_FLAGS + ["--timescale", "1ns/1ps", "-Wno-SPECIFYIGN",
                                                "--output-split-cfuncs", "2000"]
 
@@ -185,9 +185,14 @@ def run_top(work, files, sizes, jobs):
         out.write("\n".join(files + [os.path.join(GLS, "hl_gls_bind.sv")]) + "\n")
     log = os.path.join(mdir, "build.log")
     open(log, "w").close()
+    tests = gls_tests()
+    if not tests:
+        return fail("no test in %s" % os.path.join(GLS, "tests.txt"))
     defines = ["-DHL_TB_%s=%d" % (k, v) for k, v in sorted(sizes.items())]
-    cmd = ["verilator"] + VERILATOR_FLAGS + defines + ["-I" + work, "-j", str(jobs), "-f", flist, "--top-module", "tb_hl_mimo",
-                                                       "-Mdir", mdir, "-o", "sim"]
+    cmd = ["verilator"] + VERILATOR_FLAGS + defines + ["-I" + work, "-j", str(jobs), "-f", flist,
+                                                       "--top-module", "tb_hl_mimo", "-Mdir", mdir, "-o", "sim"]
+    if os.path.exists(os.path.join(mdir, "sim")):
+        os.remove(os.path.join(mdir, "sim"))
     start = time.time()
     code = log_run(cmd, log, 4 * 3600)
     build_secs = time.time() - start
@@ -196,7 +201,7 @@ def run_top(work, files, sizes, jobs):
     print("BUILT  verilator %.0f s" % build_secs)
 
     ok = True
-    for name, args, seed in gls_tests():
+    for name, args, seed in tests:
         rundir = os.path.join(work, "run", name)
         os.makedirs(rundir, exist_ok=True)
         log = os.path.join(rundir, "run.log")
