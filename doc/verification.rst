@@ -575,17 +575,21 @@ with a missing bit, fails the run, as do a missing netlist, a netlist older
 than the RTL, a failed build and a missing ``RESULT`` line.
 
 ``make gls`` has not yet completed a run on the whole reduced netlist. Its
-parts were run on the netlists of single blocks: the top level synthesized
-with the blocks as black boxes, joined with the ``hl_ctl`` netlist and the
-RTL of the other units, passed ``smoke_small`` and ``gls_mixed_small``
-(1,835 cycles, 82 vectors of which 55 K-best) under Verilator, and under
-Icarus the same netlist with every unit but ``hl_kbest`` in RTL kept every
-checked net known for 200 cycles after a one-cycle reset. These runs test
-the flow, not the netlist. Icarus needs a lot of memory for the cell models:
-an elaboration with the ``hl_qrd_core``, ``hl_kbest``, ``hl_csi``,
-``hl_out`` and ``hl_ctl`` netlists (about 580,000 cells) and RTL for the rest
-grew past 3.4 GB and was stopped by the kernel for lack of memory on the
-shared machine.
+parts were tried on smaller mixes, which test the flow and not the netlist:
+
+* The RTL top with the ``hl_ctl`` netlist in place of ``hl_ctl`` passed
+  ``smoke_small`` (896 cycles) and ``gls_mixed_small`` (1,835 cycles, 82
+  vectors of which 55 K-best) under Verilator. The wrapper, the probes and
+  the kept binds were built against the synthesized top only with
+  ``--lint-only``.
+* Under Icarus, the synthesized top with the ``hl_ctl`` netlist, RTL for the
+  other units and an empty ``hl_kbest`` kept every checked net known for 200
+  cycles after a one-cycle reset, except ``list_valid``, which the empty unit
+  does not drive, and ``llr_valid`` and ``ev_sat_llr``, which follow it.
+* Icarus needs much memory for the cell models. The elaboration of the
+  ``hl_qrd_core``, ``hl_kbest``, ``hl_csi``, ``hl_out`` and ``hl_ctl``
+  netlists (about 580,000 cells) with RTL for the rest grew past 3.4 GB and
+  was stopped by the kernel for lack of memory on the shared machine.
 
 What the checks leave out:
 
