@@ -72,7 +72,24 @@ def read_netlist(path):
 
 
 def count_cells(text):
-    return len(re.findall(r"^\s+(?:\w+_ASAP7_75t_R|fakeram\w+|fakeregfile\w+)\s+\S+\s*\(", text, re.M))
+    """Cells and macros of the elaborated netlist, every instance of a module counted."""
+    bodies = {}
+    for m in re.finditer(r"^module\s+(\\\S+|\w+)\s*\((.*?)^endmodule", text, re.M | re.S):
+        bodies[m.group(1).lstrip("\\")] = m.group(2)
+    counts = {}
+
+    def count(module):
+        if module not in counts:
+            counts[module] = 0
+            for m in re.finditer(r"^\s+(\\\S+|\w+)\s+(?:\\\S+|\w+)\s*\(", bodies[module], re.M):
+                kind = m.group(1).lstrip("\\")
+                if kind in bodies:
+                    counts[module] += count(kind)
+                elif kind not in ("module", "input", "output", "wire", "assign"):
+                    counts[module] += 1
+        return counts[module]
+
+    return count("hl_mimo_gate") if "hl_mimo_gate" in bodies else 0
 
 
 def reference(prefix, name):
@@ -302,6 +319,7 @@ def main():
     if errors:
         return fail("probes: %s (see %s)" % ("; ".join(errors), os.path.join(GLS, "renamed.txt"))) or 1
     print("NETLIST %s, %d cells and macros" % (os.path.relpath(opts.netlist, ROOT), count_cells(text)))
+    sys.stdout.flush()
     files, error = gate_files(opts.work)
     if error:
         return fail(error) or 1
