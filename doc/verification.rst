@@ -597,9 +597,9 @@ What the checks leave out:
 * the full-size netlist and the layout netlists (clock tree, hold and
   repair buffers),
 * the unit checkers and assertions bound inside the units,
-* more than one top-level test, and X on data inputs: the top-level run
-  under Verilator has two-state cells started from random values, and the
-  Icarus run drives idle data at zero,
+* more than one short top-level test,
+* X in the top-level run, where Verilator has two-state cells started from
+  random values, and X on data inputs, which the Icarus run holds at zero,
 * a reset in the middle of traffic, which only the RTL tests make.
 
 Not run yet
