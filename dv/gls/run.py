@@ -1,0 +1,337 @@
+#!/usr/bin/env python3
+
+import argparse
+import glob
+import os
+import re
+import subprocess
+import sys
+import time
+
+ROOT = os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
+sys.path.insert(0, os.path.join(ROOT, "scripts"))
+import run_tests  # noqa: E402
+
+GLS = os.path.join("dv", "gls")
+CELL_FILES = ("*RVT*.v", "empty.v")
+MACRO_FILES = ("rtl/sim/fakeram7_2048x39.v", "rtl/sim/fakeram7_256x34.v", "rtl/sim/fakeregfile_64x64.v")
+
+# The testbench files of dv/tb/files.f less the RTL libraries and the binds,
+# which reach into units that the netlist has mapped; dv/gls/hl_gls_bind.sv
+# keeps the top-level checkers.
+NOT_GATE_LEVEL = ("-y ", "+libext", "dv/checkers/hl_bind.sv")
+
+# The flags of make test. The cell models bring a timescale and specify blocks,
+# and the evaluation of the netlist is split into short functions, because GCC
+# is slow on very long ones.
+VERILATOR_FLAGS = run_tests.VERILATOR_FLAGS + ["--timescale", "1ns/1ps", "-Wno-SPECIFYIGN",
+                                               "--output-split-cfuncs", "2000"]
+
+
+def log_run(cmd, log, timeout, cwd=ROOT):
+    with open(log, "a") as out:
+        out.write("$ " + " ".join(cmd) + "\n")
+        out.flush()
+        try:
+            return subprocess.run(cmd, cwd=cwd, stdout=out, stderr=subprocess.STDOUT, timeout=timeout).returncode
+        except subprocess.TimeoutExpired:
+            out.write("TIMEOUT after %d s\n" % timeout)
+            return -1
+
+
+def fail(msg):
+    print("FAIL   " + msg)
+    sys.stdout.flush()
+    return False
+
+
+# NETLIST
+def netlist_sources():
+    files = [os.path.join(ROOT, l.strip()) for l in open(os.path.join(ROOT, "rtl", "hl_mimo.f"))
+             if l.strip().endswith(".v")]
+    files += glob.glob(os.path.join(ROOT, "rtl", "include", "*.vh"))
+    files += [os.path.join(ROOT, "syn", "config.mk")]
+    return files
+
+
+def read_netlist(path):
+    """Text of the joined netlist with its top renamed hl_mimo_gate, and the nets of that top."""
+    text = open(path).read()
+    top = re.search(r"^module hl_mimo\s*\(", text, re.M)
+    if not top:
+        return None, None, "no module hl_mimo"
+    end = text.find("\nendmodule", top.start())
+    if end < 0:
+        return None, None, "module hl_mimo has no endmodule"
+    nets = {}
+    for m in re.finditer(r"^\s*wire\s+(?:\[(\d+):(\d+)\]\s+)?(\\\S+|\w+)\s*;", text[top.start():end], re.M):
+        name = m.group(3)[1:] if m.group(3).startswith("\\") else m.group(3)
+        nets[name] = (int(m.group(1)), int(m.group(2))) if m.group(1) else None
+    renamed = text[:top.start()] + "module hl_mimo_gate(" + text[top.end():]
+    return renamed, nets, ""
+
+
+def count_cells(text):
+    """Cells and macros of the elaborated netlist, every instance of a module counted."""
+    bodies = {}
+    for m in re.finditer(r"^module\s+(\\\S+|\w+)\s*\((.*?)^endmodule", text, re.M | re.S):
+        bodies[m.group(1).lstrip("\\")] = m.group(2)
+    counts = {}
+
+    def count(module):
+        if module not in counts:
+            counts[module] = 0
+            for m in re.finditer(r"^\s+(\\\S+|\w+)\s+(?:\\\S+|\w+)\s*\(", bodies[module], re.M):
+                kind = m.group(1).lstrip("\\")
+                if kind in bodies:
+                    counts[module] += count(kind)
+                elif kind not in ("module", "input", "output", "wire", "assign"):
+                    counts[module] += 1
+        return counts[module]
+
+    return count("hl_mimo_gate") if "hl_mimo_gate" in bodies else 0
+
+
+def reference(prefix, name):
+    if re.match(r"^[A-Za-z_]\w*$", name):
+        return prefix + name
+    return prefix + "\\" + name + " "
+
+
+def names(filename):
+    """Fields of each line of a list in dv/gls/."""
+    rows = []
+    for line in open(os.path.join(ROOT, GLS, filename)):
+        fields = line.split("#")[0].split()
+        if fields:
+            rows.append(fields)
+    return rows
+
+
+def net_bits(name, nets, prefix):
+    """(label, index, reference) of every bit of an RTL net, most significant first, or a reason it has none.
+    The index is None for a scalar."""
+    gate = dict((row[0], row[1]) for row in names("renamed.txt")).get(name, name)
+    label = lambda i: name if i is None else "%s[%d]" % (name, i)
+    if gate in nets:
+        if nets[gate] is None:
+            return [(label(None), None, reference(prefix, gate))], ""
+        msb, lsb = nets[gate]
+        if lsb != 0 or msb < lsb:
+            return None, "%s is [%d:%d] in the netlist" % (name, msb, lsb)
+        return [(label(i), i, "%s[%d]" % (reference(prefix, gate), i)) for i in range(msb, -1, -1)], ""
+    pattern = re.compile(re.escape(gate) + r"\[(\d+)\]$")
+    bits = sorted((int(m.group(1)) for m in map(pattern.match, nets) if m), reverse=True)
+    if not bits:
+        return None, "%s not in the netlist" % (name if gate == name else "%s (%s)" % (name, gate))
+    if bits != list(range(bits[0], -1, -1)):
+        return None, "%s lacks bits %s in the netlist" % (
+            name, " ".join(str(i) for i in sorted(set(range(bits[0] + 1)) - set(bits))))
+    return [(label(i), i, reference(prefix, "%s[%d]" % (gate, i))) for i in bits], ""
+
+
+def write_probes(path, nets):
+    """Assignments of the probes of dv/gls/hl_mimo.v, each with a check of its width."""
+    errors = []
+    with open(path, "w") as out:
+        out.write("// written by dv/gls/run.py from dv/gls/probes.txt\n")
+        for (name,) in names("probes.txt"):
+            bits, error = net_bits(name, nets, "u_gate.")
+            if error:
+                errors.append(error)
+                continue
+            out.write("assign %s = {\n%s\n};\n" % (name, ",\n".join("  " + ref for _, _, ref in bits)))
+            out.write('initial if ($bits(%s) != %d) $fatal(1, "probe %s has %d bits in the netlist");\n'
+                      % (name, len(bits), name, len(bits)))
+    return errors
+
+
+def write_reset_checks(path, nets):
+    """The task check_nets of tb_gls_reset, one check_net call per bit of dv/gls/reset_nets.txt."""
+    checks, errors = [], []
+    for (name,) in names("reset_nets.txt"):
+        bits, error = net_bits(name, nets, "dut.u_gate.")
+        if error:
+            errors.append(error)
+        else:
+            checks += [(label, ref) for label, _, ref in bits]
+    if errors:
+        return 0, errors
+    width = max(len(label) for label, _ in checks)
+    with open(path, "w") as out:
+        out.write("// written by dv/gls/run.py from dv/gls/reset_nets.txt\n")
+        out.write("`define HL_GLS_NETS %d\n" % len(checks))
+        out.write("`define HL_GLS_NAME_W %d\n\n" % (8 * width))
+        out.write("task check_nets;\n  begin\n")
+        for i, (label, ref) in enumerate(checks):
+            out.write('    check_net(%d, "%s", %s);\n' % (i, label, ref))
+        out.write("  end\nendtask\n")
+    return len(checks), []
+
+
+def gate_files(work):
+    cells = os.path.join(os.environ.get("FLOW_HOME", ""), "platforms", "asap7", "verilog", "stdcell")
+    files = []
+    for pattern in CELL_FILES:
+        found = sorted(glob.glob(os.path.join(cells, pattern)))
+        if not found:
+            return None, "no ASAP7 cell models %s in %s" % (pattern, cells)
+        files += found
+    return [os.path.join(work, "hl_mimo_gate.v"), os.path.join(GLS, "hl_mimo.v")] + list(MACRO_FILES) + files, ""
+
+
+# TOP-LEVEL TEST
+def gls_tests():
+    tests = []
+    for line in open(os.path.join(ROOT, GLS, "tests.txt")):
+        fields = line.split("#")[0].split()
+        if fields:
+            seed = next((int(a.split("=")[1]) for a in fields[1:] if a.startswith("+SEED=")), 1)
+            tests.append((fields[0], fields[1:], seed))
+    return tests
+
+
+def run_top(work, files, sizes, jobs):
+    mdir = os.path.join(work, "verilator")
+    os.makedirs(mdir, exist_ok=True)
+    flist = os.path.join(mdir, "files.f")
+    with open(flist, "w") as out:
+        for line in run_tests.filelist_lines("dv/tb/files.f"):
+            if not line.startswith(NOT_GATE_LEVEL):
+                out.write(line + "\n")
+        out.write("\n".join(files + [os.path.join(GLS, "hl_gls_bind.sv")]) + "\n")
+    log = os.path.join(mdir, "build.log")
+    open(log, "w").close()
+    tests = gls_tests()
+    if not tests:
+        return fail("no test in %s" % os.path.join(GLS, "tests.txt"))
+    defines = ["-DHL_TB_%s=%d" % (k, v) for k, v in sorted(sizes.items())]
+    cmd = ["verilator"] + VERILATOR_FLAGS + defines + ["-I" + work, "-j", str(jobs), "-f", flist,
+                                                       "--top-module", "tb_hl_mimo", "-Mdir", mdir, "-o", "sim"]
+    if os.path.exists(os.path.join(mdir, "sim")):
+        os.remove(os.path.join(mdir, "sim"))
+    start = time.time()
+    code = log_run(cmd, log, 4 * 3600)
+    build_secs = time.time() - start
+    if code != 0 or not os.path.exists(os.path.join(mdir, "sim")):
+        return fail("top-level build, see %s" % os.path.relpath(log, ROOT))
+    print("BUILT  verilator %.0f s" % build_secs)
+
+    ok = True
+    for name, args, seed in tests:
+        rundir = os.path.join(work, "run", name)
+        os.makedirs(rundir, exist_ok=True)
+        log = os.path.join(rundir, "run.log")
+        open(log, "w").close()
+        start = time.time()
+        code = log_run([os.path.join(mdir, "sim"), "+BUILD=" + rundir, "+verilator+rand+reset+2",
+                        "+verilator+seed+%d" % seed] + args, log, 3600)
+        secs = time.time() - start
+        text = open(log, errors="replace").read()
+        results = re.findall(r"^RESULT: (PASS|FAIL.*)$", text, re.M)
+        cycles = re.search(r"^INFO (cycles \d+ .*)$", text, re.M)
+        where = os.path.relpath(log, ROOT)
+        if code != 0:
+            ok = fail("%s exit code %d, see %s" % (name, code, where))
+        elif results != ["PASS"]:
+            ok = fail("%s %s, see %s" % (name, results[0] if results else "no RESULT line", where))
+        elif not cycles:
+            ok = fail("%s printed no cycle count, see %s" % (name, where))
+        else:
+            print("PASS   %s %.0f s, %s" % (name, secs, cycles.group(1)))
+    return ok
+
+
+# RESET FROM X
+def run_reset(work, files, nets):
+    idir = os.path.join(work, "icarus")
+    os.makedirs(idir, exist_ok=True)
+    count, errors = write_reset_checks(os.path.join(idir, "reset_nets.vh"), nets)
+    if errors:
+        return fail("reset check: %s (see %s)" % ("; ".join(errors), os.path.join(GLS, "renamed.txt")))
+    log = os.path.join(idir, "build.log")
+    open(log, "w").close()
+    image = os.path.join(idir, "tb_gls_reset.vvp")
+    if os.path.exists(image):
+        os.remove(image)
+    cmd = ["iverilog", "-g2012", "-Irtl/include", "-I" + idir, "-I" + work, "-s", "tb_gls_reset", "-o", image,
+           os.path.join(GLS, "tb_gls_reset.v")] + files
+    start = time.time()
+    code = log_run(cmd, log, 3600)
+    if code != 0 or not os.path.exists(image):
+        return fail("reset check build, see %s" % os.path.relpath(log, ROOT))
+    print("BUILT  icarus %.0f s, %d net bits" % (time.time() - start, count))
+
+    ok = True
+    for cycles in (1, 8):
+        log = os.path.join(idir, "reset_%d.log" % cycles)
+        open(log, "w").close()
+        start = time.time()
+        code = log_run(["vvp", "-n", image, "+RESET_CYCLES=%d" % cycles], log, 3600)
+        text = open(log, errors="replace").read()
+        results = re.findall(r"^RESULT: (PASS|FAIL.*)$", text, re.M)
+        where = os.path.relpath(log, ROOT)
+        name = "reset_%d" % cycles
+        if code != 0:
+            ok = fail("%s exit code %d, see %s" % (name, code, where))
+        elif results != ["PASS"]:
+            bad = re.findall(r"^ERROR .*$", text, re.M)
+            for line in bad[:40]:
+                print("       " + line)
+            ok = fail("%s %s, see %s" % (name, results[0] if results else "no RESULT line", where))
+        else:
+            info = re.search(r"^INFO (.*)$", text, re.M)
+            print("PASS   %s %.0f s, %s" % (name, time.time() - start, info.group(1) if info else ""))
+    return ok
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--netlist", required=True, help="joined netlist of hl_mimo")
+    parser.add_argument("--work", required=True)
+    parser.add_argument("--size", nargs="*", default=[], help="NAME=VALUE of the netlist's build")
+    parser.add_argument("--jobs", type=int, default=3)
+    parser.add_argument("--step", choices=("all", "top", "reset"), default="all")
+    opts = parser.parse_args()
+    os.chdir(ROOT)
+    run_tests.use_compiler_cache()
+
+    sizes = dict(run_tests.TOP_SIZES)
+    for item in opts.size:
+        key, _, value = item.partition("=")
+        if key not in sizes or not value.isdigit():
+            return fail("unknown size %s" % item) or 1
+        sizes[key] = int(value)
+
+    if not os.path.exists(opts.netlist):
+        return fail("no netlist %s" % opts.netlist) or 1
+    age = os.path.getmtime(opts.netlist)
+    newer = [os.path.relpath(f, ROOT) for f in netlist_sources() if os.path.getmtime(f) > age]
+    if newer:
+        return fail("netlist older than %s" % " ".join(newer)) or 1
+    text, nets, error = read_netlist(opts.netlist)
+    if error:
+        return fail("%s: %s" % (opts.netlist, error)) or 1
+    os.makedirs(opts.work, exist_ok=True)
+    with open(os.path.join(opts.work, "hl_mimo_gate.v"), "w") as out:
+        out.write(text)
+    errors = write_probes(os.path.join(opts.work, "hl_gls_probes.vh"), nets)
+    if errors:
+        return fail("probes: %s (see %s)" % ("; ".join(errors), os.path.join(GLS, "renamed.txt"))) or 1
+    print("NETLIST %s, %d cells and macros" % (os.path.relpath(opts.netlist, ROOT), count_cells(text)))
+    sys.stdout.flush()
+    files, error = gate_files(opts.work)
+    if error:
+        return fail(error) or 1
+
+    ok = True
+    if opts.step in ("all", "reset"):
+        ok = run_reset(opts.work, files, nets) and ok
+    if opts.step in ("all", "top"):
+        ok = run_top(opts.work, files, sizes, opts.jobs) and ok
+    print("gls: %s" % ("pass" if ok else "FAIL"))
+    return 0 if ok else 1
+
+
+if __name__ == "__main__":
+    sys.exit(main())
