@@ -28,12 +28,35 @@ export ADDITIONAL_LIBS  = $(foreach m,$(HL_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(m)
 export MACRO_PLACE_HALO = 2 2
 export GDS_ALLOW_EMPTY  = fake.*
 
+# HIERARCHICAL UNITS
+# A unit too large for one layout run lists the leaf modules that are laid out
+# first, each once, from syn/block.mk (make pnr PARTS=<unit>). The flow's
+# BLOCKS then adds their abstract LEF and timing model to the unit, where
+# every instance of a leaf is a macro. A leaf takes the build parameters of
+# the unit and its own defaults, which must be those of its instances.
+# hl_llr (reduced make synth with the hierarchy kept, 109,667 cells): two
+# hl_llr_axis of 33,817 cells each and hl_llr_bias of 18,241 are blocks; the
+# glue keeps the rest of hl_llr_tree (18,603), hl_llr_pack (3,191), the delay
+# lines and 1,988 cells of its own.
+HL_BLOCKS_hl_llr = hl_llr_axis hl_llr_bias
+export BLOCKS ?= $(HL_BLOCKS_$(DESIGN_NAME))
+
+# A block has a timing model per corner, <block>_WC.lib and <block>_BC.lib.
+# The flow adds <block>_typ.lib to ADDITIONAL_LIBS for synthesis, which is
+# the WC model here (syn/synth.mk).
+HL_BLOCK_LIBS = $(foreach b,$(BLOCKS),$(WORK_HOME)/results/$(PLATFORM)/$(DESIGN_NICKNAME)_$(b)/$(FLOW_VARIANT)/$(b)_$(1).lib)
+ifneq ($(BLOCKS),)
+export PDN_TCL = $(HL_ROOT)/syn/pdn_blocks.tcl
+endif
+
 # CORNERS
 # Synthesis maps to the slow corner; layout checks setup and hold at both.
 export CORNER       = WC
 export CORNERS      = WC BC
-export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
-export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(filter-out $(call HL_BLOCK_LIBS,typ),$(ADDITIONAL_LIBS)) \
+                      $(call HL_BLOCK_LIBS,WC)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(filter-out $(call HL_BLOCK_LIBS,typ),$(ADDITIONAL_LIBS)) \
+                      $(call HL_BLOCK_LIBS,BC)
 
 # SYNTHESIS
 # The generic ABC pass inside yosys synth runs scorr and fraig on the whole

@@ -52,17 +52,133 @@ def sta_figures(text, where):
     return cells, area, slack, start, end, hold_tnss
 
 
+# FLOW LOGS
+ELAPSED = re.compile(r"Elapsed time: (?:(\d+):)?(\d+):([\d.]+)\[h:\]min:sec\. .*"
+                     r"Peak memory: (\d+)KB")
+FLOW_STEPS = ["2_1_floorplan", "3_3_place_gp", "4_1_cts", "5_1_grt", "5_2_route", "6_report"]
+
+
+def run_time(log_dir):
+    seconds = 0.0
+    peak = 0
+    seen = set()
+    for log in sorted(log_dir.glob("*.log")):
+        lines = [line for line in read(log).splitlines() if line.startswith("Elapsed time:")]
+        for line in lines:
+            m = ELAPSED.match(line)
+            if not m:
+                fail(f"unparsed time line '{line}' in {log}")
+            hours, minutes, secs, kb = m.groups()
+            seconds += int(hours or 0) * 3600 + int(minutes) * 60 + float(secs)
+            peak = max(peak, int(kb))
+        if lines:
+            seen.add(log.stem)
+    missing = [step for step in FLOW_STEPS if step not in seen]
+    if missing:
+        fail(f"no run time of {' '.join(missing)} in {log_dir}")
+    return seconds, peak
+
+
+# LAYOUT RUN
+class Run:
+    def __init__(self, work, nickname, design):
+        logs = work / "logs" / "asap7" / nickname / "pnr"
+        self.name = design
+        sta_log = logs / "hl_sta.log"
+        text = read(sta_log)
+        self.cells, _, self.slack, _, _, _ = sta_figures(text, sta_log)
+        if set(self.slack) != {"WC", "BC"}:
+            fail(f"expected WC and BC slack in {sta_log}")
+        route_log = logs / "5_2_route.log"
+        counts = re.findall(r"Number of violations = (\d+)", read(route_log))
+        if not counts:
+            fail(f"no violation count in {route_log}")
+        self.drc = int(counts[-1])
+        self.unrouted = int(find(r"^HL unrouted (\d+)", text, sta_log).group(1))
+        self.seconds, self.peak = run_time(logs)
+        self.results = work / "results" / "asap7" / nickname / "pnr"
+
+    def ok(self):
+        return (self.drc == 0 and self.unrouted == 0
+                and all(s >= 0 and h >= 0 for s, h, _ in self.slack.values()))
+
+    def line(self, unit):
+        wc, bc = self.slack["WC"], self.slack["BC"]
+        return (f"{unit}: {self.name:<14} cells {self.cells:>7} "
+                f"WC setup {wc[0]:8.2f} hold {wc[1]:7.2f} BC setup {bc[0]:8.2f} hold {bc[1]:7.2f} ps "
+                f"drc {self.drc} unrouted {self.unrouted} "
+                f"time {self.seconds / 60:.0f} min peak {self.peak / 1048576:.1f} GB")
+
+
+def macro_count(netlist, master):
+    pattern = rf"^\s*{re.escape(master)}\s+(?:\\\S+|\S+)\s*\("
+    n = len(re.findall(pattern, read(netlist), re.M))
+    if n == 0:
+        fail(f"no instance of {master} in {netlist}")
+    return n
+
+
+def ps(value):
+    return f"{value:+,.1f} ps"
+
+
+# One row per unit; a hierarchical unit adds its blocks to its own glue.
+def layout(work, parts):
+    rows = []
+    ok = True
+    for part in parts:
+        unit, _, blocks = part.partition("=")
+        top = Run(work, unit, unit)
+        runs = [top]
+        cells = top.cells
+        split = []
+        macros = 0
+        if blocks:
+            netlist = top.results / "6_final.v"
+            for block in blocks.split(","):
+                run = Run(work, f"{unit}_{block}", block)
+                n = macro_count(netlist, block)
+                runs.append(run)
+                macros += n
+                cells += n * (run.cells - 1)
+                split.append(f"{n} x `{block}` ({run.cells:,})")
+            split.append(f"glue {top.cells - macros:,}")
+        for run in runs:
+            print(run.line(unit))
+        worst = {key: min(r.slack[key[0]][key[1]] for r in runs)
+                 for key in [("WC", 0), ("WC", 1), ("BC", 0), ("BC", 1)]}
+        drc = sum(r.drc for r in runs)
+        minutes = sum(r.seconds for r in runs) / 60
+        how = "hierarchical: " + ", ".join(split) if blocks else "flat"
+        rows.append(f"| `{unit}` | {cells:,} | {ps(worst['WC', 0])} | {ps(worst['WC', 1])} | "
+                    f"{ps(worst['BC', 0])} | {ps(worst['BC', 1])} | {drc} | {minutes:.0f} min | {how} |")
+        ok = ok and all(r.ok() for r in runs)
+    print("| partition | instances | WC setup | WC hold | BC setup | BC hold | DRC | run time | layout |")
+    print("|---|---|---|---|---|---|---|---|---|")
+    for row in rows:
+        print(row)
+    print(f"layout: {'PASS' if ok else 'FAIL'}")
+    return 0 if ok else 1
+
+
 def main():
     ap = argparse.ArgumentParser()
     ap.add_argument("--work", required=True)
-    ap.add_argument("stage", choices=["synth", "full", "final"])
-    ap.add_argument("design")
-    ap.add_argument("variant")
-    ap.add_argument("blocks", nargs="*")
+    sub = ap.add_subparsers(dest="stage", required=True)
+    for stage in ["synth", "full"]:
+        p = sub.add_parser(stage)
+        p.add_argument("design")
+        p.add_argument("variant")
+        p.add_argument("blocks", nargs="*")
+    p = sub.add_parser("layout")
+    p.add_argument("parts", nargs="+", help="unit, or unit=block,block for a hierarchical unit")
     a = ap.parse_args()
+    work = Path(a.work)
+
+    if a.stage == "layout":
+        return layout(work, a.parts)
 
     tail = Path("asap7") / a.design / a.variant
-    work = Path(a.work)
     sta_log = work / "logs" / tail / "hl_sta.log"
     text = read(sta_log)
     cells, area, slack, start, end, hold_tnss = sta_figures(text, sta_log)
@@ -85,22 +201,7 @@ def main():
               f"(tns {tns:.2f}) hold {hold:.2f} ps{htns}")
     print(f"{a.design} {a.variant}: worst path {start} -> {end}")
 
-    ok = True
-    if a.stage == "final":
-        route_log = work / "logs" / tail / "5_2_route.log"
-        counts = re.findall(r"Number of violations = (\d+)", read(route_log))
-        if not counts:
-            fail(f"no violation count in {route_log}")
-        violations = int(counts[-1])
-        unrouted = int(find(r"^HL unrouted (\d+)", text, sta_log).group(1))
-        if set(slack) != {"WC", "BC"}:
-            fail(f"expected WC and BC slack in {sta_log}")
-        print(f"{a.design} {a.variant}: drc {violations} unrouted {unrouted}")
-        ok = violations == 0 and unrouted == 0
-        ok = ok and all(s >= 0 and h >= 0 for s, h, _ in slack.values())
-    else:
-        ok = slack["WC"][0] >= 0
-
+    ok = slack["WC"][0] >= 0
     print(f"{a.design} {a.variant}: {'PASS' if ok else 'FAIL'}")
     return 0 if ok else 1
 

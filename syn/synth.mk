@@ -7,9 +7,11 @@ SYN_REPORT  = python3 syn/report.py --work $(SYN_DIR)
 
 # LAYOUT PARTITIONS
 # Laid out in the reduced configuration (SYN_PARAMS_reduced below), one whole
-# unit per partition. Units over 50,000 cells even at that size have no
-# partition: hl_qrd_core, hl_qrd_post, hl_kbest and hl_llr (README).
-PARTS ?= hl_ctl hl_out hl_csi hl_tbuf hl_rot hl_lin
+# unit per partition. A unit that lists blocks in syn/config.mk
+# (HL_BLOCKS_<unit>) is laid out hierarchically: its blocks first, then the
+# unit with each block instance as a macro. hl_qrd_core, hl_qrd_post and
+# hl_kbest have no partition yet (README).
+PARTS ?= hl_ctl hl_out hl_csi hl_tbuf hl_rot hl_lin hl_llr
 
 .PHONY: synth synth-unit pnr $(addprefix pnr-,$(PARTS))
 
@@ -87,14 +89,59 @@ $(addprefix $(SYN_STAMP)/,$(SYN_BLOCKS)): $(SYN_STAMP)/%: $(SYN_SRC)
 # LAYOUT
 # Every partition through the whole flow, or some: make pnr PARTS=hl_ctl
 # A layout run takes PNR_CORES threads, fewer than synthesis, because it
-# shares the machine with other runs.
+# shares the machine with other runs. Each flow step is kept, so a stopped
+# run goes on from its last finished step. make pnr-report prints one row per
+# partition from the reports of the last runs.
 PNR_CORES ?= 2
 PNR_ORFS = $(SYN_ORFS) NUM_CORES=$(PNR_CORES) FLOW_VARIANT=pnr $(SYN_PARAMS_reduced)
+PNR_RESULTS = $(SYN_DIR)/results/asap7/$(1)/pnr
+
+# The block list of a unit, as syn/config.mk gives it
+PNR_BLOCKS_OF = $(shell echo 'hl_print: ; @echo $$(HL_BLOCKS_$(1))' | MAKEFLAGS= \
+                $(MAKE) --no-print-directory -s -f $(SYN_CONFIG) -f - hl_print)
+PNR_SPLIT = $(foreach p,$(1),$(p)$(if $(call PNR_BLOCKS_OF,$(p)),=$(subst $(eval) ,$(comma),$(call PNR_BLOCKS_OF,$(p)))))
+comma := ,
+
+.PHONY: pnr-report pnr-block
 
 pnr: $(addprefix pnr-,$(PARTS))
 
+# The unit's netlist names its blocks with the parameters of their instances,
+# which the netlist reader of OpenROAD rejects; the block layouts are already
+# at those values. The netlist is only rewritten when it changes, so that the
+# later steps are not run again.
 $(addprefix pnr-,$(PARTS)): pnr-%:
 	@mkdir -p $(SYN_DIR)
+	@for block in $(call PNR_BLOCKS_OF,$*); do \
+	  $(MAKE) --no-print-directory pnr-block PNR_UNIT=$* PNR_BLOCK=$$block || exit 1; \
+	done
+	$(PNR_ORFS) DESIGN_NAME=$* results/asap7/$*/pnr/1_2_yosys.v
+	$(if $(call PNR_BLOCKS_OF,$*),python3 syn/strip_params.py $(call PNR_RESULTS,$*)/1_2_yosys.v \
+	  $(call PNR_RESULTS,$*)/1_2_yosys.v.strip $(call PNR_BLOCKS_OF,$*) && \
+	  { cmp -s $(call PNR_RESULTS,$*)/1_2_yosys.v.strip $(call PNR_RESULTS,$*)/1_2_yosys.v && \
+	    rm $(call PNR_RESULTS,$*)/1_2_yosys.v.strip || \
+	    mv $(call PNR_RESULTS,$*)/1_2_yosys.v.strip $(call PNR_RESULTS,$*)/1_2_yosys.v; })
 	$(PNR_ORFS) DESIGN_NAME=$* finish
 	$(PNR_ORFS) DESIGN_NAME=$* $(SYN_STA) HL_STAGE=final
-	$(SYN_REPORT) final $* pnr
+	$(SYN_REPORT) layout $(call PNR_SPLIT,$*)
+
+# BLOCK OF A HIERARCHICAL UNIT
+# Laid out from syn/block.mk under <unit>_<block>, then its abstract: the LEF
+# and a timing model per corner. With CORNERS set the flow writes no
+# <block>_typ.lib, which its BLOCKS rules name as the synthesis view; the
+# unit maps to the slow corner, so that view is the WC model.
+PNR_BLOCK_DIR = $(call PNR_RESULTS,$(PNR_UNIT)_$(PNR_BLOCK))
+PNR_BLOCK_ORFS = $(PNR_ORFS) DESIGN_CONFIG=$(CURDIR)/syn/block.mk DESIGN_NAME=$(PNR_BLOCK) \
+                 DESIGN_NICKNAME=$(PNR_UNIT)_$(PNR_BLOCK)
+
+pnr-block:
+	$(PNR_BLOCK_ORFS) finish
+	@if [ ! $(PNR_BLOCK_DIR)/$(PNR_BLOCK)_BC.lib -nt $(PNR_BLOCK_DIR)/6_final.odb ]; then \
+	  echo $(PNR_BLOCK_ORFS) do-generate_abstract; \
+	  $(PNR_BLOCK_ORFS) do-generate_abstract || exit 1; \
+	fi
+	cp -p $(PNR_BLOCK_DIR)/$(PNR_BLOCK)_WC.lib $(PNR_BLOCK_DIR)/$(PNR_BLOCK)_typ.lib
+	$(PNR_BLOCK_ORFS) $(SYN_STA) HL_STAGE=final
+
+pnr-report:
+	$(SYN_REPORT) layout $(call PNR_SPLIT,$(PARTS))
