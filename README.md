@@ -150,20 +150,37 @@ tree synthesis its worst hold slack is +35.9 ps; at the fast corner it is
 (1) The sum of the unit figures above. The joined full-size netlist has no
 timing figure, see the known issues.
 
-The layout partitions of `make pnr` are whole units in the reduced
-configuration, chosen from the reduced `make synth` counts, each under
-50,000 cells: `hl_ctl`, `hl_out`, `hl_csi`, `hl_tbuf`, `hl_rot` and `hl_lin`.
-`hl_qrd_core`, `hl_qrd_post`, `hl_kbest` and `hl_llr` are larger than that
-even at the reduced size and have no partition. `make pnr` results (every net
-routed, no router DRC violation; instances after layout include buffers and
-tap cells):
+The layout partitions of `make pnr` are units in the reduced configuration,
+chosen from the reduced `make synth` counts. A unit under 50,000 cells is
+laid out whole (flat): `hl_ctl`, `hl_out`, `hl_csi`, `hl_tbuf`, `hl_rot`
+and `hl_lin`. A larger unit is laid out hierarchically. The leaf modules
+that `syn/config.mk` lists for it (`HL_BLOCKS_<unit>`) are laid out first,
+each once, from `syn/block.mk`, and their abstracts (LEF and a timing model
+per corner) go into the layout of the unit, where every instance of a leaf
+is a macro. The remaining logic of the unit (its glue) is laid out in that
+last run. The leaves are chosen so that every layout run stays under about
+40,000 cells of synthesis. Blocks route up to M5 only, and the unit runs its
+M6 power straps over them. `hl_llr` is split into `hl_llr_axis` (two
+instances), `hl_llr_bias` and a glue, which holds the rest of
+`hl_llr_tree`, `hl_llr_pack` and the delay lines. The synthesis of each run
+gave 33,738 cells for `hl_llr_axis`, 18,351 for `hl_llr_bias` and 22,134 for
+the glue with its block instances. `hl_qrd_core`, `hl_qrd_post` and `hl_kbest` have no partition yet.
+`make pnr-report` prints the table below from the reports of the last runs
+(every net routed, no router DRC violation; instances after layout include
+buffers and tap cells):
 
-| partition | instances | WC setup | WC hold | BC setup | BC hold | run time |
-|---|---|---|---|---|---|---|
-| `hl_ctl` | 5,107 | +551.1 ps | +14.9 ps | +937.6 ps | +24.8 ps | 27 min |
-| `hl_out` | 8,586 | +778.8 ps | +30.5 ps | +1,028.3 ps | +6.4 ps | 19 min |
-| `hl_csi` | 19,278 | +329.6 ps | +45.4 ps | +839.7 ps | +29.5 ps | 55 min |
-| `hl_rot` | 68,919 | +105.2 ps | +57.3 ps | +717.7 ps | +23.4 ps | 120 min |
+| partition | instances | WC setup | WC hold | BC setup | BC hold | DRC | run time | layout |
+|---|---|---|---|---|---|---|---|---|
+| `hl_ctl` | 5,107 | +551.1 ps | +14.9 ps | +937.6 ps | +24.8 ps | 0 | 27 min | flat |
+| `hl_out` | 8,586 | +778.8 ps | +30.5 ps | +1,028.3 ps | +6.4 ps | 0 | 19 min | flat |
+| `hl_csi` | 19,278 | +329.6 ps | +45.4 ps | +839.7 ps | +29.5 ps | 0 | 55 min | flat |
+| `hl_rot` | 68,919 | +105.2 ps | +57.3 ps | +717.7 ps | +23.4 ps | 0 | 120 min | flat |
+
+`make pnr PARTS=hl_llr` has not finished. Its `hl_llr_bias` block reached
+detailed routing: after global routing, on estimated parasitics, it had
+19,622 instances, +379.7 ps of WC setup slack and +25.2 ps of BC hold slack.
+`hl_llr_axis` and the glue of `hl_llr` have not been laid out, so the unit
+has no row in the table.
 
 `hl_rot` needs 7,361 hold buffers after clock tree synthesis, and its run
 time includes about 11 minutes in which it was paused for memory.
@@ -210,8 +227,19 @@ result, see the known issues.
   `hl_qrd_core`. It is not built, and `hl_qrd` stays far over its budget
   either way.
 - `make pnr` has routed `hl_ctl`, `hl_out`, `hl_csi` and `hl_rot`, and not
-  `hl_tbuf` and `hl_lin`. Four units have no partition because they exceed
-  50,000 cells even at the reduced size.
+  `hl_tbuf`, `hl_lin` and `hl_llr`. `hl_qrd_core`, `hl_qrd_post` and
+  `hl_kbest` exceed 50,000 cells even at the reduced size and have no
+  partition. `hl_llr` is split into blocks, and only its `hl_llr_bias`
+  block has reached detailed routing. The layout runs one at a time on
+  two threads beside other jobs, and global routing of that block took
+  19 minutes.
+- A hierarchical unit is timed against the models of its blocks. The flow
+  writes the WC and BC models of a block with one library name, so STA
+  warns (STA-1140) when the unit reads both. A check of the `hl_llr_bias`
+  models, made from the block after global routing, found the BC setup
+  times at its inputs well apart from the WC ones, but its clock-to-output
+  delays within 1 % of them (362 and 365 ps on `cm_o[0]`). No hold or setup
+  figure of a whole hierarchical unit exists yet.
 - `hl_tbuf` writes `wr_qgrp_i` and `wr_rgrp_i` (1,762 bits) straight into
   its 36 RAM macros, whose clock arrives 190 to 440 ps after the port, so
   2,051 endpoints fail hold by up to 334 ps before repair. Two runs of
