@@ -39,7 +39,9 @@ export GDS_ALLOW_EMPTY  = fake.*
 # glue keeps the rest of hl_llr_tree (18,603), hl_llr_pack (3,191), the delay
 # lines and 1,988 cells of its own.
 HL_BLOCKS_hl_llr = hl_llr_axis hl_llr_bias
-export BLOCKS ?= $(HL_BLOCKS_$(DESIGN_NAME))
+# Only the layout runs (FLOW_VARIANT pnr) use blocks; synthesis and timing of
+# the unit stay flat.
+export BLOCKS ?= $(if $(filter pnr,$(FLOW_VARIANT)),$(HL_BLOCKS_$(DESIGN_NAME)))
 
 # A block has a timing model per corner, <block>_WC.lib and <block>_BC.lib.
 # The flow adds <block>_typ.lib to ADDITIONAL_LIBS for synthesis, which is
