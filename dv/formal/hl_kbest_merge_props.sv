@@ -6,12 +6,9 @@
 // within what hl_kbest_level delivers.
 module hl_kbest_merge_props #(
     parameter K_MAX   = 4,
-    parameter LATENCY = 10,
-    parameter SPAN    = 4,   // free bits of a metric, 0 for all of them
-    parameter SHIFT   = 1    // the free bits may sit anywhere in the word
+    parameter LATENCY = 10
 ) (
     input wire clk,
-    input wire [4:0] scale_i,
 
     input wire                                      first_i,
     input wire                                      a_active_i,
@@ -79,6 +76,9 @@ module hl_kbest_merge_props #(
       .child_live_i   (a_child_live_i),
       .child_part_i   (a_child_part_i),
       .child_sym_i    (a_child_sym_i),
+      .half_list_i    (u_a.half_list),
+      .hold_i         (u_a.hold_reg),
+      .cross_list_i   (u_a.cross_list),
       .list_i         (a_list),
       .done_o         (a_done)
   );
@@ -138,6 +138,9 @@ module hl_kbest_merge_props #(
       .child_live_i   (b_child_live_i),
       .child_part_i   (b_child_part_i),
       .child_sym_i    (b_child_sym_i),
+      .half_list_i    (u_b.half_list),
+      .hold_i         (u_b.hold_reg),
+      .cross_list_i   (u_b.cross_list),
       .list_i         (b_list),
       .done_o         (b_done)
   );
@@ -157,36 +160,10 @@ module hl_kbest_merge_props #(
 
   assume property (@(posedge clk) !(first_i && first_q));
 
-  // VALUE WINDOW
-  // Partial metrics and the parent metrics of level a have their free bits
-  // in one window of SPAN bits, at the same place for the whole run. The
-  // network acts only on the order of the keys, and every order of the
-  // children, ties included, is reached within four bits. With SHIFT = 0 the
-  // window is the low end of the word, so the upper metric bits are zero in
-  // every comparison. SHIFT = 1 moves it over the word, but the solver then
-  // stalls at the first list.
-  localparam [MW-1:0] WINDOW = (26'd1 << SPAN) - 26'd1;
-
-  reg       started = 1'b0;
-  reg [4:0] scale_q;
-
-  always @(posedge clk) begin
-    started <= 1'b1;
-    scale_q <= scale_i;
-  end
-
-  wire [4:0] scale = SHIFT ? scale_i : 5'd0;
-  wire [MW-1:0] outside = ~(WINDOW << scale);
-
-  assume property (@(posedge clk) !started || scale_i == scale_q);
-  assume property (@(posedge clk) scale_i <= 5'd23 - SPAN[4:0]);
-
   generate
     for (p = 0; p < H; p = p + 1) begin : g_parent
       assume property (@(posedge clk)
           !(a_vector && a_parent_live_i[p] && a_parent_metric_i[p*MW+:MW] > A_PARENT_MAX));
-      assume property (@(posedge clk)
-          !(SPAN != 0 && a_vector && a_parent_live_i[p] && |(a_parent_metric_i[p*MW+:MW] & outside)));
 
       // hl_enum: live children first, in ascending order of partial metric
       for (c = 0; c < C; c = c + 1) begin : g_child
@@ -195,10 +172,6 @@ module hl_kbest_merge_props #(
             !(a_vector && a_child_live_i[J] && a_child_part_i[J*PW+:PW] > PART_MAX[PW-1:0]));
         assume property (@(posedge clk)
             !(b_vector && b_child_live_i[J] && b_child_part_i[J*PW+:PW] > PART_MAX[PW-1:0]));
-        assume property (@(posedge clk)
-            !(SPAN != 0 && a_vector && a_child_live_i[J] && |(a_child_part_i[J*PW+:PW] & outside[PW-1:0])));
-        assume property (@(posedge clk)
-            !(SPAN != 0 && b_vector && b_child_live_i[J] && |(b_child_part_i[J*PW+:PW] & outside[PW-1:0])));
         if (c > 0) begin : g_order
           assume property (@(posedge clk)
               !(a_vector && a_child_live_i[J] &&
@@ -253,6 +226,9 @@ module hl_kbest_merge_check #(
     input wire [            (K_MAX/2)*`HL_CHILDREN-1:0] child_live_i,
     input wire [(K_MAX/2)*`HL_CHILDREN*`HL_PART_W-1:0] child_part_i,
     input wire [ (K_MAX/2)*`HL_CHILDREN*`HL_SYM_W-1:0] child_sym_i,
+    input wire [(1<<$clog2(K_MAX))*(`HL_MET_W+$clog2(K_MAX)+2+`HL_SYM_W)-1:0] half_list_i,
+    input wire [(1<<$clog2(K_MAX))*(`HL_MET_W+$clog2(K_MAX)+2+`HL_SYM_W)-1:0] hold_i,
+    input wire [(1<<$clog2(K_MAX))*(`HL_MET_W+$clog2(K_MAX)+2+`HL_SYM_W)-1:0] cross_list_i,
     input wire [K_MAX*(`HL_MET_W+$clog2(K_MAX)+2+`HL_SYM_W)-1:0] list_i,
     output wire                                        done_o
 );
@@ -270,6 +246,125 @@ module hl_kbest_merge_check #(
 
   genvar j;
   genvar e;
+
+  // NETWORK SHAPE
+  // Registers of the half tree, and of the cross merge up to cross_list, as
+  // hl_kbest_merge places them after every odd compare stage.
+  localparam HP = 1 << $clog2(H);
+  localparam KP = 1 << $clog2(K_MAX);
+  localparam HALF_LEVELS = $clog2(HP);
+
+  function integer group_len;
+    input integer level;
+    begin
+      group_len = 4 << level;
+      if (group_len > KP) group_len = KP;
+    end
+  endfunction
+
+  function integer cross_base;
+    input integer levels;
+    integer u;
+    begin
+      cross_base = 1;
+      for (u = 0; u < levels; u = u + 1) begin
+        if (2 * group_len(u) <= KP) begin
+          cross_base = cross_base + $clog2(2 * group_len(u));
+        end else begin
+          cross_base = cross_base + $clog2(KP) + 1;
+        end
+      end
+    end
+  endfunction
+
+  localparam CROSS_BASE = cross_base(HALF_LEVELS);
+  localparam HALF_REGS = CROSS_BASE / 2;
+  localparam CROSS_REGS = (CROSS_BASE + $clog2(KP) + 1) / 2 - CROSS_BASE / 2;
+
+  // LEAVES
+  // Every child of the present half as the network takes it: a dead child
+  // has metric NONE, padding parents have dead children only.
+  localparam LEAF_N = HP * C;
+  wire [LEAF_N*EW-1:0] leaf;
+
+  generate
+    for (j = 0; j < LEAF_N; j = j + 1) begin : g_leaf
+      localparam P = j / C;
+      localparam R = j % C;
+      if (P < H) begin : g_used
+        wire live = parent_live_i[P] && (active_i ? child_live_i[j] : (R == 0));
+        wire [MW-1:0] metric = live ? parent_metric_i[P*MW+:MW]
+            + (active_i ? {{(MW - PW) {1'b0}}, child_part_i[j*PW+:PW]} : {MW{1'b0}}) : NONE;
+        wire [PIW-1:0] parent = first_i ? P[PIW-1:0] : P[PIW-1:0] + H[PIW-1:0];
+        wire [SW-1:0] sym = active_i ? child_sym_i[j*SW+:SW] : {SW{1'b0}};
+        assign leaf[j*EW+:EW] = {metric, parent, R[1:0], sym};
+      end else begin : g_pad
+        assign leaf[j*EW+:EW] = {NONE, {PIW{1'b1}}, R[1:0], {SW{1'b0}}};
+      end
+    end
+  endgenerate
+
+  // HALF LIST
+  // Each half list is the sorted KP smallest leaves of its half.
+  reg [HALF_REGS*(1+LEAF_N*EW)-1:0] leaf_line;
+  reg [HALF_REGS-1:0] leaf_valid = {HALF_REGS{1'b0}};
+  reg second_q = 1'b0;
+
+  always @(posedge clk) begin
+    second_q   <= first_i;
+    leaf_line  <= {leaf_line, second_q, leaf};
+    leaf_valid <= {leaf_valid, first_i || second_q};
+  end
+
+  wire [LEAF_N*EW:0] leaf_rec = leaf_line[(HALF_REGS-1)*(1+LEAF_N*EW)+:1+LEAF_N*EW];
+  wire leaf_second = leaf_rec[LEAF_N*EW];
+
+  // The children of a parent come sorted by key, one cycle after they enter.
+  wire [LEAF_N*EW-1:0] leaf_q = leaf_line[0+:LEAF_N*EW];
+
+  generate
+    for (j = 0; j < LEAF_N; j = j + 1) begin : g_leaf_order
+      if (j % C != 0) begin : g_next
+        ap_leaf_order : assert property (@(posedge clk)
+            !(leaf_valid[0] && !(leaf_q[(j-1)*EW+EW-1-:KEY_W] < leaf_q[j*EW+EW-1-:KEY_W])));
+      end
+    end
+  endgenerate
+
+  hl_kbest_topk_check #(
+      .N_IN (LEAF_N),
+      .N_OUT(KP),
+      .KEY_W(KEY_W),
+      .EW   (EW)
+  ) u_half_check (
+      .clk    (clk),
+      .valid_i(leaf_valid[HALF_REGS-1]),
+      .cand_i (leaf_rec[0+:LEAF_N*EW]),
+      .list_i (half_list_i)
+  );
+
+  // CROSS LIST
+  // The second half list meets the held first one, and the cross merge
+  // keeps the KP smallest of both.
+  reg [CROSS_REGS*2*KP*EW-1:0] cross_line;
+  reg [CROSS_REGS-1:0] cross_valid = {CROSS_REGS{1'b0}};
+
+  always @(posedge clk) begin
+    cross_line  <= {cross_line, half_list_i, hold_i};
+    cross_valid <= {cross_valid, leaf_valid[HALF_REGS-1] && leaf_second};
+  end
+
+  hl_kbest_topk_check #(
+      .N_IN (2 * KP),
+      .N_OUT(KP),
+      .KEY_W(KEY_W),
+      .EW   (EW)
+  ) u_cross_check (
+      .clk    (clk),
+      .valid_i(cross_valid[CROSS_REGS-1]),
+      .cand_i (cross_line[(CROSS_REGS-1)*2*KP*EW+:2*KP*EW]),
+      .list_i (cross_list_i)
+  );
 
   // CHILDREN OF THE PRESENT HALF
   // A level above nss has one child per parent, the parent itself.
@@ -313,8 +408,13 @@ module hl_kbest_merge_check #(
 
   assign done_o = done_line[LATENCY-2];
 
-  // Lists leave at most every other cycle, as the halves came in.
+  // Lists leave at most every other cycle, as the halves came in. The
+  // spacing holds all along the line, so that it is inductive at any depth.
+  wire [LATENCY-1:0] halves = {done_line, second};
+
   ap_spacing : assert property (@(posedge clk) !(done_o && done_line[LATENCY-3]));
+  ap_spacing_line : assert property (@(posedge clk)
+      !(first_i && second) && !(|(halves[LATENCY-1:1] & halves[LATENCY-2:0])));
 
   // LIST ENTRIES
   wire [K_MAX-1:0] live;
@@ -371,6 +471,61 @@ module hl_kbest_merge_check #(
       ap_kept : assert property (@(posedge clk)
           !(done_o && ref_live[j] && !listed &&
             !(live[K_MAX-1] && child_key > key[(K_MAX-1)*KEY_W+:KEY_W])));
+    end
+  endgenerate
+
+endmodule
+
+// A list that holds exactly the N_OUT smallest of N_IN candidates with
+// distinct keys, in ascending order. Dead entries take part with key NONE.
+module hl_kbest_topk_check #(
+    parameter N_IN  = 8,
+    parameter N_OUT = 4,
+    parameter KEY_W = 30,
+    parameter EW    = 42
+) (
+    input wire                clk,
+    input wire                valid_i,
+    input wire [ N_IN*EW-1:0] cand_i,
+    input wire [N_OUT*EW-1:0] list_i
+);
+
+  genvar e;
+  genvar j;
+
+  generate
+    for (e = 0; e < N_OUT; e = e + 1) begin : g_entry
+      reg member;
+      integer k;
+
+      always @(*) begin
+        member = 1'b0;
+        for (k = 0; k < N_IN; k = k + 1) begin
+          member = member || list_i[e*EW+:EW] == cand_i[k*EW+:EW];
+        end
+      end
+
+      ap_top_member : assert property (@(posedge clk) !(valid_i && !member));
+
+      if (e > 0) begin : g_order
+        ap_top_order : assert property (@(posedge clk)
+            !(valid_i && !(list_i[(e-1)*EW+EW-1-:KEY_W] < list_i[e*EW+EW-1-:KEY_W])));
+      end
+    end
+
+    for (j = 0; j < N_IN; j = j + 1) begin : g_cand
+      reg listed;
+      integer k;
+
+      always @(*) begin
+        listed = 1'b0;
+        for (k = 0; k < N_OUT; k = k + 1) begin
+          listed = listed || list_i[k*EW+:EW] == cand_i[j*EW+:EW];
+        end
+      end
+
+      ap_top_kept : assert property (@(posedge clk)
+          !(valid_i && !listed && !(cand_i[j*EW+EW-1-:KEY_W] > list_i[(N_OUT-1)*EW+EW-1-:KEY_W])));
     end
   endgenerate
 

@@ -21,9 +21,7 @@ PROOFS = [
     ("hl_out", "cover"),
     ("hl_ctl", "prove"),
     ("hl_ctl", "cover"),
-    ("hl_kbest_merge", "member"),
-    ("hl_kbest_merge", "order"),
-    ("hl_kbest_merge", "kept"),
+    ("hl_kbest_merge", "prove"),
     ("hl_kbest_merge", "cover"),
 ]
 
