@@ -503,25 +503,70 @@ top-level test.
      - an access that ends with ``PSLVERR`` changes no output or later read,
        the pending set holds while armed
      - unbounded (abc pdr)
-   * - ``hl_kbest_merge`` member, order and kept, two chained levels
+   * - ``hl_kbest_merge`` prove, two chained levels
      - every live list entry is a live child with its own metric and symbol,
        live entries first in ascending key order, no live child left out
        unless the list is full and it comes after the last entry
-     - bounded, depth 24
+     - unbounded (k-induction, smtbmc bitwuzla, depth 12)
 
-The merge proof runs at K_MAX = 4 with two ``hl_kbest_merge`` instances in
-a chain, the list of the first (registered as the gather does) being the
-parent list of the second. It shows that both lists hold the first
-min(K, c) children by key (accumulated metric, parent index, child rank), in
-order, for the vectors that leave the second level within 24 cycles,
-back-to-back vectors included. The metrics are free in their low four bits
-only, which reaches every order of the children but leaves the upper
-comparator bits at zero, and K_MAX = 16 is checked only in simulation by
-``hl_kbest_merge_sva``.
+In the ``hl_tbuf`` prove and cover tasks a stand-in for ``hl_out`` returns
+each vector 8 cycles after its admission at the earliest and in any order,
+which contains the 44 and 127 cycles of the real buffer. The count task uses
+44 cycles. Both banks go from draining to free twice by step 34 of the cover
+task (``cp_two_drains``), but the count task at 44 cycles and depth 60 sees
+fewer drains than that. The ``hl_out`` order task does not wrap the 64-entry
+buffer either: with one admission every two cycles the 65th vector leaves at
+step 173 at the earliest. These two proofs stay bounded because every
+attempt to go further ran out of time:
+
+* ``hl_tbuf`` count with the 8-cycle stand-in, smtbmc yices: steps 0 to 25
+  passed in 24 minutes, and step 24 alone took 6 minutes. abc bmc3 reached
+  step 21, and abc pdr did not converge in 15 minutes (on the RTL before
+  the registered macro writes).
+* ``hl_out`` order to depth 180: abc bmc3 reached step 49 at 36 seconds a
+  step and growing, smtbmc yices spent more than 4 minutes on step 46, and
+  abc pdr did not converge in 11 minutes.
+
+An induction proof of either unit needs invariants that tie the counters and
+the buffer contents of the RTL to the reference state of the property file,
+which have not been written.
+
+Both proofs and their cover tasks run on the RTL with the registered macro
+writes.
+
+The merge proof chains two ``hl_kbest_merge`` instances at K_MAX = 4, the
+list of the first (registered as the gather does) being the parent list of
+the second. Metrics, parent indices and child ranks are free over their full
+width. It shows that every list of both levels holds the first min(K, c)
+children by key (accumulated metric, parent index, child rank), in order,
+for every vector, back-to-back vectors included. The induction is helped by
+lemmas that are proved with it, one per network stage of each merge:
+
+* the children of each parent reach the network sorted by key,
+* each half list holds exactly the KP smallest children of its half, in
+  order, dead children included with metric NONE,
+* the cross merge holds exactly the KP smallest entries of the two half
+  lists.
+
+The same lemmas run as concurrent assertions in ``hl_kbest_merge_sva``. The
+proof takes about 25 minutes (make formal) and leaves out the following:
+
+* K_MAX = 8 and 16, which only the simulation twin checks.
+* The children order and the metric ranges are assumed: partial metrics at
+  most 2^23, parent metrics of the first level at most 2^24, live children
+  first and sorted by partial metric, as ``hl_enum`` delivers them. The
+  ``hl_enum_checker`` checks that order in simulation only.
+* The gather is a model of the one in ``hl_kbest_level``. It keeps every
+  entry of the list, so the KSEL cut and the path gather are not part of
+  the proof.
+
+To show that the proof is not vacuous, two faults were planted by hand in a
+scratch copy of ``hl_kbest_mlevel.v``, never in the tree. With every
+comparator ignoring metric bit 24 the proof fails at step 3, in the half
+list lemma (``ap_top_kept``, ``ap_top_order``).
 
 Each proof has a cover task that reaches the interesting cases, so the
-proofs are not vacuous. The bounded proofs cover few drain transitions and
-never wrap the 64-entry output buffer.
+proofs are not vacuous.
 
 Coverage
 --------

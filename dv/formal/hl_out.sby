@@ -18,6 +18,8 @@ cover: smtbmc yices
 
 [script]
 # order: lanes tied to zero, vectors told apart by tone, flags and tlast.
+# Bounded at depth 56, which does not wrap the 64-entry buffer: the 65th
+# vector leaves at step 173 at the earliest.
 # data: full 384-bit lanes, shallower.
 data: read_slang --top hl_out_props -G DATA_CHECK=1 hl_defs.vh fakeregfile_64x64.v hl_ram_1r1w.v hl_out.v hl_out_props.sv
 order: read_slang --top hl_out_props -G DATA_CHECK=0 hl_defs.vh fakeregfile_64x64.v hl_ram_1r1w.v hl_out.v hl_out_props.sv

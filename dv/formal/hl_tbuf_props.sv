@@ -29,9 +29,9 @@ module hl_tbuf_props #(
     input wire [`HL_AXIS_DATA_W-1:0] s_rx_tdata,
     input wire [ `HL_RX_TUSER_W-1:0] s_rx_tuser,
     input wire                       s_rx_tlast,
-    input wire [       `HL_MW_W-1:0] mode_next_i,
-    input wire [       `HL_MW_W-1:0] mode_active_i,
-    input wire [               15:0] swap_wait_i,
+    input wire [       `HL_MW_W-1:0] mode_next,
+    input wire [       `HL_MW_W-1:0] mode_active,
+    input wire [               15:0] swap_wait,
 
     // output buffer side: which eligible vector class leaves
     input wire       send_i,
@@ -68,8 +68,8 @@ module hl_tbuf_props #(
   wire [       `HL_YR_W-1:0]  vec_yr;
   wire [     `HL_RGRP_W-1:0]  vec_rgrp;
   wire                        ev_err_vec;
-  wire                        ev_rule_discard;
-  wire                        ev_rx_flag;
+  wire                        ev_discard;
+  wire                        ev_flag;
   wire                        ev_giveup;
   wire                        ev_sat_in;
 
@@ -127,47 +127,7 @@ module hl_tbuf_props #(
   hl_rot #(
       .BANK_TONES(BANK_TONES)
   ) u_rot (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .s_rx_tvalid  (s_rx_tvalid),
-      .s_rx_tready  (s_rx_tready),
-      .s_rx_tdata   (s_rx_tdata),
-      .s_rx_tuser   (s_rx_tuser),
-      .s_rx_tlast   (s_rx_tlast),
-      .mode_next_i  (mode_next_i),
-      .mode_active_i(mode_active_i),
-      .sop_admit_o  (sop_admit),
-      .swap_wait_i  (swap_wait_i),
-      .bank_state_i (bank_state),
-      .bank_set_i   (bank_set),
-      .bank_nss_m1_i(bank_nss_m1),
-      .bank_nrx_m1_i(bank_nrx_m1),
-      .swap_o       (swap),
-      .swap_bank_o  (swap_bank),
-      .free_o       (rule_free),
-      .adm_tagged_o (adm_tagged),
-      .adm_bank_o   (adm_bank),
-      .q_rd_o       (q_rd),
-      .q_bank_o     (q_bank),
-      .q_tone_o     (q_tone),
-      .q_data_i     (q_data),
-      .q_written_i  (q_written),
-      .r_rd_o       (r_rd),
-      .r_bank_o     (r_bank),
-      .r_tone_o     (r_tone),
-      .r_data_i     (r_data),
-      .sent_i       (sent),
-      .adm_any_o    (adm_any),
-      .adm_tree_o   (adm_tree),
-      .vec_valid_o  (vec_valid),
-      .vec_ctx_o    (vec_ctx),
-      .vec_yr_o     (vec_yr),
-      .vec_rgrp_o   (vec_rgrp),
-      .ev_err_vec_o (ev_err_vec),
-      .ev_discard_o (ev_rule_discard),
-      .ev_flag_o    (ev_rx_flag),
-      .ev_giveup_o  (ev_giveup),
-      .ev_sat_in_o  (ev_sat_in)
+`include "dv/formal/hl_rot_map.svh"
   );
 
   // BANK STATES
@@ -258,8 +218,8 @@ module hl_tbuf_props #(
   // hl_qrd completes only the set of a bank that its claim made writing
   assume property (@(posedge clk) !set_done_i || done_st == `HL_BANK_WRITING);
   // hl_ctl refuses DET = 3
-  assume property (@(posedge clk) mode_next_i[`HL_MW_DET_LSB+:2] != 2'd3);
-  assume property (@(posedge clk) mode_active_i[`HL_MW_DET_LSB+:2] != 2'd3);
+  assume property (@(posedge clk) mode_next[`HL_MW_DET_LSB+:2] != 2'd3);
+  assume property (@(posedge clk) mode_active[`HL_MW_DET_LSB+:2] != 2'd3);
 
   localparam STATE = GROUP != 2;
   localparam COUNT = GROUP != 1;
@@ -298,6 +258,20 @@ module hl_tbuf_props #(
   endgenerate
 
   // REACHABILITY
+  // Drain ends of each bank, counted up to two.
+  reg [1:0] drains_0 = 2'd0;
+  reg [1:0] drains_1 = 2'd0;
+
+  always @(posedge clk) begin
+    if (rst_n_q && st0_q == `HL_BANK_DRAINING && st0 == `HL_BANK_FREE && drains_0 != 2'd2) begin
+      drains_0 <= drains_0 + 2'd1;
+    end
+    if (rst_n_q && st1_q == `HL_BANK_DRAINING && st1 == `HL_BANK_FREE && drains_1 != 2'd2) begin
+      drains_1 <= drains_1 + 2'd1;
+    end
+  end
+
+  cp_two_drains : cover property (@(posedge clk) drains_0 == 2'd2 && drains_1 == 2'd2);
   cp_drain_end : cover property (@(posedge clk)
       rst_n_q && st0_q == `HL_BANK_DRAINING && st0 == `HL_BANK_FREE);
   cp_r_rd_draining : cover property (@(posedge clk)

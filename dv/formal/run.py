@@ -28,9 +28,9 @@ PROOFS = [
 # Seconds of each proof in earlier runs on one core each: the
 # longest start first, so that two of them do not end the run one after the other.
 SECONDS = {
-    ("hl_tbuf", "count"): 710, ("hl_rot_admit", "prove"): 608, ("hl_kbest_merge", "kept"): 237,
-    ("hl_kbest_merge", "member"): 141, ("hl_out", "order"): 139, ("hl_kbest_merge", "order"): 133,
-    ("hl_ctl", "prove"): 87, ("hl_out", "data"): 38, ("hl_kbest_merge", "cover"): 19,
+    ("hl_kbest_merge", "prove"): 1460, ("hl_tbuf", "count"): 710, ("hl_rot_admit", "prove"): 608,
+    ("hl_out", "order"): 139,
+    ("hl_ctl", "prove"): 87, ("hl_out", "data"): 38, ("hl_kbest_merge", "cover"): 173,
     ("hl_tbuf", "cover"): 14, ("hl_rot_admit", "cover"): 11,
 }
 
