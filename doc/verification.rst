@@ -549,7 +549,8 @@ lemmas that are proved with it, one per network stage of each merge:
   lists.
 
 The same lemmas run as concurrent assertions in ``hl_kbest_merge_sva``. The
-proof takes about 25 minutes (make formal) and leaves out the following:
+prove task took 24 minutes of wall time on a loaded machine, and the cover
+task 3 minutes. The proof leaves out the following:
 
 * K_MAX = 8 and 16, which only the simulation twin checks.
 * The children order and the metric ranges are assumed: partial metrics at
@@ -560,10 +561,12 @@ proof takes about 25 minutes (make formal) and leaves out the following:
   entry of the list, so the KSEL cut and the path gather are not part of
   the proof.
 
-To show that the proof is not vacuous, two faults were planted by hand in a
-scratch copy of ``hl_kbest_mlevel.v``, never in the tree. With every
-comparator ignoring metric bit 24 the proof fails at step 3, in the half
-list lemma (``ap_top_kept``, ``ap_top_order``).
+To show that the proof is not vacuous, a fault was planted by hand in a
+scratch copy of ``hl_kbest_mlevel.v``, never in the tree: every comparator
+ignores metric bit 24. The proof then fails at step 3, in the half list
+lemma (``ap_top_kept``, ``ap_top_order``). A comparator that ignores the top
+metric bit was not run. Below 2^25 that bit is set only for NONE and for a
+second-level metric of exactly 2^25, so only that corner would show it.
 
 Each proof has a cover task that reaches the interesting cases, so the
 proofs are not vacuous.
