@@ -531,8 +531,10 @@ An induction proof of either unit needs invariants that tie the counters and
 the buffer contents of the RTL to the reference state of the property file,
 which have not been written.
 
-Both proofs and their cover tasks run on the RTL with the registered macro
-writes.
+On the RTL with the registered macro writes, ``hl_out`` order, data and
+cover and ``hl_tbuf`` prove and cover were run and pass. The ``hl_tbuf``
+count task passed steps 0 to 53 there before its solver was killed for lack
+of memory, and has not yet been run to depth 60 on that RTL.
 
 The merge proof chains two ``hl_kbest_merge`` instances at K_MAX = 4, the
 list of the first (registered as the gather does) being the parent list of
