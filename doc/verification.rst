@@ -533,8 +533,9 @@ which have not been written.
 
 On the RTL with the registered macro writes, ``hl_out`` order, data and
 cover and ``hl_tbuf`` prove and cover were run and pass. The ``hl_tbuf``
-count task passed steps 0 to 53 there before its solver was killed for lack
-of memory, and has not yet been run to depth 60 on that RTL.
+count task passed steps 0 to 57 there, but in both runs its solver ended
+without a verdict (steps 54 and 58, with the machine short of memory), so
+depth 60 is not yet shown on that RTL.
 
 The merge proof chains two ``hl_kbest_merge`` instances at K_MAX = 4, the
 list of the first (registered as the gather does) being the parent list of
