@@ -255,6 +255,20 @@ package hl_tb_pkg;
         end
     endfunction
 
+    // Beats of a decoy set with the geometry and id of s go in front of the beats of s, whose later
+    // records overwrite the decoy records. The discard flag moves to the new first beat.
+    static function void prepend_decoy(hl_channel_set s, int tones[$], ref hl_csi_item beats[$],
+                                       input int kind_pct = 20);
+      hl_channel_set decoy;
+      hl_csi_item    decoy_beats[$];
+      decoy = make_set(s.id, s.nss, s.nrx, tones, kind_pct);
+      set_beats(decoy, decoy_beats, 0, 0, 4);
+      decoy_beats[$].last                      = 0;
+      decoy_beats[0].user[`HL_CSI_DISCARD_BIT] = beats[0].user[`HL_CSI_DISCARD_BIT];
+      beats[0].user[`HL_CSI_DISCARD_BIT]       = 0;
+      for (int i = decoy_beats.size() - 1; i >= 0; i--) beats.push_front(decoy_beats[i]);
+    endfunction
+
     static function bit [`HL_RX_TUSER_W-1:0] rx_user(int tone, bit sop, bit swap, int id);
       bit [`HL_RX_TUSER_W-1:0] u;
       u = '0;
@@ -924,6 +938,21 @@ package hl_tb_pkg;
         if (cycle - start > timeout) begin
           fail($sformatf("TIMEOUT channel beats not accepted, %0d queued", csi_q.size()));
           finish_now();
+        end
+        @(posedge sys_vif.clk);
+      end
+    endtask
+
+    // clocks until no beat has been admitted for quiet cycles
+    task wait_rx_quiet(int quiet);
+      longint count;
+      longint since;
+      count = -1;
+      since = cycle;
+      while (cycle - since < quiet) begin
+        if (rx_count != count) begin
+          count = rx_count;
+          since = cycle;
         end
         @(posedge sys_vif.clk);
       end

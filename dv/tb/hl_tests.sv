@@ -181,6 +181,22 @@ package hl_test_pkg;
       first = env.rx_q[at];
     endtask
 
+    // full-rate symbols of up to 52 tones from tone 0, a packet every 520 vectors
+    task stream(hl_channel_set s, hl_mode m, int vectors);
+      hl_rx_item first;
+      int        sent;
+      int        n;
+      sent = 0;
+      while (sent < vectors) begin
+        if (env.rx_q.size() < 128) begin
+          n = (vectors - sent < 52) ? vectors - sent : 52;
+          symbol(s, s.id, tone_range(0, n), m, sent % 520 == 0, sent == 0, 0, first);
+          sent += n;
+        end else
+          env.clocks(16);
+      end
+    endtask
+
     task packet(hl_channel_set s, int id, int nsym, int ntones, hl_mode m, int foreign_pct = 0,
                 int sat_pct = 0, output hl_rx_item first);
       hl_rx_item f;
@@ -264,10 +280,7 @@ package hl_test_pkg;
     task latency();
       hl_channel_set s;
       hl_mode        m;
-      hl_rx_item     first;
       int            vectors;
-      int            sent;
-      int            n;
       vectors = 100000;
       void'($value$plusargs("VECTORS=%d", vectors));
       m = hl_mode::make(`HL_DET_MMSE, 2, 3, 1, 4);
@@ -276,15 +289,7 @@ package hl_test_pkg;
       commit(m);
       env.wait_bank(3);
       env.meas_on = 1;
-      sent        = 0;
-      while (sent < vectors) begin
-        if (env.rx_q.size() < 128) begin
-          n = (vectors - sent < 52) ? vectors - sent : 52;
-          symbol(s, 3, tone_range(0, n), m, sent % 520 == 0, sent == 0, 0, first);
-          sent += n;
-        end else
-          env.clocks(16);
-      end
+      stream(s, m, vectors);
       env.wait_rx_sent();
       if (env.clean_count != vectors)
         fail($sformatf("LATENCY %0d of %0d vectors left with m_llr_tready high throughout", env.clean_count,
@@ -300,8 +305,6 @@ package hl_test_pkg;
       hl_channel_set s;
       hl_mode        m;
       hl_rx_item     first;
-      longint        count;
-      longint        since;
       m = hl_mode::make(`HL_DET_SIC, 1, 2, 3, 0);
       s = hl_gen::make_set(6, max_streams, max_rx, tone_range(100, 24), 0, 22.0);
       load(s);
@@ -309,15 +312,7 @@ package hl_test_pkg;
       env.wait_bank(6);
       env.force_stall = 1;
       packet(s, 6, 8, 24, m, 0, 0, first);
-      count = -1;
-      since = env.cycle;
-      while (env.cycle - since < 300) begin
-        if (env.rx_count != count) begin
-          count = env.rx_count;
-          since = env.cycle;
-        end
-        env.clocks(1);
-      end
+      env.wait_rx_quiet(300);
       env.figure("held_at_stall", $sformatf("%0d", env.outstanding), "32 vectors (linear admission limit)");
       if (env.outstanding != `HL_LIMIT_LIN)
         fail($sformatf("STALL admission stopped with %0d vectors held, expected %0d", env.outstanding,

@@ -1,5 +1,7 @@
 // Included inside hl_test_pkg after class hl_tests.
 
+typedef class hl_set_chain;
+
 class hl_stress_tests;
 
   // DISPATCH
@@ -163,13 +165,11 @@ class hl_stress_tests;
 
   // Set ids run in order, so a rule-3 wait frees an unused older set and never waits without end.
   static task stress(hl_tests t);
-    hl_channel_set s;
-    hl_channel_set next;
+    hl_set_chain   chain;
     hl_mode        m;
     hl_rx_item     first;
     int            sets;
     int            geom_pct;
-    int            id;
     int            at;
     bit            early;
     sets     = 60;
@@ -177,31 +177,25 @@ class hl_stress_tests;
     void'($value$plusargs("SETS=%d", sets));
     void'($value$plusargs("GEOM_PCT=%d", geom_pct));
     t.gap_pct = 15;
-    id        = 1;
-    next      = any_set(t, id, urange(2, 24), geom_pct, 5, 3);
-    t.load(next);
+    chain     = new(t, 2, 24, geom_pct, 5, 3);
+    chain.start();
     for (int k = 0; k < sets; k++) begin
-      s  = next;
-      id = id % 15 + 1;
-      random_sink(t);
-      random_irq(t, 30);
-      next  = any_set(t, id, urange(2, 24), geom_pct, 5, 3);
+      chain.step();
+      void'(chain.make());
       early = chance(60);
-      if (early) load_framed(t, next, chance(5), 10);
+      if (early) load_framed(t, chain.next, chance(5), 10);
       for (int p = chance(10) ? 0 : urange(1, 3); p > 0; p--) begin
         m = hl_mode::random_any(50);
         if (chance(20)) m.ksel = hl_mode::ksel_top;
         commit_checked(t, m, 30);
         at = t.env.rx_q.size();
-        t.packet(s, s.id, urange(1, 3), urange(1, 12), m, 4, 1, first);
+        t.packet(chain.s, chain.s.id, urange(1, 3), urange(1, 12), m, 4, 1, first);
         out_of_range_tones(t, at, 2);
       end
-      if (!early) load_framed(t, next, chance(5), 10);
+      if (!early) load_framed(t, chain.next, chance(5), 10);
     end
-    // The last set gets a packet too. A set that is never read holds its bank until a later swap.
-    m = hl_mode::random_any(50);
-    commit_checked(t, m, 0);
-    t.packet(next, next.id, 1, urange(1, 12), m, 4, 1, first);
+    // A set that is never read holds its bank until a later swap.
+    chain.last_packet(4);
     summary(t, "stress");
     t.env.finish_test();
   endtask
@@ -252,36 +246,28 @@ class hl_stress_tests;
   // The upstream drops its queued and presented beats at a reset, as tvalid may fall while rst_n is
   // low, and goes on with a new set.
   static task reset_stress(hl_tests t);
-    hl_channel_set s;
-    hl_channel_set next;
+    hl_set_chain   chain;
     hl_mode        m;
     hl_rx_item     first;
     int            sets;
-    int            id;
     int            resets;
-    longint        start;
     sets   = 60;
     resets = 0;
     void'($value$plusargs("SETS=%d", sets));
     t.gap_pct = 10;
-    id        = 1;
-    next      = any_set(t, id, urange(2, 24), 10, 0, 3);
-    t.load(next);
+    chain     = new(t, 2, 24, 10, 0, 3);
+    chain.start();
     for (int k = 0; k < sets; k++) begin
-      s  = next;
-      id = id % 15 + 1;
-      random_sink(t);
-      random_irq(t, 30);
-      next = any_set(t, id, urange(2, 24), 10, 0, 3);
+      chain.step();
+      void'(chain.make());
       for (int p = urange(1, 2); p > 0; p--) begin
         m = hl_mode::random_any(50);
         commit_checked(t, m, 0);
-        t.packet(s, s.id, urange(1, 3), urange(1, 12), m, 3, 1, first);
+        t.packet(chain.s, chain.s.id, urange(1, 3), urange(1, 12), m, 3, 1, first);
       end
-      t.load(next);
+      t.load(chain.next);
       if (chance(25)) begin
         // reset, after a random delay or at once
-        start = t.env.cycle;
         if (chance(80)) t.env.clocks(urange(1, 1500));
         $display("INFO reset %0d at cycle %0d: %0d beats queued, %0d outstanding, BANK %04x", resets, t.env.cycle,
                  t.env.rx_q.size(), t.env.outstanding, t.env.bank_reg());
@@ -292,15 +278,10 @@ class hl_stress_tests;
         t.env.pulse_reset(urange(1, 3));
         t.env.clocks(urange(0, 3));
         resets++;
-        // new set, next id
-        id   = id % 15 + 1;
-        next = any_set(t, id, urange(2, 24), 10, 0, 3);
-        t.load(next);
+        chain.skip();
       end
     end
-    m = hl_mode::random_any(50);
-    commit_checked(t, m, 0);
-    t.packet(next, next.id, 1, urange(1, 12), m, 3, 1, first);
+    chain.last_packet(3);
     t.env.figure("reset_stress_resets", $sformatf("%0d", resets), "resets with traffic in flight");
     summary(t, "reset_stress");
     t.env.finish_test();
@@ -602,11 +583,9 @@ class hl_stress_tests;
   static task csi_b2b(hl_tests t);
     hl_channel_set sets_q[$];
     hl_channel_set s;
-    hl_channel_set decoy;
     hl_mode        m;
     hl_rx_item     first;
     hl_csi_item    beats[$];
-    hl_csi_item    decoy_beats[$];
     int            sets;
     int            column;
     int_q          decoy_tones;
@@ -628,14 +607,7 @@ class hl_stress_tests;
       if (chance(40)) begin
         decoy_tones.delete();
         for (int d = urange(1, 3); d > 0; d--) decoy_tones.push_back(s.tones[urange(0, s.tones.size() - 1)]);
-        decoy = hl_gen::make_set(s.id, s.nss, s.nrx, decoy_tones, 20);
-        decoy_beats.delete();
-        hl_gen::set_beats(decoy, decoy_beats, 0, 0, 4);
-        decoy_beats[$].last = 0;
-        // decoy beats first, the discard flag moves to the new first beat
-        decoy_beats[0].user[`HL_CSI_DISCARD_BIT] = beats[0].user[`HL_CSI_DISCARD_BIT];
-        beats[0].user[`HL_CSI_DISCARD_BIT]       = 0;
-        for (int i = decoy_beats.size() - 1; i >= 0; i--) beats.push_front(decoy_beats[i]);
+        hl_gen::prepend_decoy(s, decoy_tones, beats);
       end
 
       // noise variance and discard on later beats, both ignored
@@ -691,13 +663,12 @@ class hl_stress_tests;
   endtask
 
   static task err_mix(hl_tests t);
+    hl_set_chain   chain;
     hl_channel_set s;
-    hl_channel_set next;
     hl_mode        m;
     hl_rx_item     first;
     hl_rx_item     bogus;
     int            sets;
-    int            id;
     int            x;
     int            at;
     int            giveups;
@@ -706,14 +677,11 @@ class hl_stress_tests;
     void'($value$plusargs("SETS=%d", sets));
     t.gap_pct = 10;
     giveups   = 0;
-    id        = 1;
-    next      = any_set(t, id, urange(4, 20), 0, 0, 2);
-    t.load(next);
+    chain     = new(t, 4, 20, 0, 0, 2);
+    chain.start();
     for (int k = 0; k < sets; k++) begin
-      s  = next;
-      id = id % 15 + 1;
-      random_sink(t);
-      random_irq(t, 30);
+      chain.step();
+      s = chain.s;
       m = hl_mode::random_any(50);
       commit_checked(t, m, 10);
       at = t.env.rx_q.size();
@@ -721,7 +689,7 @@ class hl_stress_tests;
       out_of_range_tones(t, at, 3);
       // Set x is 3 to 7 ids older than the next set, so every ready set is newer than x. A wait for x
       // then frees no set and gives up at once while a set is ready.
-      x = (id - urange(3, 7)) & 15;
+      x = (chain.id - urange(3, 7)) & 15;
       for (int i = at + 1; i < t.env.rx_q.size(); i++) begin
         if (chance(5)) t.env.rx_q[i].user[`HL_RX_SET_LSB+:`HL_SET_ID_W] = 4'(x);
         if (chance(3)) t.env.rx_q[i].user[`HL_RX_SOP_BIT] = 1;
@@ -745,17 +713,74 @@ class hl_stress_tests;
         end
       end
 
-      next = any_set(t, id, urange(4, 20), 0, 0, 2);
-      t.load(next);
+      t.load(chain.make());
       // rule-3 wait ended by a newer set, or a rule-4 symbol
       if (chance(30)) begin
-        t.env.wait_bank(next.id);
+        t.env.wait_bank(chain.next.id);
         t.symbol(s, x, t.symbol_tones(s, urange(1, 4)), m, chance(70), chance(60), 20, bogus);
       end
     end
     t.env.figure("err_mix_swap_wait_giveups", $sformatf("%0d", giveups), "rule-3 waits ended by SWAP_WAIT");
     summary(t, "err_mix");
     t.env.finish_test();
+  endtask
+
+endclass
+
+// Sets read one after another, with set ids 1 to 15 in turn. The next set is made while the
+// current one is read.
+class hl_set_chain;
+
+  hl_tests       t;
+  hl_channel_set s;     // set being read
+  hl_channel_set next;
+  int            id;    // id of the next set
+  int            tones_min;
+  int            tones_max;
+  int            geom_pct;
+  int            nrx_pct;
+  int            kind_pct;
+
+  function new(hl_tests t, int tones_min, int tones_max, int geom_pct, int nrx_pct, int kind_pct);
+    this.t         = t;
+    this.tones_min = tones_min;
+    this.tones_max = tones_max;
+    this.geom_pct  = geom_pct;
+    this.nrx_pct   = nrx_pct;
+    this.kind_pct  = kind_pct;
+  endfunction
+
+  function hl_channel_set make();
+    next = hl_stress_tests::any_set(t, id, urange(tones_min, tones_max), geom_pct, nrx_pct, kind_pct);
+    return next;
+  endfunction
+
+  task start();
+    id = 1;
+    t.load(make());
+  endtask
+
+  // the next set becomes the one read, with a new sink profile and IRQ_ENABLE
+  task step();
+    s  = next;
+    id = id % 15 + 1;
+    hl_stress_tests::random_sink(t);
+    hl_stress_tests::random_irq(t, 30);
+  endtask
+
+  // a new next set, with the next id, in place of one lost
+  task skip();
+    id = id % 15 + 1;
+    t.load(make());
+  endtask
+
+  // one packet for the next set, which otherwise would not be read
+  task last_packet(int foreign_pct);
+    hl_mode    m;
+    hl_rx_item first;
+    m = hl_mode::random_any(50);
+    hl_stress_tests::commit_checked(t, m, 0);
+    t.packet(next, next.id, 1, urange(1, 12), m, foreign_pct, 1, first);
   endtask
 
 endclass

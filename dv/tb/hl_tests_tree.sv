@@ -195,11 +195,7 @@ class hl_tree_tests;
   static task latency_tree(hl_tests t);
     hl_channel_set s;
     hl_mode        m;
-    hl_rx_item     first;
     int            vectors;
-    int            sent;
-    int            n;
-    real           start;
     vectors = 100000;
     void'($value$plusargs("VECTORS=%d", vectors));
     m        = hl_mode::make(`HL_DET_KBEST, 6, 6, 6, 6);
@@ -210,15 +206,7 @@ class hl_tree_tests;
     t.commit(m);
     t.env.wait_bank(3);
     t.env.meas_on = 1;
-    sent          = 0;
-    while (sent < vectors) begin
-      if (t.env.rx_q.size() < 128) begin
-        n = (vectors - sent < 52) ? vectors - sent : 52;
-        t.symbol(s, 3, t.tone_range(0, n), m, sent % 520 == 0, sent == 0, 0, first);
-        sent += n;
-      end else
-        t.env.clocks(16);
-    end
+    t.stream(s, m, vectors);
     t.env.wait_rx_sent(400000);
     if (t.env.clean_tree_count != vectors)
       fail($sformatf("LATENCY %0d of %0d tree vectors left with m_llr_tready high throughout",
@@ -313,8 +301,6 @@ class hl_tree_tests;
     hl_channel_set s;
     hl_mode        m;
     hl_rx_item     first;
-    longint        count;
-    longint        since;
     m        = hl_mode::make(`HL_DET_KBEST, 1, 2, 3, 0);
     m.ksel   = (hl_mode::ksel_top < 1) ? hl_mode::ksel_top : 1;
     m.presel = 1;
@@ -324,15 +310,7 @@ class hl_tree_tests;
     t.env.wait_bank(6);
     t.env.force_stall = 1;
     t.packet(s, 6, 6, 24, m, 0, 0, first);
-    count = -1;
-    since = t.env.cycle;
-    while (t.env.cycle - since < 400) begin
-      if (t.env.rx_count != count) begin
-        count = t.env.rx_count;
-        since = t.env.cycle;
-      end
-      t.env.clocks(1);
-    end
+    t.env.wait_rx_quiet(400);
     t.env.figure("held_at_stall_tree", $sformatf("%0d", t.env.outstanding), "64 vectors (tree admission limit)");
     if (t.env.outstanding != `HL_LIMIT_TREE)
       fail($sformatf("STALL tree admission stopped with %0d vectors held, expected %0d", t.env.outstanding,
