@@ -219,6 +219,28 @@ build.
        ``SWAP_WAIT`` 40. Checks that Y is freed with ``SET_DISCARD`` for d
        up to 8 and kept for d of 9 and above, and that ``SWAP_GIVEUP`` is
        set in every case.
+   * - ``bank_ready_read``, ``bank_ready_read_small``
+     - 24 channel sets of one to eight tones, each followed by a swap beat
+       whose first tone is the last record the set writes, under MMSE,
+       MMSE-SIC and K-best in turn. In half the cases the beat is presented
+       while the set is written and waits under rule 3. In the others the
+       driver holds it back until the first cycle in which BANK shows the
+       set ready, where rule 2 takes it. Every beat must be admitted in that
+       first ready cycle. Six sets first write a decoy record of their last
+       tone, which the last record overwrites. Prints the number of cases
+       of each kind.
+   * - ``out_buffer_read``, ``out_buffer_read_small``
+     - Full-rate linear and then tree traffic under 300 and 100 short
+       ``m_llr_tready`` stalls, each followed by enough ready cycles to
+       clear the backlog. The last late beat then leaves in the cycle before
+       the next vector is due, and that vector leaves at exactly its
+       latency. A tree phase then fills the output buffer to 64 vectors and
+       releases one beat, now and then two, every 40 to 56 cycles, so that
+       the buffer holds 60 or more while well over 64 vectors pass through
+       it. The test fails below 150 linear and 50 tree beats that leave at
+       their latency right behind the beat before, and when fewer than 129
+       beats in a row leave with 60 or more vectors in the buffer. Prints
+       both counts.
    * - ``random_linear_d``, ``random_tree_c``, ``random_mixed_c``,
        ``mode_swap_tree_c``, ``coupled_b``, ``random_linear_small_c``,
        ``random_tree_small_c``, ``random_mixed_small_b``

@@ -94,6 +94,8 @@ package hl_tb_pkg;
     int                       gap;
     bit                       accepted;
     longint                   xfer_cycle;
+    longint                   present_cycle = -1;
+    int                       hold_set = -1;  // not presented before a bank shows this set ready
     int                       level_i[4];  // transmitted level index m per original stream
     int                       level_q[4];
   endclass
@@ -377,6 +379,7 @@ package hl_tb_pkg;
     int               burst_max = 200;
     int               burst_left;
     bit               force_stall;
+    bit               ready_plan[$];  // m_llr_tready of the coming cycles, ahead of the random sink
 
     // admission prediction
     bit               prev_rst_n;
@@ -402,6 +405,7 @@ package hl_tb_pkg;
     longint           meas_count;
     bit               meas_on;
     longint           adm_cycles[$];  // admission cycles, kept while keep_adm is set
+    bit               adm_tree[$];
     bit               keep_adm;
     longint           tree_count;
 
@@ -420,6 +424,9 @@ package hl_tb_pkg;
     bit [`HL_LLR_DATA_W-1:0]  model_data_log[$];
     longint           reset_rise;  // first cycle with rst_n high after a reset
     longint           csi_cycles[$];
+    bit               keep_bank;
+    longint           bank_log_cycle[$];  // BANK changes, kept while keep_bank is set
+    bit [15:0]        bank_log_value[$];
     bit               irq_log[256];
 
     // irq check
@@ -573,8 +580,14 @@ package hl_tb_pkg;
         fail($sformatf("RESET transfer or valid in reset or the cycle after (csi %0d rx %0d llr_valid %0d pready %0d)",
                        csi_x, rx_x, llr_vif.tvalid, apb_vif.pready));
 
+      if (keep_bank && (bank_log_value.size() == 0 || bank_log_value[$] != breg)) begin
+        bank_log_cycle.push_back(cycle);
+        bank_log_value.push_back(breg);
+      end
+
       // admission
       wait_applies = 0;
+      if (rx_vif.tvalid && rx_cur != null && rx_cur.present_cycle < 0) rx_cur.present_cycle = cycle;
       if (rx_vif.tvalid) begin
         pred = predict_ready(breg, wait_applies, why);
         admit_checks++;
@@ -623,7 +636,10 @@ package hl_tb_pkg;
             last_tree = cycle;
             tree_count++;
           end
-          if (keep_adm) adm_cycles.push_back(cycle);
+          if (keep_adm) begin
+            adm_cycles.push_back(cycle);
+            adm_tree.push_back(tree);
+          end
           rx_cur.accepted   = 1;
           rx_cur.xfer_cycle = cycle;
           rx_cur            = null;
@@ -817,7 +833,8 @@ package hl_tb_pkg;
       csi_vif.tuser  = csi_cur != null ? csi_cur.user : {$urandom, $urandom};
       csi_vif.tlast  = csi_cur != null ? csi_cur.last : $urandom;
 
-      if (rx_cur == null && rx_q.size() > 0) begin
+      if (rx_cur == null && rx_q.size() > 0 &&
+          (rx_q[0].hold_set < 0 || bank_with(rx_q[0].hold_set, `HL_BANK_READY) >= 0)) begin
         if (rx_wait < 0) rx_wait = rx_q[0].gap;
         if (rx_wait > 0) rx_wait--;
         else begin
@@ -846,7 +863,8 @@ package hl_tb_pkg;
       if (burst_left > 0) burst_left--;
       else if (burst_per_mille > 0 && int'($urandom % 1000) < burst_per_mille)
         burst_left = urange(burst_min, burst_max);
-      llr_vif.tready = !force_stall && burst_left == 0 && !chance(stall_pct);
+      if (ready_plan.size() > 0) llr_vif.tready = ready_plan.pop_front();
+      else llr_vif.tready = !force_stall && burst_left == 0 && !chance(stall_pct);
     endfunction
 
     function bit irq_at(longint c);

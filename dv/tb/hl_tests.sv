@@ -87,6 +87,7 @@ package hl_test_pkg;
   typedef class hl_limit_tests;
   typedef class hl_coupled_tests;
   typedef class hl_stress_tests;
+  typedef class hl_hazard_tests;
 
   class hl_tests;
 
@@ -234,6 +235,7 @@ package hl_test_pkg;
           if (!found) hl_limit_tests::run(this, name, found);
           if (!found) hl_coupled_tests::run(this, name, found);
           if (!found) hl_stress_tests::run(this, name, found);
+          if (!found) hl_hazard_tests::run(this, name, found);
           if (!found) begin
             fail($sformatf("unknown test '%s'", name));
             env.finish_now();
@@ -968,5 +970,8 @@ package hl_test_pkg;
 
   // STRESS AND ERROR-PATH TESTS
   `include "dv/tb/hl_tests_stress.sv"
+
+  // READ-AFTER-WRITE TESTS
+  `include "dv/tb/hl_tests_hazard.sv"
 
 endpackage
