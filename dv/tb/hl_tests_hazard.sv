@@ -67,6 +67,7 @@ class hl_hazard_tests;
     bit            overwrite;
     bit            tree;
     longint        ready_at;
+    string         note;
     int            planned[2];
     int            waited;
     int            swapped;
@@ -117,9 +118,10 @@ class hl_hazard_tests;
       t.env.wait_accepted(first);
 
       ready_at = ready_cycle(t, at, id);
+      note     = overwrite ? ", last tone overwritten" : "";
       $display("INFO case %0d: set %0d (%0d tones, nss %0d nrx %0d%s), %s, swap for tone %0d presented in %0d, set ready in %0d, admitted in %0d",
-               k, id, tones.size(), nss, nrx, overwrite ? ", last tone overwritten" : "", m.name(), tones[$],
-               first.present_cycle, ready_at, first.xfer_cycle);
+               k, id, tones.size(), nss, nrx, note, m.name(), tones[$], first.present_cycle, ready_at,
+               first.xfer_cycle);
       if (ready_at < 0)
         fail($sformatf("READY case %0d: set %0d never shown ready before its swap beat was admitted", k, id));
       else if (first.xfer_cycle != ready_at)
