@@ -166,28 +166,51 @@ instances), `hl_llr_bias` and a glue, which holds the rest of
 `hl_llr_tree`, `hl_llr_pack` and the delay lines. The synthesis of each run
 gave 33,738 cells for `hl_llr_axis`, 18,351 for `hl_llr_bias` and 22,134 for
 the glue with its block instances. `hl_qrd_core`, `hl_qrd_post` and `hl_kbest` have no partition yet.
-`make pnr-report` prints the table below from the reports of the last runs
-(every net routed, no router DRC violation; instances after layout include
-buffers and tap cells):
+Every partition is laid out from `syn/config.mk` and
+`syn/constraints.sdc`. The SDC gives every port 30 % of the cycle on the
+neighbouring side, and moves every input launch by the clock insertion delay
+of the neighbouring unit: 45 ps for hold, the smallest measured (the
+register-file clock pins of `hl_out` at BC after clock tree synthesis, in a
+run before its register stage), and
+280 ps for setup, the largest (the flops of `hl_rot` at WC in its routed
+layout). The partitions routed with this SDC show 59 to 139 ps at BC and
+133 to 268 ps at WC at their own clock pins (`hl_ctl`, `hl_csi`, `hl_out`,
+`hl_lin`, read with `report_clock_latency` on the routed layouts), inside
+those two figures.
+
+`make pnr-report` prints the table below from the reports of the last runs.
+Instances after layout include buffers and tap cells. Every listed run has
+every net routed and no router DRC violation. The run times are those of a
+machine shared with other layout, synthesis and test jobs.
 
 | partition | instances | WC setup | WC hold | BC setup | BC hold | DRC | run time | layout |
 |---|---|---|---|---|---|---|---|---|
-| `hl_ctl` | 5,107 | +551.1 ps | +14.9 ps | +937.6 ps | +24.8 ps | 0 | 27 min | flat |
-| `hl_out` | 8,586 | +778.8 ps | +30.5 ps | +1,028.3 ps | +6.4 ps | 0 | 19 min | flat |
-| `hl_csi` | 19,278 | +329.6 ps | +45.4 ps | +839.7 ps | +29.5 ps | 0 | 55 min | flat |
-| `hl_rot` | 68,919 | +105.2 ps | +57.3 ps | +717.7 ps | +23.4 ps | 0 | 120 min | flat |
+| `hl_ctl` | 5,053 | +252.0 ps | +16.7 ps | +648.5 ps | +51.2 ps | 0 | 69 min | flat |
+| `hl_csi` | 19,160 | +129.3 ps | +34.4 ps | +590.0 ps | +30.9 ps | 0 | 98 min | flat |
+| `hl_out` | 11,905 | +521.2 ps | +26.7 ps | +705.9 ps | +8.3 ps | 0 | 70 min | flat |
+| `hl_lin` | 92,775 | +36.9 ps | +55.6 ps | +1,075.8 ps | -0.6 ps | 0 | 164 min | flat |
+| `hl_rot` (1) | 68,919 | +105.2 ps | +57.3 ps | +717.7 ps | +23.4 ps | 0 | 120 min | flat |
+
+(1) Laid out before the port launch above was added to the SDC, with the
+input launch at 50 ps for both setup and hold. It has not been laid out
+again.
+
+`hl_lin` misses hold at BC by 0.6 ps at one endpoint, a data pin of a
+register file in `hl_lin_rdelay`, on the extracted routing. The flow repairs
+hold to a 10 ps margin on estimated parasitics before routing and not after
+it.
+
+`make pnr PARTS=hl_tbuf` stops in clock tree synthesis at the repair buffer
+limit (RSZ-0060). The register stage in front of its macros moved the hold
+endpoints from the macros to 1,211 flops, but clock tree synthesis balances
+those flops with the 36 macro clock pins, and 2,328 endpoints still fail
+hold by up to 299 ps (`done_bank_reg`) after 2,213 hold buffers.
 
 `make pnr PARTS=hl_llr` has not finished. Its `hl_llr_bias` block reached
 detailed routing: after global routing, on estimated parasitics, it had
 19,622 instances, +379.7 ps of WC setup slack and +25.2 ps of BC hold slack.
 `hl_llr_axis` and the glue of `hl_llr` have not been laid out, so the unit
 has no row in the table.
-
-`hl_rot` needs 7,361 hold buffers after clock tree synthesis, and its run
-time includes about 11 minutes in which it was paused for memory.
-`make pnr PARTS=hl_tbuf` stops in clock tree synthesis, where hold repair
-reaches the flow's buffer limit (RSZ-0060). `make pnr PARTS=hl_lin` has no
-result, see the known issues.
 
 ## Known issues
 
@@ -199,9 +222,11 @@ result, see the known issues.
   `hl_qrd_core`. The second synthesized and timed every unit (the figures
   above) and joined the top level with the blocks, and the timing run of
   the joined netlist was stopped by a restart of the machine, after it had
-  grown past 10 GB of memory in its buffering step. The best figures are
-  those of the units alone at full size and the joined reduced netlist,
-  which meet 320 MHz at WC.
+  grown past 10 GB of memory in its buffering step. No further run has been
+  made, for example against timing models of the unit netlists. The best
+  figures are those of the units alone at full size and the joined reduced
+  netlist, which meet 320 MHz at WC, both timed with the port launch of
+  50 ps that the SDC had before.
 - `make synth` takes far longer than the plan's well under an hour. On this
   8-core machine, shared with other jobs, the yosys runs alone took 46
   minutes for `hl_qrd_core`, 71 for `hl_llr` and 84 for `hl_kbest` at full
@@ -227,13 +252,19 @@ result, see the known issues.
   size, at 15,192 cells each by `make synth` about 3 % and 8 % of
   `hl_qrd_core`. It is not built, and `hl_qrd` stays far over its budget
   either way.
-- `make pnr` has routed `hl_ctl`, `hl_out`, `hl_csi` and `hl_rot`, and not
-  `hl_tbuf`, `hl_lin` and `hl_llr`. `hl_qrd_core`, `hl_qrd_post` and
-  `hl_kbest` exceed 50,000 cells even at the reduced size and have no
-  partition. `hl_llr` is split into blocks, and only its `hl_llr_bias`
-  block has reached detailed routing. The layout runs one at a time on
-  two threads beside other jobs, and global routing of that block took
-  19 minutes.
+- `make pnr` has laid out `hl_ctl`, `hl_csi`, `hl_out` and `hl_lin` with the
+  current SDC, and `hl_rot` only with the SDC before the port launch was
+  added. `hl_lin` misses BC hold by 0.6 ps at one register-file data pin,
+  after two earlier runs without a result. `hl_tbuf` stops in clock tree
+  synthesis, also with the register stage in front of its macros (2,328
+  hold endpoints, up to -299 ps, after 2,213 buffers), after two earlier
+  runs without it. `hl_llr` is split into blocks, and only its
+  `hl_llr_bias` block has reached detailed routing. `hl_qrd_core`,
+  `hl_qrd_post` and `hl_kbest` exceed 50,000 cells even at the reduced size
+  and have no partition yet. The hierarchical flow of `make pnr` has not
+  run a unit to the end, so the synthesis of a unit against its block
+  models, the placement and routing over the blocks and the timing of the
+  unit are untried.
 - A hierarchical unit is timed against the models of its blocks. The flow
   writes the WC and BC models of a block with one library name, so STA
   warns (STA-1140) when the unit reads both. A check of the `hl_llr_bias`
@@ -241,26 +272,17 @@ result, see the known issues.
   times at its inputs well apart from the WC ones, but its clock-to-output
   delays within 1 % of them (362 and 365 ps on `cm_o[0]`). No hold or setup
   figure of a whole hierarchical unit exists yet.
-- `hl_tbuf` writes `wr_qgrp_i` and `wr_rgrp_i` (1,762 bits) straight into
-  its 36 RAM macros, whose clock arrives 190 to 440 ps after the port, so
-  2,051 endpoints fail hold by up to 334 ps before repair. Two runs of
-  `make pnr PARTS=hl_tbuf` stopped in clock tree synthesis at the buffer
-  limit (RSZ-0060). The best run timed the ports against a launch 150 ps
-  late, for the clock tree of the writing unit, with a 60 % buffer limit,
-  and stopped after 6,003 buffers with 1.7 ns of hold TNS left and -85 ps
-  worst. Neither setting is kept in `syn/`. A register stage in front of
-  the macros is the fix, as for `hl_out`.
-- `make pnr PARTS=hl_lin` has no result after two runs. The first was
-  stopped by the kernel for lack of memory in detailed routing (8.4 GB,
-  beside other jobs on the machine). The second was still in detailed
-  routing, with about 2,800 violations left in its second iteration, when
-  these figures were taken.
-- `hl_out` writes its input ports straight into its register-file macros, so
-  its layout needs about a thousand hold buffers at the fast corner, with
-  the 50 ps minimum input delay against the macros' hold time
-  (`make pnr PARTS=hl_out`). `syn/config.mk` raises the
-  repair buffer limit and lowers the core utilization for that unit only;
-  a register stage in front of the macros would remove the need.
+- `syn/config.mk` keeps a repair buffer limit of 80 % and a core
+  utilization of 35 % for `hl_out` only. A run of `hl_out` with its register
+  stage and the default limit of 20 % stopped in clock tree synthesis after
+  657 hold buffers, with 23 ps of hold still missing from the staged flops
+  to the register-file data pins, whose clock pins sit later in the tree
+  than the flops. The lower utilization is for the four register files,
+  which do not fit a row of the core at 45 %.
+- The read pins of the macros of `hl_tbuf` are driven from its ports through
+  logic without a register (`q_rd_i`, `q_tone_i`, `r_rd_i`, `r_tone_i`,
+  from `s_rx` through `hl_rot_admit`), and so are the read enable and
+  address of the `hl_out` buffer, which depend on `m_llr_tready`.
 - `unit_qrd_worst` fails and is listed in `dv/known_failures.txt`. On the
   directed worst couplings at condition number 1,000 (rtil near 500), R
   differs from `numpy.linalg.qr` by up to about 1e-3, above the 2^-11 limit
@@ -278,17 +300,25 @@ result, see the known issues.
   (every tone with sigma 0 reaches the cap), so LLRs of 4096-QAM above that
   SNR come out low. No test measures the loss. unb and isig2 cap only where
   the LLRs are near zero or at the clip.
-- The duplicates tool still reports repeated code. In the RTL: the
-  saturation functions of `hl_qrd_post` and `hl_qrd_post_solve`, repeated
-  runs inside `hl_qrd_post_smat`, the cycle strobe of three `hl_qrd_post`
-  submodules, lines that `hl_rot` and `hl_rot_admit` share, the two behavioural RAM wrappers and the two macro models. In the
-  testbench: two blocks of `hl_tests_stress.sv`, a block of `hl_tests.sv`
-  and `hl_tests_tree.sv`, the output checker and its formal property file,
-  the `hl_rot_admit` port maps of a formal and a unit testbench, and the
-  module headers of the unit test lanes. The lanes take their clock, done
-  and error ports from `dv/unit/common/tb_lane_ports.svh` (all but the
-  `hl_tbuf` and `hl_recip` lanes), and their parameter lists still pair
-  by shape.
+- The duplicates tool still reports repeated code, after the saturation
+  functions, the strobe, the repeated runs of `hl_qrd_post_smat`, the RAM
+  padding, the macro models, the repeated test blocks and the port lists of
+  the output checker and the `hl_rot` port map were factored. In the RTL, `hl_rot` and `hl_rot_admit`
+  share only the port declarations that `hl_rot` passes through to its
+  `hl_rot_admit` instance. The `hl_strobe` instances of three
+  `hl_qrd_post` submodules, the register hold chains of
+  `hl_qrd_post_smat` and `hl_qrd_post_solve`, the two- and four-lane
+  branches of `hl_qrd_post_solve` and the parameter and port lists of
+  parents and children pair by shape. In the testbench, the
+  "set, load, wait for the bank, commit, packet" pattern of `hl_tests.sv`,
+  declaration blocks of tests that differ in their stimulus, the net
+  declarations of `hl_tbuf_props.sv` and `tb_rot.sv`, and in the merge
+  proof the network shape function, which repeats that of the RTL, two
+  loops of `hl_kbest_topk_check` and the helper-check instances of the
+  property file and its SVA twin. The unit test lanes take their clock,
+  done and error ports from `dv/unit/common/tb_lane_ports.svh` (all but
+  the `hl_tbuf` and `hl_recip` lanes), and their parameter lists still
+  pair by shape.
 - Coverage is measured on the two full-size top-level builds and the unit
   testbenches. The tests of the reduced build run in `make test` only.
 - Before clock tree synthesis the fast corner shows up to -2.3 ps of hold
@@ -299,10 +329,21 @@ result, see the known issues.
   37 zero LLRs per K-best point where the float search has small nonzero
   values, which accounts for the gap of 1.02 to 1.07 between the block and
   the float K-best.
-- The bounded formal proofs (bank drain count to depth 60, output order to
-  depth 56) cover few drain transitions and never wrap the output buffer.
-- The proof that every list holds the K smallest metrics of its children
-  (`hl_kbest_merge` at `K_MAX` 4 over two levels) is bounded at depth 24,
-  which covers two vectors back to back, and lets the metrics vary only in
-  their low four bits. k-induction did not close.
-- No gate-level simulation of a synthesized netlist has run.
+- The proofs of bank drain and output order stay bounded (bank drain count
+  to depth 60, output order to depth 56). The drain count at that depth
+  passes fewer than two drain transitions of each bank, and no proof wraps
+  the 64-entry output buffer, which needs a depth of at least 174. Deeper
+  runs and pdr did not finish (`doc/verification.rst`). An induction proof
+  needs invariants that tie the counters, pointers and buffer contents to
+  the reference state, which are not written.
+- The merge proof (`hl_kbest_merge` prove) is unbounded, by k-induction at
+  depth 12, with full-width metrics, parent indices and child ranks, over
+  two levels at `K_MAX` 4. It assumes the child order and the metric ranges
+  that the enumerator and the level give (partial metrics up to 2^23,
+  level-a parents up to 2^24), and the gather between the levels is a model,
+  so the KSEL cut and the path gather are checked only in simulation, as is
+  the merge at `K_MAX` 8 and 16.
+- The gate-level checks (`make gls`) have not run on a whole netlist. The
+  reduced `make synth` on the shared machine finished 6 of its 10 blocks in
+  two hours and was stopped, so no joined netlist was made. The parts of the
+  target were tried on a top level with only `hl_ctl` as a netlist.
