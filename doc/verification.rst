@@ -655,7 +655,7 @@ delays, so the checks are of function and of X after reset, not of timing.
   ``random_mixed`` with seed 87 and three channel sets: MMSE, MMSE-SIC and
   K-best packets with stalls, every ``m_llr`` beat compared with the model,
   the admission predictor and the interrupt checks on. The three AXI-Stream
-  checkers and ``hl_mimo_checker`` stay bound (``dv/gls/hl_gls_bind.sv``).
+  checkers and ``hl_mimo_checker`` stay bound (``dv/checkers/hl_bind_top.sv``).
   The other binds of ``dv/checkers/hl_bind.sv`` are left out, because they
   reach into units that the netlist has mapped to cells.
 * Start from X. ``dv/gls/tb_gls_reset.v`` runs under Icarus Verilog, where

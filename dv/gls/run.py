@@ -16,9 +16,9 @@ GLS = os.path.join("dv", "gls")
 CELL_FILES = ("*RVT*.v", "empty.v")
 MACRO_FILES = ("rtl/sim/fakeram7_2048x39.v", "rtl/sim/fakeram7_256x34.v", "rtl/sim/fakeregfile_64x64.v")
 
-# The testbench files of dv/tb/files.f less the RTL libraries and the binds,
-# which reach into units that the netlist has mapped; dv/gls/hl_gls_bind.sv
-# keeps the top-level checkers.
+# The testbench files of dv/tb/files.f less the RTL libraries and the binds
+# into units, which the netlist has mapped; the top-level checkers of
+# dv/checkers/hl_bind_top.sv stay.
 NOT_GATE_LEVEL = ("-y ", "+libext", "dv/checkers/hl_bind.sv")
 
 # The flags of make test. The cell models bring a timescale and specify blocks,
@@ -199,7 +199,7 @@ def run_top(work, files, sizes, jobs):
         for line in run_tests.filelist_lines("dv/tb/files.f"):
             if not line.startswith(NOT_GATE_LEVEL):
                 out.write(line + "\n")
-        out.write("\n".join(files + [os.path.join(GLS, "hl_gls_bind.sv")]) + "\n")
+        out.write("\n".join(files) + "\n")
     log = os.path.join(mdir, "build.log")
     open(log, "w").close()
     tests = gls_tests()

@@ -17,5 +17,6 @@ dv/formal/hl_tbuf_sva.sv
 dv/formal/hl_out_sva.sv
 dv/formal/hl_ctl_sva.sv
 dv/formal/hl_kbest_merge_sva.sv
+dv/checkers/hl_bind_top.sv
 dv/checkers/hl_bind.sv
 dv/tb/tb_hl_mimo.sv

@@ -1,8 +1,5 @@
 `include "hl_defs.vh"
 
-// TOP-LEVEL CHECKERS
-// The binds of dv/checkers/hl_bind.sv that read only ports and the probes of
-// dv/gls/hl_mimo.v; the others reach into units that the netlist has mapped.
 bind hl_mimo hl_axis_checker #(
     .DATA_W    (`HL_AXIS_DATA_W),
     .USER_W    (`HL_CSI_TUSER_W),
