@@ -315,7 +315,8 @@ has no row in the table.
   declarations of `hl_tbuf_props.sv` and `tb_rot.sv`, and in the merge
   proof the network shape function, which repeats that of the RTL, two
   loops of `hl_kbest_topk_check` and the helper-check instances of the
-  property file and its SVA twin. The unit test lanes take their clock,
+  property file and its SVA twin. The gate-level wrapper `dv/gls/hl_mimo.v`
+  repeats the port list of `hl_mimo`, which it stands in for. The unit test lanes take their clock,
   done and error ports from `dv/unit/common/tb_lane_ports.svh` (all but
   the `hl_tbuf` and `hl_recip` lanes), and their parameter lists still
   pair by shape.
