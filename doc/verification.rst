@@ -581,11 +581,10 @@ An induction proof of either unit needs invariants that tie the counters and
 the buffer contents of the RTL to the reference state of the property file,
 which have not been written.
 
-On the RTL with the registered macro writes, ``hl_out`` order, data and
-cover and ``hl_tbuf`` prove and cover were run and pass. The ``hl_tbuf``
-count task passed steps 0 to 57 there, but in both runs its solver ended
-without a verdict (steps 54 and 58, with the machine short of memory), so
-depth 60 is not yet shown on that RTL.
+On the RTL with the registered macro writes, every task of ``make formal``
+passes, the ``hl_tbuf`` count task at depth 60 included (1,087 s in a run of
+``.ci/run`` on six cores). Two earlier runs of that task ended without a
+verdict at steps 54 and 58 while the machine was short of memory.
 
 The merge proof chains two ``hl_kbest_merge`` instances at K_MAX = 4, the
 list of the first (registered as the gather does) being the parent list of

@@ -77,7 +77,24 @@ and `make mutants COVERAGE=1`. It prints the combined count. With
 `COVERAGE=1` the measured tests run once, on coverage builds, and
 `make coverage` reports the data of that run. `PRUNE=1` keeps only the
 simulator of each build and deletes it once its tests have run, to keep the
-disk use of a full run small.
+disk use of a full run small. Unit testbenches compile their C++ at `-O0`,
+where most of the code is testbench tasks that Verilator has inlined at
+every call, and the top-level builds at `-O1`. `.ci/run` prints its own wall
+time.
+
+Clean runs of `.ci/run` on fresh clones with an empty HOME, each pinned to
+its cores with `taskset` on an 8-core machine shared with layout and test
+jobs:
+
+| tree | cores | wall time | result |
+|---|---|---|---|
+| before the unit builds at `-O0`, the register stage and the new proofs and tests | 2 | 105 min 29 s | 112 passed, 0 failed |
+| with the unit builds at `-O0` and the register stage, before the unbounded merge proof and the new top-level tests | 2 | not finished when this was written: its `make test` took 91 min, then coverage and mutants followed | 107 passed, 0 failed in `make test` |
+| this tree, but for the README and one file of checker binds | 6 (beside the run above on the other 2) | 47 min 43 s | 116 passed, 0 failed |
+
+The last run used 220 minutes of CPU time, so a two-core machine needs
+about 110 minutes for it, against the aim of half an hour and the limit of
+two hours, see the known issues.
 
 | target | what it does |
 |---|---|
@@ -108,7 +125,7 @@ flow scripts with `FLOW_HOME` set and are not part of CI.
 | record fields at condition numbers 100, 300, 1,000 | none saturated | none saturated, largest rtil 500.0 of 1,024 | `make test` (`unit_qrd`, `unit_qrd_small`) |
 | latency and throughput of the reduced build | as at full size | 44 and 127 cycles, 0.5 vectors per cycle | `make test` (`top_latency_small`, `top_latency_tree_small`) |
 | QR rate | one tone every four cycles | 4.00 cycles per tone | `make test` (`unit_qrd`) |
-| line and branch coverage of `rtl/` | 90 % | 93.1 % and 92.3 %, every cover point hit | `make coverage` |
+| line and branch coverage of `rtl/` | 90 % | 93.0 % and 92.2 %, every cover point hit | `make coverage` |
 | planted faults | every one caught or proved equivalent | 30 of 32 caught, 2 equivalent and waived | `make mutants` |
 
 The accuracy points use one seed each and at least 200 bit errors of the
@@ -320,6 +337,13 @@ has no row in the table.
   done and error ports from `dv/unit/common/tb_lane_ports.svh` (all but
   the `hl_tbuf` and `hl_recip` lanes), and their parameter lists still
   pair by shape.
+- `.ci/run` takes about 110 minutes on two cores (220 minutes of CPU time),
+  far above the aim of half an hour and close to CI's limit of two hours.
+  In the first two-core run the two full-size top-level coverage builds
+  took 85 minutes of compile slots and the unit builds 59; the formal
+  proofs of the last run took 56 minutes of CPU time. Compiling the unit
+  testbenches at `-O0` saved about five minutes of the two-core run. Every
+  check and measurement of the run is kept.
 - Coverage is measured on the two full-size top-level builds and the unit
   testbenches. The tests of the reduced build run in `make test` only.
 - Before clock tree synthesis the fast corner shows up to -2.3 ps of hold
