@@ -89,7 +89,7 @@ jobs:
 | tree | cores | wall time | result |
 |---|---|---|---|
 | before the unit builds at `-O0`, the register stage and the new proofs and tests | 2 | 105 min 29 s | 112 passed, 0 failed |
-| with the unit builds at `-O0` and the register stage, before the unbounded merge proof and the new top-level tests | 2 | not finished when this was written: its `make test` took 91 min, then coverage and mutants followed | 107 passed, 0 failed in `make test` |
+| with the unit builds at `-O0` and the register stage, before the unbounded merge proof and the new top-level tests | 2 (beside the run below on the other 6 for 47 min) | 100 min 55 s | 112 passed, 0 failed |
 | this tree, but for the README and one file of checker binds | 6 (beside the run above on the other 2) | 47 min 43 s | 116 passed, 0 failed |
 
 The last run used 220 minutes of CPU time, so a two-core machine needs
@@ -342,7 +342,8 @@ has no row in the table.
   In the first two-core run the two full-size top-level coverage builds
   took 85 minutes of compile slots and the unit builds 59; the formal
   proofs of the last run took 56 minutes of CPU time. Compiling the unit
-  testbenches at `-O0` saved about five minutes of the two-core run. Every
+  testbenches at `-O0` took the two-core run from 105 min 29 s to
+  100 min 55 s. Every
   check and measurement of the run is kept.
 - Coverage is measured on the two full-size top-level builds and the unit
   testbenches. The tests of the reduced build run in `make test` only.
