@@ -90,7 +90,7 @@ jobs:
 |---|---|---|---|
 | before the unit builds at `-O0`, the register stage and the new proofs and tests | 2 | 105 min 29 s | 112 passed, 0 failed |
 | with the unit builds at `-O0` and the register stage, before the unbounded merge proof and the new top-level tests | 2 (beside the run below on the other 6 for 47 min) | 100 min 55 s | 112 passed, 0 failed |
-| this tree, but for the README and one file of checker binds | 6 (beside the run above on the other 2) | 47 min 43 s | 116 passed, 0 failed |
+| this tree, but for the README, the proof notes and one file of checker binds | 6 (beside the run above on the other 2) | 47 min 43 s | 116 passed, 0 failed |
 
 The last run used 220 minutes of CPU time, so a two-core machine needs
 about 110 minutes for it, against the aim of half an hour and the limit of
