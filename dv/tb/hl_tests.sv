@@ -89,6 +89,7 @@ package hl_test_pkg;
   typedef class hl_stress_tests;
   typedef class hl_hazard_tests;
   typedef class hl_edge_tests;
+  typedef class hl_sinr_tests;
 
   class hl_tests;
 
@@ -238,6 +239,7 @@ package hl_test_pkg;
           if (!found) hl_stress_tests::run(this, name, found);
           if (!found) hl_hazard_tests::run(this, name, found);
           if (!found) hl_edge_tests::run(this, name, found);
+          if (!found) hl_sinr_tests::run(this, name, found);
           if (!found) begin
             fail($sformatf("unknown test '%s'", name));
             env.finish_now();
@@ -978,5 +980,8 @@ package hl_test_pkg;
 
   // CONSTELLATION EDGE TESTS
   `include "dv/tb/hl_tests_edges.sv"
+
+  // SINR CAP TESTS
+  `include "dv/tb/hl_tests_sinr.sv"
 
 endpackage

@@ -1,0 +1,104 @@
+import os
+import sys
+
+import numpy as np
+
+from ber_stim import plusargs
+from sinr_stim import build_sizes
+
+CLIP = 127
+DETECTORS = {0: "mmse", 2: "kbest"}
+# Lanes whose float LLR, at the SCALE of its packet, is below this are left out, so that the
+# rounding of the block LLR stays within 1/16 of the value.
+FLOAT_FLOOR = 8.0
+MIN_LANES = 50
+
+
+def read_beats(path, sent, lanes):
+    """Block LLRs per detector, (count, lanes) each, from the beat file of the test."""
+    count = len(sent["mmse"])
+    llrs = {name: np.zeros((count, lanes), dtype=int) for name in DETECTORS.values()}
+    seen = {name: np.zeros(count, dtype=int) for name in DETECTORS.values()}
+    problems = []
+    for number, line in enumerate(open(path), 1):
+        fields = line.split()
+        if len(fields) != 4 or int(fields[0]) not in DETECTORS or len(fields[2]) != 96:
+            problems.append("line %d of the beat file cannot be read: %r" % (number, line.strip()))
+            continue
+        name, vector, data = DETECTORS[int(fields[0])], int(fields[1]), int(fields[2], 16)
+        if not 0 <= vector < count:
+            problems.append("line %d names vector %d of %d" % (number, vector, count))
+            continue
+        if fields[3] != "0":
+            problems.append("%s vector %d left as an error vector" % (name, vector))
+        seen[name][vector] += 1
+        for lane in range(lanes):
+            byte = (data >> (8 * lane)) & 0xFF
+            llrs[name][vector, lane] = byte - 256 if byte > 127 else byte
+    for name, counts in seen.items():
+        wrong = int(np.sum(counts != sent[name]))
+        if wrong:
+            problems.append("%s: %d vectors without exactly the beats sent" % (name, wrong))
+    return llrs, problems
+
+
+def main():
+    rundir = sys.argv[1]
+    args = plusargs(sys.argv[2:])
+    sizes = build_sizes(args)
+    suffix = "" if (sizes["MAX_STREAMS"], sizes["MAX_RX"], sizes["K_MAX"]) == (4, 4, 16) else "_s%dr%dk%d" % (
+        sizes["MAX_STREAMS"], sizes["MAX_RX"], sizes["K_MAX"])
+    try:
+        reference = np.load(os.path.join(rundir, "sinr_reference.npz"))
+        snr = reference["snr"]
+        count = len(snr)
+        lanes = reference["llr_mmse"].shape[1]
+        sent = {"mmse": (reference["scale_mmse"] > 0).astype(int), "kbest": (reference["scale_tree"] > 0).astype(int)}
+        block, problems = read_beats(os.path.join(rundir, "sinr_llrs.txt"), sent, lanes)
+    except (OSError, ValueError, KeyError) as error:
+        print("SINR FAIL cannot read the run: %s" % error)
+        return 1
+    per_stream = lanes // int(reference["nss"])
+    float_llr = {"mmse": reference["llr_mmse"] * reference["scale_mmse"][:, None] / 16.0,
+                 "kbest": reference["llr_tree"] * reference["scale_tree"][:, None] / 16.0}
+    cap = {"mmse": np.repeat(reference["cap_mmse"], per_stream, axis=1),
+           "kbest": np.repeat(reference["cap_tree"][:, None], lanes, axis=1)}
+
+    # GAIN PER POINT
+    # The gain is the block LLR over the float max-log LLR, summed over the lanes that the block
+    # did not clip. The field formats alone predict the gain of the caps column.
+    for name in ("mmse", "kbest"):
+        for point in np.unique(snr[sent[name] > 0]):
+            rows = (snr == point) & (sent[name] > 0)
+            ref, got, expect = float_llr[name][rows], block[name][rows], cap[name][rows]
+            finite = np.isfinite(ref)
+            used = finite & (np.abs(got) < CLIP) & (np.abs(np.where(finite, ref, 0)) >= FLOAT_FLOOR)
+            live = finite & (np.abs(np.where(finite, ref, 0)) >= 1.0) & (np.abs(got) < CLIP)
+            zeroed = int(np.sum(live & (got == 0)))
+            flipped = int(np.sum(live & (got * np.where(finite, ref, 0) < 0)))
+            label = "sinr_cap_%s_%ddB%s" % (name, int(round(point)), suffix)
+            scales = np.unique(reference["scale_mmse" if name == "mmse" else "scale_tree"][rows]) / 16.0
+            if np.sum(used) < MIN_LANES:
+                problems.append("%s: %d lanes to measure, fewer than %d" % (label, int(np.sum(used)), MIN_LANES))
+                continue
+            weight = np.abs(ref[used])
+            gain = float(np.sum(got[used] * np.sign(ref[used])) / np.sum(weight))
+            predicted = float(np.sum(weight * expect[used]) / np.sum(weight))
+            residual = got[used] - ref[used] * expect[used]
+            print("FIGURE %s %.3f target none, reported (block LLR over float max-log, %.1f dB; %.3f from the "
+                  "field caps alone; block less capped float rms %.2f, largest %.2f LSB; %d lanes, %d zero and %d "
+                  "of opposite sign where the float is 1 or more; SCALE %s)" % (
+                      label, gain, 10 * np.log10(max(gain, 1e-9)), predicted, float(np.sqrt(np.mean(residual ** 2))),
+                      float(np.max(np.abs(residual))), int(np.sum(used)), zeroed, flipped,
+                      ", ".join("%g" % v for v in scales)))
+
+    if problems:
+        for problem in problems:
+            print("SINR FAIL %s" % problem)
+        return 1
+    print("SINR PASS %d vectors per detector" % count)
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
