@@ -51,7 +51,6 @@ def main():
     try:
         reference = np.load(os.path.join(rundir, "sinr_reference.npz"))
         snr = reference["snr"]
-        count = len(snr)
         lanes = reference["llr_mmse"].shape[1]
         sent = {"mmse": (reference["scale_mmse"] > 0).astype(int), "kbest": (reference["scale_tree"] > 0).astype(int)}
         block, problems = read_beats(os.path.join(rundir, "sinr_llrs.txt"), sent, lanes)
@@ -59,8 +58,8 @@ def main():
         print("SINR FAIL cannot read the run: %s" % error)
         return 1
     per_stream = lanes // int(reference["nss"])
-    float_llr = {"mmse": reference["llr_mmse"] * reference["scale_mmse"][:, None] / 16.0,
-                 "kbest": reference["llr_tree"] * reference["scale_tree"][:, None] / 16.0}
+    float_llr = {"mmse": reference["llr_mmse"] * np.maximum(reference["scale_mmse"], 1)[:, None] / 16.0,
+                 "kbest": reference["llr_tree"] * np.maximum(reference["scale_tree"], 1)[:, None] / 16.0}
     cap = {"mmse": np.repeat(reference["cap_mmse"], per_stream, axis=1),
            "kbest": np.repeat(reference["cap_tree"][:, None], lanes, axis=1)}
 
@@ -96,7 +95,7 @@ def main():
         for problem in problems:
             print("SINR FAIL %s" % problem)
         return 1
-    print("SINR PASS %d vectors per detector" % count)
+    print("SINR PASS %d vectors by MMSE and %d by K-best" % (int(np.sum(sent["mmse"])), int(np.sum(sent["kbest"]))))
     return 0
 
 

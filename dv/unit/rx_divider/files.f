@@ -1,0 +1,1 @@
+dv/unit/rx_divider/tb_rx_divider.sv
