@@ -266,10 +266,116 @@ build.
        ``edges_tree_ties``. Fails when a modulation never has a residual
        outside the outermost level, and when no residual passes the cap, no
        child window is partly capped or none is wholly capped.
+   * - ``sinr_cap``, ``sinr_cap_small``
+     - 4096-QAM vectors on scaled unitary channels at nine SNRs from 30 to
+       60 dB, read by MMSE and by K-best at ``K_MAX``, each compared with
+       the model and with a float max-log LLR. See the LLR scale section
+       below.
    * - ``random_linear_d``, ``random_tree_c``, ``random_mixed_c``,
        ``mode_swap_tree_c``, ``coupled_b``, ``random_linear_small_c``,
        ``random_tree_small_c``, ``random_mixed_small_b``
      - The tests of the same name without the suffix, with further seeds.
+
+LLR scale above the SINR cap
+----------------------------
+
+The SINR field of the record is Q14.10 and stops at 2^24 - 1, about
+42.1 dB, and isig2 stops at 2^24 - 1 in Q16.8, which caps 1/sigma^2 of the
+normalized channel at 65,536. Above either cap the LLRs of the detector
+that uses it come out smaller than max-log gives. The specification
+defines both formats and sets no bound on the LLR error against a float
+detector, so ``sinr_cap`` measures the loss and fails only on what the
+specification requires: every beat equal to the model, no lost or error
+vector, and enough lanes to form each figure.
+
+A pre step (``dv/py/sinr_stim.py``) draws 4x4 channels (2x2 at the reduced
+size) as a random unitary matrix times a fixed gain, so every stream has
+the same post-detection SINR, equal to the SNR. Each point has 48 vectors
+(96 at the reduced size) of uniform 4096-QAM symbols, and each tone carries
+its own noise variance code. The float references are the max-log LLR of
+the unbiased MMSE estimate with its float SINR, and the float K-best of
+``dv/py/hl_float.py`` at the same K without preselection, both on the
+quantized channels and vectors. Every point is a packet per detector with
+the largest SCALE from 1.0 to 8.0 that keeps most of its LLRs below the
+clip. K-best starts at 36 dB, because at 30 dB its list holds a
+counter-hypothesis only for bits whose float LLR is below about 1.5, too
+small for a ratio after rounding.
+
+The post step (``dv/py/sinr_report.py``) prints per detector and point the
+gain, the sum of the block LLRs over the sum of the float LLRs at the
+packet's SCALE, over the lanes the block did not clip and where the float
+LLR is at least 8. Beside it stand the gain that the field caps alone
+predict (the SINR cap for MMSE, the isig2 code of the quantized sigma for
+K-best) and the residual of the block against the float LLR times that
+prediction. Measured at full size (``make test``, ``top_sinr_cap``):
+
+.. list-table::
+   :header-rows: 1
+
+   * - SNR
+     - MMSE gain
+     - MMSE from the caps
+     - K-best gain
+     - K-best from the caps
+   * - 30 dB
+     - 1.000
+     - 1.000
+     - not sent
+     -
+   * - 36 dB
+     - 1.000
+     - 1.000
+     - 0.996
+     - 1.000
+   * - 40 dB
+     - 1.001
+     - 1.000
+     - 0.992
+     - 1.000
+   * - 42 dB
+     - 1.001
+     - 1.000
+     - 0.999
+     - 1.002
+   * - 44 dB
+     - 0.652
+     - 0.652
+     - 1.000
+     - 1.004
+   * - 46 dB
+     - 0.413
+     - 0.413
+     - 0.996
+     - 1.001
+   * - 48 dB
+     - 0.259
+     - 0.259
+     - 0.826
+     - 0.828
+   * - 54 dB
+     - 0.066
+     - 0.066
+     - 0.209
+     - 0.211
+   * - 60 dB
+     - 0.017
+     - 0.017
+     - 0.054
+     - 0.055
+
+The MMSE LLRs follow min(1, 16,384 / SINR) to the third decimal, with a
+residual of 0.3 LSB rms and at most 0.7 LSB, which is the rounding of the
+LLR. At 60 dB they are 17.7 dB low. The K-best LLRs lose nothing up to
+46 dB on these channels, where the tone exponent puts the isig2 cap near
+47 dB, and follow the isig2 code above it, 12.7 dB low at 60 dB. Their
+residual is 2.3 to 4.6 LSB rms and at most 9.3 LSB, from the fixed-point
+metrics and from lists that differ from the float search. The block wrote
+5 zero LLRs and one of opposite sign at 36 dB and two of opposite sign at
+40 dB where the float K-best LLR is at least 1. The reduced build gives the
+same MMSE gains within 0.001 and K-best gains of 0.986 to 0.993 up to 46 dB, 0.812 at
+48 dB and 0.052 at 60 dB. Only one seed, one channel power and
+well-conditioned channels have run. With Rayleigh channels the SINR
+differs per stream and the isig2 cap moves with the tone exponent.
 
 Accuracy
 --------
@@ -524,6 +630,27 @@ that is not constant after ``opt_clean``. The message names the cell, the
 module and the source line. Divides of parameters and in ``$clog2`` widths
 fold away during elaboration and do not count. A scratch copy with a divide
 of two signals added to ``hl_ctl`` failed the check, and the tree passes.
+
+``make elab`` runs in CI beside ``make test`` and not as a test of it.
+``unit_rx_divider`` checks the receive path in ``make test``. Its pre step
+(``dv/unit/rx_divider/pre.py``) reads the design into Yosys with
+``read_slang --keep-hierarchy`` at full and reduced size, where every
+instance becomes a module named by its hierarchical path, and lists every
+``$div``, ``$mod``, ``$divfloor`` and ``$modfloor`` cell. No proc or opt
+pass runs, so every divide or modulo that elaboration did not fold counts,
+whether its operands are constant or not. The check fails on such a cell in
+the instances of ``hl_rot``, ``hl_lin``, ``hl_kbest``, ``hl_llr`` and
+``hl_out`` or below them, naming the build, the cell, the module, the
+instance and the source line. It also fails when Yosys fails or times out,
+when a receive unit is missing, and when the module list or a cell list
+does not match its count. The testbench of the test only turns the verdict
+of the pre step into a result line. The pre step takes about 20 s for both
+builds on the loaded machine. The tree
+has no such cell anywhere in ``hl_mimo``. In scratch copies of ``rtl/``,
+a divide of two signals in ``hl_out`` and a modulo in ``hl_llr`` failed the
+check in both builds, as did a divide by 3 in ``hl_kbest_merge`` (once per
+merge instance), and a syntax error failed it as a Yosys failure. The same
+divide in ``hl_qrd`` passed and was counted as outside the receive path.
 
 Planted faults
 --------------

@@ -87,7 +87,7 @@ def main():
             print("FIGURE %s %.3f target none, reported (block LLR over float max-log, %.1f dB; %.3f from the "
                   "field caps alone; block less capped float rms %.2f, largest %.2f LSB; %d lanes, %d zero and %d "
                   "of opposite sign where the float is 1 or more; SCALE %s)" % (
-                      label, gain, 10 * np.log10(max(gain, 1e-9)), predicted, float(np.sqrt(np.mean(residual ** 2))),
+                      label, gain, round(10 * np.log10(max(gain, 1e-9)), 1) + 0.0, predicted, float(np.sqrt(np.mean(residual ** 2))),
                       float(np.max(np.abs(residual))), int(np.sum(used)), zeroed, flipped,
                       ", ".join("%g" % v for v in scales)))
 

@@ -22,8 +22,8 @@ SCALES = (16, 32, 64, 128)
 SCALE_ROOM = 64.0
 DET_CODE = {"mmse": 0, "kbest": 2}
 
-# At 30 dB the list of K-best holds a counter-hypothesis only for bits whose LLR is about 1 or
-# less, too small for a ratio at any SCALE, so K-best starts at the next point.
+# At 30 dB the list of K-best holds a counter-hypothesis only for bits whose LLR is below about
+# 1.5, too small for a ratio after rounding, so K-best starts at the next point.
 DET_POINTS = {"mmse": SNR_POINTS, "kbest": SNR_POINTS[1:]}
 
 # LARGEST CODES OF THE RECORD FIELDS
@@ -62,8 +62,8 @@ def isig2_code(sigma):
 # FLOAT MMSE LLRS
 def mmse_llrs(y, h, sigma2):
     """Max-log LLRs of the unbiased MMSE estimate with its float SINR, and that SINR per stream."""
-    count, nrx, nss = h.shape
-    points, labels, amp = hf.lattice(MOD)
+    count, _, nss = h.shape
+    amp = hf.lattice(MOD)[2]
     size = 1 << (hf.MOD_BITS[MOD] // 2)
     levels, gray = hf.pam_levels(size)
     axis_bits = hf.MOD_BITS[MOD] // 2
