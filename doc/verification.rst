@@ -372,9 +372,9 @@ residual is 2.3 to 4.6 LSB rms and at most 9.3 LSB, from the fixed-point
 metrics and from lists that differ from the float search. The block wrote
 5 zero LLRs and one of opposite sign at 36 dB and two of opposite sign at
 40 dB where the float K-best LLR is at least 1. The reduced build gives the
-same MMSE gains within 0.001 and K-best gains of 0.986 to 0.993 up to 46 dB, 0.812 at
-48 dB and 0.052 at 60 dB. Only one seed, one channel power and
-well-conditioned channels have run. With Rayleigh channels the SINR
+same MMSE gains within 0.001, and K-best gains of 0.986 to 0.993 up to
+46 dB, 0.812 at 48 dB and 0.052 at 60 dB. Only one seed, one channel power
+and well-conditioned channels have run. With Rayleigh channels the SINR
 differs per stream and the isig2 cap moves with the tone exponent.
 
 Accuracy
