@@ -132,6 +132,8 @@ flow scripts with `FLOW_HOME` set and are not part of CI.
 | QR rate | one tone every four cycles | 4.00 cycles per tone | `make test` (`unit_qrd`) |
 | line and branch coverage of `rtl/` | 90 % | 93.1 % and 92.2 %, every cover point hit | `make coverage` |
 | planted faults | every one caught or proved equivalent | 31 of 33 caught, 2 equivalent and waived | `make mutants` |
+| LLR scale of 4096-QAM above the SINR cap | none in the specification (reported) | MMSE at min(1, 16,384/SINR) of float max-log, 0.652 at 44 dB, 0.259 at 48 dB and 0.017 at 60 dB; K-best 0.999 to 1.000 up to 44 dB, then by the isig2 cap, 0.826 at 48 dB and 0.054 at 60 dB, on unitary 4x4 channels | `make test` (`top_sinr_cap`) |
+| divide and modulo cells in the receive path | none | none in 731 (full size) and 192 (reduced) module instances of `hl_rot`, `hl_lin`, `hl_kbest`, `hl_llr`, `hl_out` after elaboration | `make test` (`unit_rx_divider`) |
 | reduced netlist in a top-level test | matches | 1,897 cycles after reset compared at every output port, 136 LLR beats, 35 MMSE, 8 MMSE-SIC and 91 K-best vectors, no mismatch | `make gls-top` |
 | reduced netlist started from X | every control output known after reset | 138 checked bits known for 300 cycles after a 1-cycle and an 8-cycle reset | `make gls-reset` |
 
@@ -500,8 +502,12 @@ hold started at -717 ps and the repair stopped at its buffer limit at
   values.
 - The SINR field caps at about 42 dB, from its format in the specification
   (every tone with sigma 0 reaches the cap), so LLRs of 4096-QAM above that
-  SNR come out low. No test measures the loss. unb and isig2 cap only where
-  the LLRs are near zero or at the clip.
+  SNR come out low. `top_sinr_cap` measures the loss on unitary channels
+  with one seed: the MMSE LLRs follow min(1, 16,384/SINR), 17.7 dB low at
+  60 dB, and the K-best LLRs follow the 1/sigma^2 (isig2) cap above about
+  47 dB, 12.7 dB low at 60 dB. Other seeds and coupled channels have not
+  run. The unb field caps only where the LLRs are near zero or at the
+  clip.
 - The duplicates tool still reports repeated code, after the saturation
   functions, the strobe, the repeated runs of `hl_qrd_post_smat`, the RAM
   padding, the macro models, the repeated test blocks and the port lists of
