@@ -957,6 +957,15 @@ package hl_test_pkg;
 
   endclass
 
+  // RUN FOLDER FILES
+  // Stimulus and results of the tests with a pre and post step; the label names the test in the message.
+  function automatic int open_run_file(string dir, string name, string how, string label);
+    int fd;
+    fd = $fopen({dir, "/", name}, how);
+    if (fd == 0) fail($sformatf("%s cannot open %s in the run folder", label, name));
+    return fd;
+  endfunction
+
   // COVERAGE TESTS
   `include "dv/tb/hl_tests_cover.sv"
 

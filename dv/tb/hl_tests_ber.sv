@@ -24,13 +24,6 @@ class hl_ber_tests;
     return m;
   endfunction
 
-  static function int open_file(string dir, string name, string how);
-    int fd;
-    fd = $fopen({dir, "/", name}, how);
-    if (fd == 0) fail($sformatf("BER cannot open %s in the run folder", name));
-    return fd;
-  endfunction
-
   // ACCURACY POINT
   // The stimulus comes from the pre step in the run folder. Every channel set is sent once per
   // detector, and the signs of the LLR lanes go back to the post step.
@@ -60,14 +53,14 @@ class hl_ber_tests;
     modes = "0123";
     void'($value$plusargs("MODES=%s", modes));
     if (!$value$plusargs("BUILD=%s", dir)) dir = ".";
-    fd = open_file(dir, "ber_setup.txt", "r");
+    fd = open_run_file(dir, "ber_setup.txt", "r", "BER");
     if (fd == 0) env.finish_now();
     void'($fscanf(fd, "%d %d %d %d", nss, modulation, vectors, set_tones));
     $fclose(fd);
     if (set_tones > env.bank_tones) set_tones = env.bank_tones;
 
     // CHANNEL SETS
-    fd = open_file(dir, "ber_csi.txt", "r");
+    fd = open_run_file(dir, "ber_csi.txt", "r", "BER");
     if (fd == 0) env.finish_now();
     for (int n = 0; n < vectors; n++) begin
       if (n % set_tones == 0) begin
@@ -89,7 +82,7 @@ class hl_ber_tests;
     end
     $fclose(fd);
 
-    fd = open_file(dir, "ber_rx.txt", "r");
+    fd = open_run_file(dir, "ber_rx.txt", "r", "BER");
     if (fd == 0) env.finish_now();
     for (int n = 0; n < vectors; n++) begin
       void'($fscanf(fd, "%h", column));
@@ -101,7 +94,7 @@ class hl_ber_tests;
 
     // DECISION MONITOR
     // A zero lane is written as such; the post step counts it as a wrong bit.
-    out = open_file(dir, "ber_decisions.txt", "w");
+    out = open_run_file(dir, "ber_decisions.txt", "w", "BER");
     if (out == 0) env.finish_now();
     fork
       forever begin

@@ -11,13 +11,6 @@ class hl_sinr_tests;
     endcase
   endtask
 
-  static function int open_file(string dir, string name, string how);
-    int fd;
-    fd = $fopen({dir, "/", name}, how);
-    if (fd == 0) fail($sformatf("SINR cannot open %s in the run folder", name));
-    return fd;
-  endfunction
-
   // LLR SCALE ABOVE THE SINR CAP
   // The pre step writes one channel, noise code and received vector per tone, and a list of
   // packets, each with its detector, SCALE and run of vectors within one set. K-best runs at the
@@ -51,7 +44,7 @@ class hl_sinr_tests;
 
     env = t.env;
     if (!$value$plusargs("BUILD=%s", dir)) dir = ".";
-    fd = open_file(dir, "sinr_setup.txt", "r");
+    fd = open_run_file(dir, "sinr_setup.txt", "r", "SINR");
     if (fd == 0) env.finish_now();
     if ($fscanf(fd, "%d %d %d %d %d %d", nss, modulation, vectors, set_tones, ksel, packets) != 6) begin
       fail("SINR sinr_setup.txt does not hold six numbers");
@@ -65,7 +58,7 @@ class hl_sinr_tests;
     end
 
     // CHANNEL SETS AND VECTORS
-    fd = open_file(dir, "sinr_vectors.txt", "r");
+    fd = open_run_file(dir, "sinr_vectors.txt", "r", "SINR");
     if (fd == 0) env.finish_now();
     for (int n = 0; n < vectors; n++) begin
       if (n % set_tones == 0) begin
@@ -95,7 +88,7 @@ class hl_sinr_tests;
              nss, modulation, 4 * (ksel + 1), packets);
 
     // BEAT MONITOR
-    out = open_file(dir, "sinr_llrs.txt", "w");
+    out = open_run_file(dir, "sinr_llrs.txt", "w", "SINR");
     if (out == 0) env.finish_now();
     fork
       forever begin
@@ -116,7 +109,7 @@ class hl_sinr_tests;
     // PACKETS
     // Every set is queued at once; a set waits on s_csi until the set before the last one has drained.
     foreach (sets[k]) t.load(sets[k]);
-    fd = open_file(dir, "sinr_packets.txt", "r");
+    fd = open_run_file(dir, "sinr_packets.txt", "r", "SINR");
     if (fd == 0) env.finish_now();
     for (int p = 0; p < packets; p++) begin
       if ($fscanf(fd, "%d %d %d %d", det, scale, first, length) != 4 || length < 1 ||
