@@ -155,9 +155,17 @@ export HOLD_SLACK_MARGIN = 10
 # both banks, and the macro clock pins sit later in the tree than the flops
 # (up to 390 ps at BC on the placement estimate). The repair after CTS
 # inserted 9,024 hold buffers, about as many as the unit had instances.
+# hl_qrd_post registers its input ports in glue flops (side_mem, the operand
+# registers) that sit 291 to 526 ps into the clock tree at BC after CTS, and
+# writes them through the input rounding into its three register files,
+# whose clock pins sit at up to 526 ps. Against the 95 ps hold launch of the
+# SDC, 1,693 endpoints failed hold by up to 455 ps at BC. The repair was still
+# gaining when the default limit stopped it (RSZ-0060) after 4,241 buffers,
+# with the register-file data pins left at -398 ps.
 HL_MAX_BUFFER_PERCENT_hl_out = 80
 HL_MAX_BUFFER_PERCENT_hl_rot = 35
 HL_MAX_BUFFER_PERCENT_hl_tbuf = 100
+HL_MAX_BUFFER_PERCENT_hl_qrd_post = 100
 export HL_MAX_BUFFER_PERCENT = $(HL_MAX_BUFFER_PERCENT_$(DESIGN_NAME))
 export PRE_CTS_TCL          = $(HL_ROOT)/syn/repair_limit.tcl
 export PRE_GLOBAL_ROUTE_TCL = $(HL_ROOT)/syn/repair_limit.tcl
