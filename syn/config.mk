@@ -162,8 +162,8 @@ export HOLD_SLACK_MARGIN = 10
 # SDC, 1,693 endpoints failed hold by up to 455 ps at BC. The repair was still
 # gaining when the default limit stopped it (RSZ-0060) after 4,241 buffers,
 # with the register-file data pins left at -398 ps. With the limit at 100%
-# the repair met hold with 10,106 buffers, 6,588 of them within 64 um of the
-# register files in the lower left corner, and global routing failed there
+# the repair met hold with 10,106 buffers, 6,588 of them around the register
+# files in the lower left corner of the die, and global routing failed there
 # with congestion (GRT-0116), so the unit is not laid out yet.
 HL_MAX_BUFFER_PERCENT_hl_out = 80
 HL_MAX_BUFFER_PERCENT_hl_rot = 35
