@@ -47,6 +47,10 @@ rtl/hl_qrd_post_snr.v
 rtl/hl_qrd_post_solve.v
 rtl/hl_qrd_phase.v
 rtl/hl_qrd_step.v
+rtl/hl_qrd_step0.v
+rtl/hl_qrd_step1.v
+rtl/hl_qrd_step2.v
+rtl/hl_qrd_step3.v
 rtl/hl_recip.v
 rtl/hl_recip_seed.v
 rtl/hl_rot.v

@@ -34,6 +34,7 @@ module hl_qrd_core #(
 
   localparam QW = `HL_QR_W;
   localparam CW = 2 * QW;
+  localparam ITER = `HL_QR_ITER;
   localparam NW = `HL_NORM_W;
   localparam SW = `HL_SAMPLE_W;
   localparam H_SHIFT = 7;  // Q1.15 sample to working format
@@ -119,7 +120,7 @@ module hl_qrd_core #(
   wire [        1:0] step0_nss;
   wire [ SIDE_W-1:0] step0_side;
 
-  genvar r, c, k;
+  genvar r, c, k, m, n, u;
   generate
     for (r = 0; r < 4; r = r + 1) begin : g_row
       for (c = 0; c < MAX_STREAMS; c = c + 1) begin : g_col
@@ -222,6 +223,19 @@ module hl_qrd_core #(
   endgenerate
 
   // COLUMN STEPS
+  // Unit u of Givens step m of column step k is built where its pairs are not all known zeros.
+  // This must match the known zeros of hl_qrd_step.
+  function integer givens_live;
+    input integer step;
+    input integer stage;
+    input integer unit;
+    integer live_b;
+    begin
+      live_b = (NB < step + 2 + stage) ? NB : step + 2 + stage;
+      givens_live = (2 * unit < MAX_STREAMS - 1 - step + live_b) ? 1 : 0;
+    end
+  endfunction
+
   // Step k delivers row k of R and B; its results wait until the last step of a full build
   // would end, so the latency does not depend on MAX_STREAMS.
   localparam TAIL_FRAMES = (4 - MAX_STREAMS) * STEP_FRAMES;
@@ -238,6 +252,9 @@ module hl_qrd_core #(
       localparam NA = MAX_STREAMS - k;
       localparam NO = (NA > 1) ? NA - 1 : 1;  // slots of the outgoing buses
       localparam DONE_W = 2 + 2 * NO + QW + NO * CW + NB * CW;
+      localparam NE = NA - 1 + NB;  // rotated entries of a row
+      localparam UNITS = (2 * NE + 3) / 4;  // rotation units per Givens step
+      localparam PHASE_UNITS = (k == 0) ? NA : NE;
       wire [  4*(NA+NB)*CW-1:0] rows_in;
       wire [         NA*NW-1:0] norms_in;
       wire [          NA*2-1:0] cols_in;
@@ -258,6 +275,27 @@ module hl_qrd_core #(
       wire [          NO*2-1:0] done_cols;
       wire [         NO*CW-1:0] done_rrow;
 
+      wire [            QW-1:0] phase_vec_x;
+      wire [            QW-1:0] phase_vec_y;
+      wire [            QW-1:0] phase_vec_result;
+      wire                      phase_vec_flip;
+      wire [          ITER-1:0] phase_vec_dir;
+      wire                      phase_rot_flip;
+      wire [          ITER-1:0] phase_rot_dir;
+      wire [PHASE_UNITS*CW-1:0] phase_rot_operand;  // u low, v high per unit
+      wire [PHASE_UNITS*CW-1:0] phase_rot_result;
+      wire [            QW-1:0] givens_vec_x;
+      wire [            QW-1:0] givens_vec_y;
+      wire [            QW-1:0] givens_vec_result;
+      wire                      givens_vec_flip;
+      wire [          ITER-1:0] givens_vec_dir;
+      wire [               3:0] givens_rot_flip;
+      wire [        4*ITER-1:0] givens_rot_dir;
+      wire [      UNITS*QW-1:0] givens_first_u;
+      wire [      UNITS*QW-1:0] givens_last_u;
+      wire [    4*UNITS*QW-1:0] givens_rot_v;
+      wire [    4*UNITS*QW-1:0] givens_result_v;
+
       if (k == 0) begin : g_first
         assign rows_in  = step0_rows;
         assign norms_in = norm_reg;
@@ -274,32 +312,257 @@ module hl_qrd_core #(
         assign side_in  = g_step[k-1].side_out;
       end
 
-      hl_qrd_step #(
-          .STEP       (k),
-          .SIDE_W     (SIDE_W),
-          .MAX_STREAMS(MAX_STREAMS),
-          .MAX_RX     (MAX_RX)
-      ) u_step (
-          .clk     (clk),
-          .rst_n   (rst_n),
-          .phase_i (phase_reg),
-          .rows_i  (rows_in),
-          .norms_i (norms_in),
-          .cols_i  (cols_in),
-          .sigma_i (sigma_in),
-          .nss_m1_i(nss_in),
-          .side_i  (side_in),
-          .rows_o  (rows_out),
-          .norms_o (norms_out),
-          .cols_o  (cols_out),
-          .pivot_o (pivot),
-          .sigma_o (sigma_out),
-          .nss_m1_o(nss_out),
-          .side_o  (side_out),
-          .diag_o  (diag),
-          .rrow_o  (rrow),
-          .brow_o  (brow)
+      // A step module per step value lets the layout place each step as a block.
+      if (k == 0) begin : g_col
+        hl_qrd_step0 #(
+            .MAX_STREAMS(MAX_STREAMS),
+            .MAX_RX     (MAX_RX)
+        ) u_step (
+            .clk              (clk),
+            .rst_n            (rst_n),
+            .phase_i          (phase_reg),
+            .rows_i           (rows_in),
+            .norms_i          (norms_in),
+            .cols_i           (cols_in),
+            .sigma_i          (sigma_in),
+            .nss_m1_i         (nss_in),
+            .side_i           (side_in),
+            .rows_o           (rows_out),
+            .norms_o          (norms_out),
+            .cols_o           (cols_out),
+            .pivot_o          (pivot),
+            .sigma_o          (sigma_out),
+            .nss_m1_o         (nss_out),
+            .side_o           (side_out),
+            .diag_o           (diag),
+            .rrow_o           (rrow),
+            .brow_o           (brow),
+            .phase_vec_x_o    (phase_vec_x),
+            .phase_vec_y_o    (phase_vec_y),
+            .phase_vec_x_i    (phase_vec_result),
+            .phase_vec_flip_i (phase_vec_flip),
+            .phase_vec_dir_i  (phase_vec_dir),
+            .phase_rot_flip_o (phase_rot_flip),
+            .phase_rot_dir_o  (phase_rot_dir),
+            .phase_rot_o      (phase_rot_operand),
+            .phase_rot_i      (phase_rot_result),
+            .givens_vec_x_o   (givens_vec_x),
+            .givens_vec_y_o   (givens_vec_y),
+            .givens_vec_x_i   (givens_vec_result),
+            .givens_vec_flip_i(givens_vec_flip),
+            .givens_vec_dir_i (givens_vec_dir),
+            .givens_rot_flip_o(givens_rot_flip),
+            .givens_rot_dir_o (givens_rot_dir),
+            .givens_rot_u_o   (givens_first_u),
+            .givens_rot_v_o   (givens_rot_v),
+            .givens_rot_u_i   (givens_last_u),
+            .givens_rot_v_i   (givens_result_v)
+        );
+      end else if (k == 1) begin : g_col
+        hl_qrd_step1 #(
+            .MAX_STREAMS(MAX_STREAMS),
+            .MAX_RX     (MAX_RX)
+        ) u_step (
+            .clk              (clk),
+            .rst_n            (rst_n),
+            .phase_i          (phase_reg),
+            .rows_i           (rows_in),
+            .norms_i          (norms_in),
+            .cols_i           (cols_in),
+            .sigma_i          (sigma_in),
+            .nss_m1_i         (nss_in),
+            .side_i           (side_in),
+            .rows_o           (rows_out),
+            .norms_o          (norms_out),
+            .cols_o           (cols_out),
+            .pivot_o          (pivot),
+            .sigma_o          (sigma_out),
+            .nss_m1_o         (nss_out),
+            .side_o           (side_out),
+            .diag_o           (diag),
+            .rrow_o           (rrow),
+            .brow_o           (brow),
+            .phase_vec_x_o    (phase_vec_x),
+            .phase_vec_y_o    (phase_vec_y),
+            .phase_vec_x_i    (phase_vec_result),
+            .phase_vec_flip_i (phase_vec_flip),
+            .phase_vec_dir_i  (phase_vec_dir),
+            .phase_rot_flip_o (phase_rot_flip),
+            .phase_rot_dir_o  (phase_rot_dir),
+            .phase_rot_o      (phase_rot_operand),
+            .phase_rot_i      (phase_rot_result),
+            .givens_vec_x_o   (givens_vec_x),
+            .givens_vec_y_o   (givens_vec_y),
+            .givens_vec_x_i   (givens_vec_result),
+            .givens_vec_flip_i(givens_vec_flip),
+            .givens_vec_dir_i (givens_vec_dir),
+            .givens_rot_flip_o(givens_rot_flip),
+            .givens_rot_dir_o (givens_rot_dir),
+            .givens_rot_u_o   (givens_first_u),
+            .givens_rot_v_o   (givens_rot_v),
+            .givens_rot_u_i   (givens_last_u),
+            .givens_rot_v_i   (givens_result_v)
+        );
+      end else if (k == 2) begin : g_col
+        hl_qrd_step2 #(
+            .MAX_STREAMS(MAX_STREAMS),
+            .MAX_RX     (MAX_RX)
+        ) u_step (
+            .clk              (clk),
+            .rst_n            (rst_n),
+            .phase_i          (phase_reg),
+            .rows_i           (rows_in),
+            .norms_i          (norms_in),
+            .cols_i           (cols_in),
+            .sigma_i          (sigma_in),
+            .nss_m1_i         (nss_in),
+            .side_i           (side_in),
+            .rows_o           (rows_out),
+            .norms_o          (norms_out),
+            .cols_o           (cols_out),
+            .pivot_o          (pivot),
+            .sigma_o          (sigma_out),
+            .nss_m1_o         (nss_out),
+            .side_o           (side_out),
+            .diag_o           (diag),
+            .rrow_o           (rrow),
+            .brow_o           (brow),
+            .phase_vec_x_o    (phase_vec_x),
+            .phase_vec_y_o    (phase_vec_y),
+            .phase_vec_x_i    (phase_vec_result),
+            .phase_vec_flip_i (phase_vec_flip),
+            .phase_vec_dir_i  (phase_vec_dir),
+            .phase_rot_flip_o (phase_rot_flip),
+            .phase_rot_dir_o  (phase_rot_dir),
+            .phase_rot_o      (phase_rot_operand),
+            .phase_rot_i      (phase_rot_result),
+            .givens_vec_x_o   (givens_vec_x),
+            .givens_vec_y_o   (givens_vec_y),
+            .givens_vec_x_i   (givens_vec_result),
+            .givens_vec_flip_i(givens_vec_flip),
+            .givens_vec_dir_i (givens_vec_dir),
+            .givens_rot_flip_o(givens_rot_flip),
+            .givens_rot_dir_o (givens_rot_dir),
+            .givens_rot_u_o   (givens_first_u),
+            .givens_rot_v_o   (givens_rot_v),
+            .givens_rot_u_i   (givens_last_u),
+            .givens_rot_v_i   (givens_result_v)
+        );
+      end else begin : g_col
+        hl_qrd_step3 #(
+            .MAX_STREAMS(MAX_STREAMS),
+            .MAX_RX     (MAX_RX)
+        ) u_step (
+            .clk              (clk),
+            .rst_n            (rst_n),
+            .phase_i          (phase_reg),
+            .rows_i           (rows_in),
+            .norms_i          (norms_in),
+            .cols_i           (cols_in),
+            .sigma_i          (sigma_in),
+            .nss_m1_i         (nss_in),
+            .side_i           (side_in),
+            .rows_o           (rows_out),
+            .norms_o          (norms_out),
+            .cols_o           (cols_out),
+            .pivot_o          (pivot),
+            .sigma_o          (sigma_out),
+            .nss_m1_o         (nss_out),
+            .side_o           (side_out),
+            .diag_o           (diag),
+            .rrow_o           (rrow),
+            .brow_o           (brow),
+            .phase_vec_x_o    (phase_vec_x),
+            .phase_vec_y_o    (phase_vec_y),
+            .phase_vec_x_i    (phase_vec_result),
+            .phase_vec_flip_i (phase_vec_flip),
+            .phase_vec_dir_i  (phase_vec_dir),
+            .phase_rot_flip_o (phase_rot_flip),
+            .phase_rot_dir_o  (phase_rot_dir),
+            .phase_rot_o      (phase_rot_operand),
+            .phase_rot_i      (phase_rot_result),
+            .givens_vec_x_o   (givens_vec_x),
+            .givens_vec_y_o   (givens_vec_y),
+            .givens_vec_x_i   (givens_vec_result),
+            .givens_vec_flip_i(givens_vec_flip),
+            .givens_vec_dir_i (givens_vec_dir),
+            .givens_rot_flip_o(givens_rot_flip),
+            .givens_rot_dir_o (givens_rot_dir),
+            .givens_rot_u_o   (givens_first_u),
+            .givens_rot_v_o   (givens_rot_v),
+            .givens_rot_u_i   (givens_last_u),
+            .givens_rot_v_i   (givens_result_v)
+        );
+      end
+
+      // CORDIC UNITS
+      hl_cordic_vec u_phase_vec (
+          .clk   (clk),
+          .x_i   (phase_vec_x),
+          .y_i   (phase_vec_y),
+          .x_o   (phase_vec_result),
+          .flip_o(phase_vec_flip),
+          .dir_o (phase_vec_dir)
       );
+
+      for (n = 0; n < PHASE_UNITS; n = n + 1) begin : g_phase_rot
+        hl_cordic_rot u_rot (
+            .clk   (clk),
+            .u_i   (phase_rot_operand[n*CW+:QW]),
+            .v_i   (phase_rot_operand[n*CW+QW+:QW]),
+            .flip_i(phase_rot_flip),
+            .dir_i (phase_rot_dir),
+            .u_o   (phase_rot_result[n*CW+:QW]),
+            .v_o   (phase_rot_result[n*CW+QW+:QW])
+        );
+      end
+
+      hl_cordic_vec u_givens_vec (
+          .clk   (clk),
+          .x_i   (givens_vec_x),
+          .y_i   (givens_vec_y),
+          .x_o   (givens_vec_result),
+          .flip_o(givens_vec_flip),
+          .dir_o (givens_vec_dir)
+      );
+
+      // Unit u of Givens step m > 0 continues the row k result of unit u of step m - 1.
+      wire [QW-1:0] givens_u[0:4*UNITS-1];  // zero where no unit is built
+
+      for (m = 0; m < 4; m = m + 1) begin : g_givens
+        for (u = 0; u < UNITS; u = u + 1) begin : g_unit
+          localparam ROT = m * UNITS + u;
+          if (givens_live(k, m, u) != 0) begin : g_live
+            wire [QW-1:0] operand_u;
+            if (m == 0) begin : g_first
+              assign operand_u = givens_first_u[u*QW+:QW];
+            end else begin : g_chain
+              assign operand_u = givens_u[ROT-UNITS];
+            end
+
+            hl_cordic_rot u_rot (
+                .clk   (clk),
+                .u_i   (operand_u),
+                .v_i   (givens_rot_v[ROT*QW+:QW]),
+                .flip_i(givens_rot_flip[m]),
+                .dir_i (givens_rot_dir[m*ITER+:ITER]),
+                .u_o   (givens_u[ROT]),
+                .v_o   (givens_result_v[ROT*QW+:QW])
+            );
+          end else begin : g_none
+            assign givens_u[ROT] = {QW{1'b0}};
+            assign givens_result_v[ROT*QW+:QW] = {QW{1'b0}};
+            wire unused_rot_v = ^givens_rot_v[ROT*QW+:QW];
+            if (m == 0) begin : g_first
+              wire unused_first_u = ^givens_first_u[u*QW+:QW];
+            end
+          end
+        end
+      end
+
+      for (u = 0; u < UNITS; u = u + 1) begin : g_last
+        assign givens_last_u[u*QW+:QW] = givens_u[3*UNITS+u];
+      end
 
       // FINISHED ROW
       if (k < 3) begin : g_wait

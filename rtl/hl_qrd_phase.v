@@ -6,17 +6,26 @@ module hl_qrd_phase #(
     parameter MAX_STREAMS = 4,
     parameter MAX_RX      = 4
 ) (
-    input  wire                                                  clk,
-    input  wire                                                  rst_n,
-    input  wire [                                           1:0] phase_i,
-    input  wire [    4*(MAX_STREAMS-STEP+MAX_RX)*2*`HL_QR_W-1:0] rows_i,
-    input  wire [             (MAX_STREAMS-STEP)*`HL_NORM_W-1:0] norms_i,
-    input  wire [                      (MAX_STREAMS-STEP)*2-1:0] cols_i,
-    input  wire [                                           1:0] nss_m1_i,
-    output wire [(1+2*(MAX_STREAMS-1-STEP+MAX_RX))*`HL_QR_W-1:0] row_k_o,
-    output wire [(3+6*(MAX_STREAMS-1-STEP+MAX_RX))*`HL_QR_W-1:0] partner_o,
-    output wire [             (MAX_STREAMS-STEP)*`HL_NORM_W-1:0] norms_o,
-    output wire [                      (MAX_STREAMS-STEP)*2-1:0] cols_o
+    input  wire                                                             clk,
+    input  wire                                                             rst_n,
+    input  wire [                                                      1:0] phase_i,
+    input  wire [               4*(MAX_STREAMS-STEP+MAX_RX)*2*`HL_QR_W-1:0] rows_i,
+    input  wire [                        (MAX_STREAMS-STEP)*`HL_NORM_W-1:0] norms_i,
+    input  wire [                                 (MAX_STREAMS-STEP)*2-1:0] cols_i,
+    input  wire [                                                      1:0] nss_m1_i,
+    output wire [           (1+2*(MAX_STREAMS-1-STEP+MAX_RX))*`HL_QR_W-1:0] row_k_o,
+    output wire [           (3+6*(MAX_STREAMS-1-STEP+MAX_RX))*`HL_QR_W-1:0] partner_o,
+    output wire [                        (MAX_STREAMS-STEP)*`HL_NORM_W-1:0] norms_o,
+    output wire [                                 (MAX_STREAMS-STEP)*2-1:0] cols_o,
+    output wire [                                             `HL_QR_W-1:0] vec_x_o,
+    output wire [                                             `HL_QR_W-1:0] vec_y_o,
+    input  wire [                                             `HL_QR_W-1:0] vec_x_i,
+    input  wire                                                             vec_flip_i,
+    input  wire [                                          `HL_QR_ITER-1:0] vec_dir_i,
+    output wire                                                             rot_flip_o,
+    output wire [                                          `HL_QR_ITER-1:0] rot_dir_o,
+    output wire [2*(MAX_STREAMS-1-STEP+((STEP>0)?MAX_RX : 1))*`HL_QR_W-1:0] rot_o,
+    input  wire [2*(MAX_STREAMS-1-STEP+((STEP>0)?MAX_RX : 1))*`HL_QR_W-1:0] rot_i
 );
 
   // A tone enters at local time 0 on phase 0. The pivot is in slot 0 from local time 3, and
@@ -260,58 +269,41 @@ module hl_qrd_phase #(
   // Row r of the step is vectored at local time 3 + r and its rotations follow one cycle later.
   // In step 0 row r has the single B entry (1, 0) in column r, so one unit rotates that
   // constant for every row and each row takes its result into its own column.
+  // The CORDIC units are instances of hl_qrd_core, so that a step can be laid out as a block
+  // without them. vec_* and rot_* carry their operands and results, with u in the low half of
+  // each rot_* entry.
   localparam PHASE_UNITS = (STEP == 0) ? NR + 1 : NE;
   localparam PO_W = QW + PHASE_UNITS * CW;
   localparam [QW-1:0] ONE = {{(QW - `HL_QR_F - 1) {1'b0}}, 1'b1, {`HL_QR_F{1'b0}}};
   wire [      1:0] phase_row = phase_i + 2'd1;
   wire [ROW_W-1:0] phase_in = pv_bundle[phase_row*ROW_W+:ROW_W];
-  wire [   QW-1:0] phase_x;
-  wire             phase_flip;
-  wire [ ITER-1:0] phase_dir;
   reg              phase_flip_reg;
   reg  [ ITER-1:0] phase_dir_reg;
   reg  [   QW-1:0] phase_x_reg;
   wire [ PO_W-1:0] phase_out;
 
-  hl_cordic_vec u_phase_vec (
-      .clk   (clk),
-      .x_i   (phase_in[0+:QW]),
-      .y_i   (phase_in[QW+:QW]),
-      .x_o   (phase_x),
-      .flip_o(phase_flip),
-      .dir_o (phase_dir)
-  );
+  assign vec_x_o = phase_in[0+:QW];
+  assign vec_y_o = phase_in[QW+:QW];
 
   always @(posedge clk) begin
-    phase_flip_reg <= phase_flip;
-    phase_dir_reg  <= phase_dir;
-    phase_x_reg    <= phase_x;
+    phase_flip_reg <= vec_flip_i;
+    phase_dir_reg  <= vec_dir_i;
+    phase_x_reg    <= vec_x_i;
   end
 
   assign phase_out[0+:QW] = phase_x_reg;
+  assign rot_flip_o = phase_flip_reg;
+  assign rot_dir_o = phase_dir_reg;
 
   genvar e;
   generate
     for (e = 0; e < PHASE_UNITS; e = e + 1) begin : g_phase_rot
-      wire [QW-1:0] operand_u;
-      wire [QW-1:0] operand_v;
       if (e < NR || STEP > 0) begin : g_entry
-        assign operand_u = phase_in[(e+1)*CW+:QW];
-        assign operand_v = phase_in[(e+1)*CW+QW+:QW];
+        assign rot_o[e*CW+:CW] = phase_in[(e+1)*CW+:CW];
       end else begin : g_identity
-        assign operand_u = ONE;
-        assign operand_v = {QW{1'b0}};
+        assign rot_o[e*CW+:CW] = {{QW{1'b0}}, ONE};
       end
-
-      hl_cordic_rot u_rot (
-          .clk   (clk),
-          .u_i   (operand_u),
-          .v_i   (operand_v),
-          .flip_i(phase_flip_reg),
-          .dir_i (phase_dir_reg),
-          .u_o   (phase_out[QW+e*CW+:QW]),
-          .v_o   (phase_out[QW+e*CW+QW+:QW])
-      );
+      assign phase_out[QW+e*CW+:CW] = rot_i[e*CW+:CW];
     end
 
     if (STEP == 0) begin : g_identity_in

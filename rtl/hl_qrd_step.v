@@ -25,7 +25,27 @@ module hl_qrd_step #(
     output wire [                                                    SIDE_W-1:0] side_o,
     output wire [                                                  `HL_QR_W-1:0] diag_o,
     output wire [((STEP+1<MAX_STREAMS)?(MAX_STREAMS-1-STEP) : 1)*2*`HL_QR_W-1:0] rrow_o,
-    output wire [                                         MAX_RX*2*`HL_QR_W-1:0] brow_o
+    output wire [                                         MAX_RX*2*`HL_QR_W-1:0] brow_o,
+    output wire [                                                  `HL_QR_W-1:0] phase_vec_x_o,
+    output wire [                                                  `HL_QR_W-1:0] phase_vec_y_o,
+    input  wire [                                                  `HL_QR_W-1:0] phase_vec_x_i,
+    input  wire                                                                  phase_vec_flip_i,
+    input  wire [                                               `HL_QR_ITER-1:0] phase_vec_dir_i,
+    output wire                                                                  phase_rot_flip_o,
+    output wire [                                               `HL_QR_ITER-1:0] phase_rot_dir_o,
+    output wire [     2*(MAX_STREAMS-1-STEP+((STEP>0)?MAX_RX : 1))*`HL_QR_W-1:0] phase_rot_o,
+    input  wire [     2*(MAX_STREAMS-1-STEP+((STEP>0)?MAX_RX : 1))*`HL_QR_W-1:0] phase_rot_i,
+    output wire [                                                  `HL_QR_W-1:0] givens_vec_x_o,
+    output wire [                                                  `HL_QR_W-1:0] givens_vec_y_o,
+    input  wire [                                                  `HL_QR_W-1:0] givens_vec_x_i,
+    input  wire                                                                  givens_vec_flip_i,
+    input  wire [                                               `HL_QR_ITER-1:0] givens_vec_dir_i,
+    output wire [                                                           3:0] givens_rot_flip_o,
+    output wire [                                             4*`HL_QR_ITER-1:0] givens_rot_dir_o,
+    output wire [            ((2*(MAX_STREAMS-1-STEP+MAX_RX)+3)/4)*`HL_QR_W-1:0] givens_rot_u_o,
+    output wire [          4*((2*(MAX_STREAMS-1-STEP+MAX_RX)+3)/4)*`HL_QR_W-1:0] givens_rot_v_o,
+    input  wire [            ((2*(MAX_STREAMS-1-STEP+MAX_RX)+3)/4)*`HL_QR_W-1:0] givens_rot_u_i,
+    input  wire [          4*((2*(MAX_STREAMS-1-STEP+MAX_RX)+3)/4)*`HL_QR_W-1:0] givens_rot_v_i
 );
 
   // Every tone enters at local time 0 on phase 0 and leaves at local time 80, also phase 0.
@@ -67,17 +87,26 @@ module hl_qrd_step #(
       .MAX_STREAMS(MAX_STREAMS),
       .MAX_RX     (MAX_RX)
   ) u_phase (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .phase_i  (phase_i),
-      .rows_i   (rows_i),
-      .norms_i  (norms_i),
-      .cols_i   (cols_i),
-      .nss_m1_i (nss_m1_i),
-      .row_k_o  (row_k_late),
-      .partner_o(partner_bus),
-      .norms_o  (pv_norms),
-      .cols_o   (pv_cols)
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .phase_i   (phase_i),
+      .rows_i    (rows_i),
+      .norms_i   (norms_i),
+      .cols_i    (cols_i),
+      .nss_m1_i  (nss_m1_i),
+      .row_k_o   (row_k_late),
+      .partner_o (partner_bus),
+      .norms_o   (pv_norms),
+      .cols_o    (pv_cols),
+      .vec_x_o   (phase_vec_x_o),
+      .vec_y_o   (phase_vec_y_o),
+      .vec_x_i   (phase_vec_x_i),
+      .vec_flip_i(phase_vec_flip_i),
+      .vec_dir_i (phase_vec_dir_i),
+      .rot_flip_o(phase_rot_flip_o),
+      .rot_dir_o (phase_rot_dir_o),
+      .rot_o     (phase_rot_o),
+      .rot_i     (phase_rot_i)
   );
 
   assign partner[0] = partner_bus[0+:PB_W];
@@ -145,14 +174,11 @@ module hl_qrd_step #(
     endcase
   end
 
-  hl_cordic_vec u_givens_vec (
-      .clk   (clk),
-      .x_i   (givens_a),
-      .y_i   (givens_b),
-      .x_o   (givens_x),
-      .flip_o(givens_flip),
-      .dir_o (givens_dir)
-  );
+  assign givens_vec_x_o = givens_a;
+  assign givens_vec_y_o = givens_b;
+  assign givens_x = givens_vec_x_i;
+  assign givens_flip = givens_vec_flip_i;
+  assign givens_dir = givens_vec_dir_i;
 
   always @(posedge clk) begin
     feedback_reg <= givens_x;
@@ -190,7 +216,9 @@ module hl_qrd_step #(
 
   // GIVENS ROTATIONS
   // Unit u of step m takes entry 2u + g[1], part g[0] (real, then imaginary) in cycle g.
-  wire [QW-1:0] rot_k_out  [0:4*UNITS-1];
+  // The units are instances of hl_qrd_core. Unit u of step m > 0 takes its row k operand from
+  // unit u of step m - 1 there, so only step 0 sends row k operands and only step 3 returns them.
+  wire [QW-1:0] last_k_out [  0:UNITS-1];
   wire [QW-1:0] rot_row_out[0:4*UNITS-1];
 
   generate
@@ -198,14 +226,26 @@ module hl_qrd_step #(
       localparam integer START_SUM = GIVENS_START + m;
       localparam [1:0] START_PHASE = START_SUM[1:0];
       wire [1:0] slot = phase_i - START_PHASE;
+
+      assign givens_rot_flip_o[m] = flip_bank_reg[m];
+      assign givens_rot_dir_o[m*ITER+:ITER] = dir_bank_reg[m];
+
       for (s = 0; s < UNITS; s = s + 1) begin : g_unit
+        localparam ROT = m * UNITS + s;
         if (2 * s >= NR + out_b(m)) begin : g_zero
-          assign rot_k_out[m*UNITS+s]   = {QW{1'b0}};
-          assign rot_row_out[m*UNITS+s] = {QW{1'b0}};
+          assign rot_row_out[ROT] = {QW{1'b0}};
+          assign givens_rot_v_o[ROT*QW+:QW] = {QW{1'b0}};
+          wire unused_rot_v = ^givens_rot_v_i[ROT*QW+:QW];
+          if (m == 0) begin : g_first
+            assign givens_rot_u_o[s*QW+:QW] = {QW{1'b0}};
+          end
+          if (m == 3) begin : g_last
+            assign last_k_out[s] = {QW{1'b0}};
+            wire unused_rot_u = ^givens_rot_u_i[s*QW+:QW];
+          end
         end else begin : g_live
-          wire [QW-1:0] pick_k[0:3];
+          wire [QW-1:0] pick_k  [0:3];
           wire [QW-1:0] pick_row[0:3];
-          wire [QW-1:0] operand_k;
           for (j = 0; j < 4; j = j + 1) begin : g_pick
             localparam ENTRY = 2 * s + j / 2;
             localparam PART = j % 2;
@@ -222,21 +262,17 @@ module hl_qrd_step #(
           end
 
           if (m == 0) begin : g_first
-            assign operand_k = pick_k[slot];
+            assign givens_rot_u_o[s*QW+:QW] = pick_k[slot];
           end else begin : g_chain
             wire unused_pick_k = ^{pick_k[0], pick_k[1], pick_k[2], pick_k[3]};
-            assign operand_k = rot_k_out[(m-1)*UNITS+s];
           end
 
-          hl_cordic_rot u_rot (
-              .clk   (clk),
-              .u_i   (operand_k),
-              .v_i   (pick_row[slot]),
-              .flip_i(flip_bank_reg[m]),
-              .dir_i (dir_bank_reg[m]),
-              .u_o   (rot_k_out[m*UNITS+s]),
-              .v_o   (rot_row_out[m*UNITS+s])
-          );
+          if (m == 3) begin : g_last
+            assign last_k_out[s] = givens_rot_u_i[s*QW+:QW];
+          end
+
+          assign givens_rot_v_o[ROT*QW+:QW] = pick_row[slot];
+          assign rot_row_out[ROT] = givens_rot_v_i[ROT*QW+:QW];
         end
       end
     end
@@ -268,7 +304,7 @@ module hl_qrd_step #(
           if (m == 3) begin : g_k
             always @(*) begin
               gather_k_next[e*CW+j*QW+:QW] = (phase_i == TAKE_PHASE) ?
-                  rot_k_out[m*UNITS+e/2] : gather_k_reg[e*CW+j*QW+:QW];
+                  last_k_out[e/2] : gather_k_reg[e*CW+j*QW+:QW];
             end
           end
         end

@@ -10,5 +10,9 @@ rtl/hl_cordic_rot.v
 rtl/hl_qrd_fdelay.v
 rtl/hl_qrd_phase.v
 rtl/hl_qrd_step.v
+rtl/hl_qrd_step0.v
+rtl/hl_qrd_step1.v
+rtl/hl_qrd_step2.v
+rtl/hl_qrd_step3.v
 rtl/hl_qrd_core.v
 dv/unit/qrd_core/tb_qrd_core.sv
