@@ -29,7 +29,10 @@ once every four cycles, and ``tlast`` closes the set also when its beat is
 dropped.
 
 ``hl_qrd`` is two pipelines. ``hl_qrd_core`` runs the four column steps of
-the sorted CORDIC QR, one pipeline section (``hl_qrd_step``) per step. A
+the sorted CORDIC QR, one pipeline section (``hl_qrd_step``) per step. Each
+step has a module name of its own (``hl_qrd_step0`` to ``hl_qrd_step3``), and
+its CORDIC units are instances of ``hl_qrd_core`` wired to the step, so that
+the layout can place every step and every CORDIC unit as a block. A
 vectoring unit hands its flip and direction bits to the rotation units of its
 row, so no angle is formed. Each step has one vectoring unit for its phase
 steps and one for its Givens steps, whose four Givens operations are spaced

@@ -45,13 +45,12 @@ HL_BLOCKS_hl_llr = hl_llr_axis hl_llr_bias
 # their register file, 15,363 cells.
 HL_BLOCKS_hl_qrd_post = hl_qrd_post_solve hl_qrd_post_smat hl_qrd_post_snr
 # hl_qrd_core (the same synthesis, 370,449 cells): 16 hl_cordic_rot of 14,893
-# cells each and 4 hl_cordic_vec of 12,883 are blocks. The glue keeps 80,629
-# cells, twice a layout run: the two column steps and their phase units
-# around the CORDIC units (32,389 and 26,741) and the input norms, output
-# assembly and delays of the unit (21,499). hl_qrd_step and hl_qrd_phase
-# differ by step, so neither can be a block, and the unit is not a layout
-# partition yet.
-HL_BLOCKS_hl_qrd_core = hl_cordic_rot hl_cordic_vec
+# cells each and 4 hl_cordic_vec of 12,883 are blocks, and so is each column
+# step without its CORDIC units, hl_qrd_step0 (32,389 cells with the step
+# before the units moved up) and hl_qrd_step1 (26,741). The glue keeps the
+# input norms, the output assembly and the delays of the unit (21,499). The
+# layout is at two streams, so hl_qrd_step2 and hl_qrd_step3 are not built.
+HL_BLOCKS_hl_qrd_core = hl_cordic_rot hl_cordic_vec hl_qrd_step0 hl_qrd_step1
 # hl_kbest (the same synthesis, 201,189 cells): the two hl_enum_child of the
 # level (38,604 cells each), hl_kbest_const (37,283), the two hl_enum_window
 # of the root hl_enum (18,385 each), hl_kbest_merge (10,176) and the two

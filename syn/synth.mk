@@ -9,9 +9,8 @@ SYN_REPORT  = python3 syn/report.py --work $(SYN_DIR)
 # Laid out in the reduced configuration (SYN_PARAMS_reduced below), one whole
 # unit per partition. A unit that lists blocks in syn/config.mk
 # (HL_BLOCKS_<unit>) is laid out hierarchically: its blocks first, then the
-# unit with each block instance as a macro. hl_qrd_core has no partition yet,
-# because its glue is twice the size of a layout run (syn/config.mk).
-PARTS ?= hl_ctl hl_out hl_csi hl_tbuf hl_rot hl_lin hl_llr hl_qrd_post hl_kbest
+# unit with each block instance as a macro.
+PARTS ?= hl_ctl hl_out hl_csi hl_tbuf hl_rot hl_lin hl_llr hl_qrd_post hl_kbest hl_qrd_core
 
 .PHONY: synth synth-unit pnr $(addprefix pnr-,$(PARTS))
 
