@@ -44,12 +44,13 @@ HL_BLOCKS_hl_llr = hl_llr_axis hl_llr_bias
 # one instance each; the glue keeps the input rounding, the tone buffers and
 # their register file, 15,363 cells.
 HL_BLOCKS_hl_qrd_post = hl_qrd_post_solve hl_qrd_post_smat hl_qrd_post_snr
-# hl_qrd_core (the same synthesis, 370,449 cells): 16 hl_cordic_rot of 14,893
-# cells each and 4 hl_cordic_vec of 12,883 are blocks, and so is each column
-# step without its CORDIC units, hl_qrd_step0 (32,389 cells with the step
-# before the units moved up) and hl_qrd_step1 (26,741). The glue keeps the
-# input norms, the output assembly and the delays of the unit (21,499). The
-# layout is at two streams, so hl_qrd_step2 and hl_qrd_step3 are not built.
+# hl_qrd_core (the same synthesis before its CORDIC units moved up, 370,449
+# cells): the CORDIC units are instances of the unit itself, so its 16
+# hl_cordic_rot (14,893 cells each) and 4 hl_cordic_vec (12,883) are blocks,
+# and so is each column step, a module per step value. The synthesis of the
+# layout runs gave 31,380 cells for hl_qrd_step0, 26,214 for hl_qrd_step1 and
+# 21,134 for the glue (input norms, output assembly and delays). The layout is
+# at two streams, so hl_qrd_step2 and hl_qrd_step3 are not built.
 HL_BLOCKS_hl_qrd_core = hl_cordic_rot hl_cordic_vec hl_qrd_step0 hl_qrd_step1
 # hl_kbest (the same synthesis, 201,189 cells): the two hl_enum_child of the
 # level (38,604 cells each), hl_kbest_const (37,283), the two hl_enum_window
@@ -103,9 +104,12 @@ export ADDER_MAP_FILE =
 # hl_llr: at 45% the core is 290 um wide and its glue cells cover only 7% of
 # it, so the register clock tree of the glue ran 440 ps deep behind 180 ps of
 # wire from the clock pin.
+# hl_qrd_core: the 22 blocks hold 97% of the cell area, and at 45% the glue
+# would be spread as thin as in hl_llr.
 HL_CORE_UTILIZATION_hl_out = 35
 HL_CORE_UTILIZATION_hl_rot = 30
 HL_CORE_UTILIZATION_hl_llr = 60
+HL_CORE_UTILIZATION_hl_qrd_core = 60
 export CORE_UTILIZATION ?= $(or $(HL_CORE_UTILIZATION_$(DESIGN_NAME)),45)
 export CORE_ASPECT_RATIO ?= 1
 export CORE_MARGIN      ?= 2
