@@ -158,9 +158,16 @@ export HOLD_SLACK_MARGIN = 10
 # both banks, and the macro clock pins sit later in the tree than the flops
 # (up to 390 ps at BC on the placement estimate). The repair after CTS
 # inserted 9,024 hold buffers, about as many as the unit had instances.
+# hl_qrd_step0 registers most of its 2,231 loaded input bits straight off
+# the ports, behind a clock tree that CTS balanced against its three register
+# files. The repair after CTS found 2,117 hold endpoints (worst -317 ps, TNS
+# -280 ns), and the 20% limit stopped it at 6,729 buffers with -159 ps left.
+# hl_qrd_step1 has the same structure.
 HL_MAX_BUFFER_PERCENT_hl_out = 80
 HL_MAX_BUFFER_PERCENT_hl_rot = 35
 HL_MAX_BUFFER_PERCENT_hl_tbuf = 100
+HL_MAX_BUFFER_PERCENT_hl_qrd_step0 = 35
+HL_MAX_BUFFER_PERCENT_hl_qrd_step1 = 35
 export HL_MAX_BUFFER_PERCENT = $(HL_MAX_BUFFER_PERCENT_$(DESIGN_NAME))
 export PRE_CTS_TCL          = $(HL_ROOT)/syn/repair_limit.tcl
 export PRE_GLOBAL_ROUTE_TCL = $(HL_ROOT)/syn/repair_limit.tcl
