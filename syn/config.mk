@@ -172,6 +172,15 @@ export HL_MAX_BUFFER_PERCENT = $(HL_MAX_BUFFER_PERCENT_$(DESIGN_NAME))
 export PRE_CTS_TCL          = $(HL_ROOT)/syn/repair_limit.tcl
 export PRE_GLOBAL_ROUTE_TCL = $(HL_ROOT)/syn/repair_limit.tcl
 
+# hl_qrd_step0: the hold repair after global route put a buffer on the read
+# address of a register file (17 endpoints, worst -15.2 ps), and the
+# incremental global route then stopped on that net with GRT-0183 (heap
+# underflow in 3D maze routing, a router bug). The block skips the repairs
+# after global route, so these endpoints keep the margin of the repair after
+# CTS only.
+HL_SKIP_INCREMENTAL_REPAIR_hl_qrd_step0 = 1
+export SKIP_INCREMENTAL_REPAIR = $(or $(HL_SKIP_INCREMENTAL_REPAIR_$(DESIGN_NAME)),0)
+
 # LEGALIZATION
 # hl_tbuf: clock tree synthesis puts leaf buffers beside macro clock pins deep
 # in a macro row, up to 35 um from a free site, beyond the legalizer's default
