@@ -162,7 +162,9 @@ export HOLD_SLACK_MARGIN = 10
 # the ports, behind a clock tree that CTS balanced against its three register
 # files. The repair after CTS found 2,117 hold endpoints (worst -317 ps, TNS
 # -280 ns), and the 20% limit stopped it at 6,729 buffers with -159 ps left.
-# hl_qrd_step1 has the same structure.
+# At 35% it met hold with 9,784 buffers. hl_qrd_step1 has the same structure
+# (2,085 endpoints, worst -265 ps, TNS -295 ns), and 35% stopped its repair
+# at 9,930 buffers with -100 ps left.
 HL_MAX_BUFFER_PERCENT_hl_out = 80
 HL_MAX_BUFFER_PERCENT_hl_rot = 35
 HL_MAX_BUFFER_PERCENT_hl_tbuf = 100
