@@ -104,8 +104,10 @@ export ADDER_MAP_FILE =
 # hl_llr: at 45% the core is 290 um wide and its glue cells cover only 7% of
 # it, so the register clock tree of the glue ran 440 ps deep behind 180 ps of
 # wire from the clock pin.
-# hl_qrd_core: the 22 blocks hold 97% of the cell area, and at 45% the glue
-# would be spread as thin as in hl_llr.
+# hl_qrd_core: the footprints of its 22 blocks come to 147,290 um2 against
+# 4,205 um2 of glue cells, which gives a die of about 500 um at 60%. The
+# figure follows hl_llr, whose glue was spread thin at 45%. The unit has not
+# been laid out yet.
 HL_CORE_UTILIZATION_hl_out = 35
 HL_CORE_UTILIZATION_hl_rot = 30
 HL_CORE_UTILIZATION_hl_llr = 60
