@@ -44,14 +44,14 @@ HL_BLOCKS_hl_llr = hl_llr_axis hl_llr_bias
 # one instance each; the glue keeps the input rounding, the tone buffers and
 # their register file, 15,363 cells.
 HL_BLOCKS_hl_qrd_post = hl_qrd_post_solve hl_qrd_post_smat hl_qrd_post_snr
-# hl_qrd_core (the same synthesis, 370,449 cells): 16 hl_cordic_rot of 14,893
-# cells each and 4 hl_cordic_vec of 12,883 are blocks. The glue keeps 80,629
-# cells, twice a layout run: the two column steps and their phase units
-# around the CORDIC units (32,389 and 26,741) and the input norms, output
-# assembly and delays of the unit (21,499). hl_qrd_step and hl_qrd_phase
-# differ by step, so neither can be a block, and the unit is not a layout
-# partition yet.
-HL_BLOCKS_hl_qrd_core = hl_cordic_rot hl_cordic_vec
+# hl_qrd_core (the same synthesis before its CORDIC units moved up, 370,449
+# cells): the CORDIC units are instances of the unit itself, so its 16
+# hl_cordic_rot (14,893 cells each) and 4 hl_cordic_vec (12,883) are blocks,
+# and so is each column step, a module per step value. The synthesis of the
+# layout runs gave 31,380 cells for hl_qrd_step0, 26,214 for hl_qrd_step1 and
+# 21,134 for the glue (input norms, output assembly and delays). The layout is
+# at two streams, so hl_qrd_step2 and hl_qrd_step3 are not built.
+HL_BLOCKS_hl_qrd_core = hl_cordic_rot hl_cordic_vec hl_qrd_step0 hl_qrd_step1
 # hl_kbest (the same synthesis, 201,189 cells): the two hl_enum_child of the
 # level (38,604 cells each), hl_kbest_const (37,283), the two hl_enum_window
 # of the root hl_enum (18,385 each), hl_kbest_merge (10,176) and the two
@@ -104,9 +104,14 @@ export ADDER_MAP_FILE =
 # hl_llr: at 45% the core is 290 um wide and its glue cells cover only 7% of
 # it, so the register clock tree of the glue ran 440 ps deep behind 180 ps of
 # wire from the clock pin.
+# hl_qrd_core: the footprints of its 22 blocks come to 147,290 um2 against
+# 4,205 um2 of glue cells, which gives a die of about 500 um at 60%. The
+# figure follows hl_llr, whose glue was spread thin at 45%. The unit has not
+# been laid out yet.
 HL_CORE_UTILIZATION_hl_out = 35
 HL_CORE_UTILIZATION_hl_rot = 30
 HL_CORE_UTILIZATION_hl_llr = 60
+HL_CORE_UTILIZATION_hl_qrd_core = 60
 export CORE_UTILIZATION ?= $(or $(HL_CORE_UTILIZATION_$(DESIGN_NAME)),45)
 export CORE_ASPECT_RATIO ?= 1
 export CORE_MARGIN      ?= 2
@@ -165,13 +170,31 @@ export HOLD_SLACK_MARGIN = 10
 # the repair met hold with 10,106 buffers, 6,588 of them around the register
 # files in the lower left corner of the die, and global routing failed there
 # with congestion (GRT-0116), so the unit is not laid out yet.
+# hl_qrd_step0 registers most of its 2,231 loaded input bits straight off
+# the ports, behind a clock tree that CTS balanced against its three register
+# files. The repair after CTS found 2,117 hold endpoints (worst -317 ps, TNS
+# -280 ns), and the 20% limit stopped it at 6,729 buffers with -159 ps left.
+# At 35% it met hold with 9,784 buffers. hl_qrd_step1 has the same structure
+# (2,085 endpoints, worst -265 ps, TNS -295 ns), and 35% stopped its repair
+# at 9,930 buffers with -100 ps left.
 HL_MAX_BUFFER_PERCENT_hl_out = 80
 HL_MAX_BUFFER_PERCENT_hl_rot = 35
 HL_MAX_BUFFER_PERCENT_hl_tbuf = 100
 HL_MAX_BUFFER_PERCENT_hl_qrd_post = 100
+HL_MAX_BUFFER_PERCENT_hl_qrd_step0 = 35
+HL_MAX_BUFFER_PERCENT_hl_qrd_step1 = 35
 export HL_MAX_BUFFER_PERCENT = $(HL_MAX_BUFFER_PERCENT_$(DESIGN_NAME))
 export PRE_CTS_TCL          = $(HL_ROOT)/syn/repair_limit.tcl
 export PRE_GLOBAL_ROUTE_TCL = $(HL_ROOT)/syn/repair_limit.tcl
+
+# hl_qrd_step0: the hold repair after global route put a buffer on the read
+# address of a register file (17 endpoints, worst -15.2 ps), and the
+# incremental global route then stopped on that net with GRT-0183 (heap
+# underflow in 3D maze routing, a router bug). The block skips the repairs
+# after global route, so these endpoints keep the margin of the repair after
+# CTS only.
+HL_SKIP_INCREMENTAL_REPAIR_hl_qrd_step0 = 1
+export SKIP_INCREMENTAL_REPAIR = $(or $(HL_SKIP_INCREMENTAL_REPAIR_$(DESIGN_NAME)),0)
 
 # LEGALIZATION
 # hl_tbuf: clock tree synthesis puts leaf buffers beside macro clock pins deep
