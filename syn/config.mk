@@ -52,13 +52,16 @@ HL_BLOCKS_hl_qrd_post = hl_qrd_post_solve hl_qrd_post_smat hl_qrd_post_snr
 # differ by step, so neither can be a block, and the unit is not a layout
 # partition yet.
 HL_BLOCKS_hl_qrd_core = hl_cordic_rot hl_cordic_vec
-# hl_kbest (the same synthesis, 201,189 cells): the two hl_enum_child of the
-# level (38,604 cells each), hl_kbest_const (37,283), the two hl_enum_window
-# of the root hl_enum (18,385 each), hl_kbest_merge (10,176) and the two
-# hl_kbest_resid (4,780 each) are blocks. The glue keeps the rest of the root
-# hl_enum (24,580), of hl_kbest_level (2,506) and 3,106 cells of its own. The
-# hl_enum_window inside hl_enum_child have other parameters and stay in that
-# block.
+# hl_kbest (the same synthesis, 201,189 cells, before hl_enum squared only the
+# entries it keeps): the two hl_enum_child of the level, hl_kbest_const, the
+# two hl_enum_window of the root hl_enum, hl_kbest_merge and the two
+# hl_kbest_resid are blocks. The block syntheses of the layout runs, on the
+# current RTL, give 19,578 cells for hl_enum_child, 37,910 for
+# hl_kbest_const, 3,366 for hl_enum_window, 8,775 for hl_kbest_merge and
+# 4,843 for hl_kbest_resid. The glue keeps the rest of the root hl_enum and
+# of hl_kbest_level, the delay lines and their 13 register files, 39,502
+# cells in the synthesis of the unit. The hl_enum_window inside
+# hl_enum_child have other parameters and stay in that block.
 HL_BLOCKS_hl_kbest = hl_enum_child hl_kbest_const hl_enum_window hl_kbest_merge \
                      hl_kbest_resid
 # Only the layout runs (FLOW_VARIANT pnr) use blocks; synthesis and timing of
