@@ -135,11 +135,14 @@ endif
 # estimate before the first buffer). syn/io_hl_tbuf.tcl fixes it at the middle
 # of the left edge.
 # hl_kbest: the pin placer put clk in a corner of its 339 um die, and the
-# first two clock buffers took 277 ps at BC on the placement estimate before
-# the tree root at the centre, of 605 ps at the clock pin of hl_kbest_const.
-# Its inputs, launched at 95 ps for hold, failed at 750 endpoints by up to
-# 497 ps, and the hold repair stopped at its buffer limit (RSZ-0060) after
-# 9,685 buffers. It takes the same pin position as hl_tbuf.
+# wire from the pin to the tree root at the centre took 277 ps at BC on the
+# placement estimate, of 605 ps at the clock pin of hl_kbest_const. Its
+# inputs, launched at 95 ps for hold, failed at 750 endpoints by up to
+# 497 ps (BC), and the hold repair stopped at its buffer limit (RSZ-0060)
+# after 9,685 buffers at -299 ps. With clk at the middle of the left edge, as
+# in hl_tbuf, that wire takes 117 ps and the block clock pins sit 380 to
+# 559 ps into the tree at BC, but the repair stopped at the limit again,
+# after 9,915 buffers at -256 ps (hold TNS from -239 ns to -66 ns).
 HL_IO_CONSTRAINTS_hl_tbuf = $(HL_ROOT)/syn/io_hl_tbuf.tcl
 HL_IO_CONSTRAINTS_hl_kbest = $(HL_ROOT)/syn/io_hl_tbuf.tcl
 export IO_CONSTRAINTS = $(HL_IO_CONSTRAINTS_$(DESIGN_NAME))
