@@ -59,9 +59,9 @@ HL_BLOCKS_hl_qrd_core = hl_cordic_rot hl_cordic_vec
 # current RTL, give 19,578 cells for hl_enum_child, 37,910 for
 # hl_kbest_const, 3,366 for hl_enum_window, 8,775 for hl_kbest_merge and
 # 4,843 for hl_kbest_resid. The glue keeps the rest of the root hl_enum and
-# of hl_kbest_level, the delay lines and their 13 register files, 39,502
-# cells in the synthesis of the unit. The hl_enum_window inside
-# hl_enum_child have other parameters and stay in that block.
+# of hl_kbest_level and the delay lines, 39,502 cells and 13 register files
+# in the synthesis of the unit. The hl_enum_window inside hl_enum_child have
+# other parameters and stay in that block.
 HL_BLOCKS_hl_kbest = hl_enum_child hl_kbest_const hl_enum_window hl_kbest_merge \
                      hl_kbest_resid
 # Only the layout runs (FLOW_VARIANT pnr) use blocks; synthesis and timing of
