@@ -52,13 +52,16 @@ HL_BLOCKS_hl_qrd_post = hl_qrd_post_solve hl_qrd_post_smat hl_qrd_post_snr
 # 21,134 for the glue (input norms, output assembly and delays). The layout is
 # at two streams, so hl_qrd_step2 and hl_qrd_step3 are not built.
 HL_BLOCKS_hl_qrd_core = hl_cordic_rot hl_cordic_vec hl_qrd_step0 hl_qrd_step1
-# hl_kbest (the same synthesis, 201,189 cells): the two hl_enum_child of the
-# level (38,604 cells each), hl_kbest_const (37,283), the two hl_enum_window
-# of the root hl_enum (18,385 each), hl_kbest_merge (10,176) and the two
-# hl_kbest_resid (4,780 each) are blocks. The glue keeps the rest of the root
-# hl_enum (24,580), of hl_kbest_level (2,506) and 3,106 cells of its own. The
-# hl_enum_window inside hl_enum_child have other parameters and stay in that
-# block.
+# hl_kbest (the same synthesis, 201,189 cells, before hl_enum squared only the
+# entries it keeps): the two hl_enum_child of the level, hl_kbest_const, the
+# two hl_enum_window of the root hl_enum, hl_kbest_merge and the two
+# hl_kbest_resid are blocks. The block syntheses of the layout runs, on the
+# current RTL, give 19,578 cells for hl_enum_child, 37,910 for
+# hl_kbest_const, 3,366 for hl_enum_window, 8,775 for hl_kbest_merge and
+# 4,843 for hl_kbest_resid. The glue keeps the rest of the root hl_enum and
+# of hl_kbest_level and the delay lines, 39,502 cells and 13 register files
+# in the synthesis of the unit. The hl_enum_window inside hl_enum_child have
+# other parameters and stay in that block.
 HL_BLOCKS_hl_kbest = hl_enum_child hl_kbest_const hl_enum_window hl_kbest_merge \
                      hl_kbest_resid
 # Only the layout runs (FLOW_VARIANT pnr) use blocks; synthesis and timing of
@@ -134,9 +137,19 @@ endif
 # CLOCK PORT
 # hl_tbuf: the pin placer put clk in a corner of the die, about 170 um of
 # clock wire from the tree roots at the centre (126 ps at BC on the placement
-# estimate before the first buffer). syn/io_hl_tbuf.tcl fixes it at the middle
+# estimate before the first buffer). syn/io_clk_left.tcl fixes it at the middle
 # of the left edge.
-HL_IO_CONSTRAINTS_hl_tbuf = $(HL_ROOT)/syn/io_hl_tbuf.tcl
+# hl_kbest: the pin placer put clk in a corner of its 339 um die, and the
+# wire from the pin to the tree root at the centre took 277 ps at BC on the
+# placement estimate, of 605 ps at the clock pin of hl_kbest_const. Its
+# inputs, launched at 95 ps for hold, failed at 750 endpoints by up to
+# 497 ps (BC), and the hold repair stopped at its buffer limit (RSZ-0060)
+# after 9,685 buffers at -299 ps. With clk at the middle of the left edge, as
+# in hl_tbuf, that wire takes 117 ps and the block clock pins sit 380 to
+# 559 ps into the tree at BC, but the repair stopped at the limit again,
+# after 9,915 buffers at -256 ps (hold TNS from -239 ns to -66 ns).
+HL_IO_CONSTRAINTS_hl_tbuf = $(HL_ROOT)/syn/io_clk_left.tcl
+HL_IO_CONSTRAINTS_hl_kbest = $(HL_ROOT)/syn/io_clk_left.tcl
 export IO_CONSTRAINTS = $(HL_IO_CONSTRAINTS_$(DESIGN_NAME))
 
 # HOLD REPAIR
