@@ -171,7 +171,7 @@ chains and 256-tone banks. Every measured path meets 320 MHz.
 | `hl_ctl` | | 2,034 | +505.2 ps | 1,965 | +505.3 ps |
 | `hl_mimo`, blocks joined | about 1,000,000 | 4,068,378 | +494.5 ps (2) | 848,334 | +505.3 ps |
 
-Both runs were made on the RTL before two later changes, so the `hl_kbest`
+Both runs were made on the RTL before three later changes, so the `hl_kbest`
 and `hl_rot` rows are of the earlier RTL. `hl_enum` now squares only the
 entries it keeps, which took it from 55,417 to 40,750 cells with four
 children and preselection, and from 34,275 to 18,881 without preselection
@@ -180,7 +180,11 @@ children and preselection, and from 34,275 to 18,881 without preselection
 since. `hl_rot_admit` now compares the wait count against `swap_wait_i` with
 a prefix tree instead of the ripple chain that mapping made of it, which was
 the worst path of `hl_rot` (`swap_wait_i` to `ev_flag_o` and `swap_o`,
-+22.3 ps here). The layout of `hl_rot` below is of the new RTL.
++22.3 ps here). The layout of `hl_rot` below is of the new RTL. `hl_qrd_core`
+now holds its CORDIC units itself, with each column step a module per step
+value, so that the steps can be layout blocks. That changes its hierarchy
+and not its function (the outputs of `unit_qrd` and its sibling tests are
+the same to the bit), and the unit has not been synthesized whole since.
 
 (1) Without buffering. The buffering runs of `hl_qrd_core` and `hl_kbest`
 were stopped by the kernel for memory on the shared machine, so their
@@ -257,15 +261,20 @@ the reduced `make synth` with the hierarchy kept, before the smaller
 `hl_enum`. `hl_qrd_post` (82,913 cells) has three blocks of one instance
 each, `hl_qrd_post_solve` (25,425), `hl_qrd_post_smat` (14,037) and
 `hl_qrd_post_snr` (28,088), and a glue of 15,363 cells. In `hl_kbest`
-(201,189 cells) the enumerators below the root are a module of their own,
-`hl_enum_child`, because a block stands for every instance of its module and
-the root `hl_enum` has other parameters. Its blocks are two `hl_enum_child`
-(38,604 each), `hl_kbest_const` (37,283), the two `hl_enum_window` of the
-root enumerator (18,385 each), `hl_kbest_merge` (10,176) and two
-`hl_kbest_resid` (4,780 each), and its glue is 30,192 cells. `hl_qrd_core`
-lists its 16 `hl_cordic_rot` and 4 `hl_cordic_vec` as blocks, but its glue
-is still 80,629 cells, so it is not a layout partition yet (see the known
-issues).
+(201,189 cells before the smaller `hl_enum`) the enumerators below the root
+are a module of their own, `hl_enum_child`, because a block stands for every
+instance of its module and the root `hl_enum` has other parameters. Its
+blocks are two `hl_enum_child`, `hl_kbest_const`, the two `hl_enum_window` of
+the root enumerator, `hl_kbest_merge` and two `hl_kbest_resid`, of 19,578,
+37,910, 3,366, 8,775 and 4,843 cells in the syntheses of their layout runs
+on the current RTL, and its glue is 39,502 cells and 13 register files. In `hl_qrd_core`
+the CORDIC units are instances of the unit itself, and each column step is
+a module of its own per step value (`hl_qrd_step0` to `hl_qrd_step3`),
+because the steps differ by their `STEP` parameter. Its blocks are the 16
+`hl_cordic_rot` (14,893 cells each), the 4 `hl_cordic_vec` (12,883) and the
+two steps of the reduced build, `hl_qrd_step0` and `hl_qrd_step1`, of 31,380
+and 26,214 cells in the synthesis of their layout runs. Its glue keeps the
+input norms, the output assembly and the delay lines, 21,134 cells.
 Every partition is laid out from `syn/config.mk` and
 `syn/constraints.sdc`. The SDC gives every port 30 % of the cycle on the
 neighbouring side, and moves every input launch by the clock insertion delay
@@ -325,7 +334,7 @@ failed on every path class that ends at a flop or a macro:
 
 The settings are:
 
-- `syn/io_hl_tbuf.tcl` fixes `clk` at the middle of the left edge. On the
+- `syn/io_clk_left.tcl` fixes `clk` at the middle of the left edge. On the
   same placement this brings the flops to 213 to 248 ps and the macros to
   184 to 390 ps, and 713, 227 and 764 endpoints of the three classes fail by
   up to 135, 150 and 134 ps. Placed again with the fixed pin, the unit has
@@ -360,20 +369,103 @@ cells and 9,209 hold buffers. On the routed layout (`report_clock_latency`, one
 corner loaded at a time) its flops sit 155 to 202 ps and its macro clock pins
 129 to 255 ps into the tree at BC, and 250 to 311 ps and 197 to 326 ps at WC.
 
-Two blocks of `hl_qrd_post` have been laid out alone
-(`make pnr-block PNR_UNIT=hl_qrd_post PNR_BLOCK=<block>`), each with every
-net routed and no DRC violation. The first detailed routing run of each was
-stopped by the kernel for memory, and the run times are those of the steps
-of the finished run.
+The blocks of the hierarchical units are laid out alone
+(`make pnr-block PNR_UNIT=<unit> PNR_BLOCK=<block>`), and each block below
+has every net routed and no DRC violation. The run times are those of the
+steps of the finished run; the first detailed routing runs of
+`hl_qrd_post_smat` and `hl_qrd_post_solve` were stopped by the kernel for
+memory.
 
 | block | instances | WC setup | WC hold | BC setup | BC hold | DRC | run time |
 |---|---|---|---|---|---|---|---|
-| `hl_qrd_post_smat` | 36,756 | +340.6 ps | +29.9 ps | +1,183.5 ps | +41.0 ps | 0 | 43 min |
-| `hl_qrd_post_solve` | 65,370 | +388.8 ps | +61.9 ps | +1,236.7 ps | +30.7 ps | 0 | 40 min |
+| `hl_qrd_post_smat` | 36,756 | +340.6 ps | +29.9 ps | +1,183.5 ps | +41.0 ps | 0 | 44 min |
+| `hl_qrd_post_solve` | 65,370 | +388.8 ps | +61.9 ps | +1,236.7 ps | +30.7 ps | 0 | 41 min |
+| `hl_qrd_post_snr` | 71,786 | +1,294.1 ps | +50.9 ps | +1,656.1 ps | +22.9 ps | 0 | 46 min |
+| `hl_cordic_rot` | 39,048 | +432.3 ps | +59.1 ps | +1,249.4 ps | +42.4 ps | 0 | 32 min |
+| `hl_cordic_vec` | 37,352 | +122.8 ps | +56.6 ps | +585.0 ps | +46.9 ps | 0 | 21 min |
+| `hl_enum_window` | 10,191 | +716.4 ps | +23.3 ps | +1,373.4 ps | +51.0 ps | 0 | 8 min |
+| `hl_kbest_resid` | 13,112 | +617.6 ps | +25.0 ps | +1,325.5 ps | +55.2 ps | 0 | 11 min |
+| `hl_kbest_merge` | 24,946 | +630.0 ps | +41.8 ps | +1,320.8 ps | +27.3 ps | 0 | 23 min |
+| `hl_enum_child` | 52,615 | +1,440.7 ps | +57.2 ps | +1,913.0 ps | +28.7 ps | 0 | 34 min |
+| `hl_kbest_const` | 97,558 | +937.3 ps | +58.2 ps | +1,459.2 ps | +28.3 ps | 0 | 95 min |
+The detailed routing of the three `hl_qrd_post` blocks peaked at 4.6, 7.9
+and 8.3 GB. The clock trees inside them (the longest clock path of each
+block model) are 113 to 220 ps deep at WC and 64 to 131 ps at BC.
 
-Their detailed routing peaked at 4.6 and 7.9 GB. `hl_qrd_post_snr`, the
-blocks of `hl_kbest` and `hl_qrd_core`, and the units over their blocks
-have not been laid out.
+`make pnr PARTS=hl_qrd_post` has not finished in two attempts. At 45 %
+utilization the die is 258 um wide and its standard cells fill 6 % of the
+core. The pin placer put `clk` near a corner, 163 ps of wire at BC from the
+root of the tree. After clock tree synthesis the glue flops sit 291 to
+526 ps into the tree at BC and the block clock pins 338 to 420 ps. The
+clock pins of the three register files sit at up to 526 ps, 238 ps of it on
+one unbuffered net from a branch buffer to the six pins. Against the 95 ps
+hold launch of the SDC, 1,693 endpoints failed hold before repair:
+
+| path | endpoints at BC | worst BC hold | worst WC hold |
+|---|---|---|---|
+| input port to glue flop | 1,456 | -207.5 ps | -313.5 ps |
+| input port to register-file write data, through the input rounding | 185 | -454.7 ps | -545.5 ps |
+| `rst_n` and `in_valid_i` to the blocks | 6 | -244.3 ps | -323.7 ps |
+| glue flop to register-file read enable | 11 | -140.8 ps | -28.3 ps |
+| glue flop to block | 16 | -9.8 ps | met |
+| block to glue flop | 0 | | |
+
+The first run stopped at the repair limit (RSZ-0060) after 4,241 hold
+buffers, with -397.8 ps left at the register-file data pins. The second
+run, with a limit of 100 % (`HL_MAX_BUFFER_PERCENT_hl_qrd_post`), met hold
+after clock tree synthesis with 10,106 buffers, 6,588 of them around the
+register files in one corner of the die, and global routing failed there
+with congestion (GRT-0116, overflow 3,884). Outside the flow, on the placed
+design, the clock pin at the middle of the left edge moved every sink about
+60 ps earlier, and the repair with the 100 % limit still left global
+routing congested in the same corner. The unit has no row in the table.
+
+`hl_kbest_const` reads most inputs of `hl_kbest` straight from the ports,
+and its own hold repair inserted 4,128 buffers. Its detailed routing started
+at 12,480 violations, took 75 minutes and peaked at 12.1 GB. The run time of
+`hl_enum_child` leaves out 60 minutes in which its detailed routing was held
+back for memory. The `hl_kbest` rows were read with the `Run` class of
+`syn/report.py`, because `make pnr-report` stops at the missing report of
+the unit.
+
+`make pnr PARTS=hl_kbest` has not finished in two attempts. Both runs
+stopped in clock tree synthesis at the buffer limit of the hold repair
+(RSZ-0060). In the first run `clk` sat in a corner of the 339 um die, and
+its wire to the tree root took 277 ps at BC on the placement estimate. With
+`clk` at the middle of the left edge (`HL_IO_CONSTRAINTS_hl_kbest`) that wire
+takes 117 ps, but the tree below it still has 8 to 9 levels, with the glue
+flops 356 to 532 ps and the block clock pins 380 to 559 ps deep at BC.
+Against the 95 ps hold launch of the SDC, 748 input endpoints failed before
+repair:
+
+| path | endpoints at BC | worst BC hold | worst WC hold |
+|---|---|---|---|
+| input port to `hl_kbest_const` | 491 | -319 ps | -406 ps |
+| input port to register-file write data | 110 | -415 ps | -553 ps |
+| input port to glue flop | 147 | -367 ps | -534 ps |
+| glue flop to register file | 243 | -78 ps | not read |
+
+The repair went from -553 ps to -256 ps with 9,915 buffers (hold TNS from
+-239 ns to -66 ns). At about 27 ps per buffer the rest would need about
+2,400 more, a limit of 25 to 30 %, which has not been run. The unit has no
+row in the table.
+
+The step blocks of `hl_qrd_core` register about 2,100 input bits each
+straight off their ports, behind a clock tree of 269 to 340 ps at WC and
+177 to 234 ps at BC (`hl_qrd_step0` after global routing). Against the
+95 ps hold launch of the SDC the repair after clock tree synthesis found
+2,117 hold endpoints in `hl_qrd_step0` (worst -317 ps) and 2,085 in
+`hl_qrd_step1` (worst -265 ps). At the default buffer limit of 20 % the
+repair of `hl_qrd_step0` stopped (RSZ-0060) with -159 ps left. At 35 %
+(`HL_MAX_BUFFER_PERCENT_hl_qrd_step0`) it met hold with 9,784 buffers, and
+global routing then stopped on a router fault in its incremental routing
+after the hold repair (GRT-0183, a heap underflow that the OpenROAD
+project has open reports of). With the repairs after global routing
+skipped for this block (`HL_SKIP_INCREMENTAL_REPAIR_hl_qrd_step0`; that
+repair had found 17 endpoints, worst -15.2 ps) global routing passed, and
+detailed routing was stopped in its first iteration at 12.3 GB, beside
+other runs on the machine. `hl_qrd_step1` stopped at the 35 % limit with
+9,930 buffers and -100 ps left. The unit over its blocks has not run.
 
 `make pnr PARTS=hl_llr` has not finished. Both blocks were placed,
 clock-tree synthesized and globally routed, and each of the two detailed
@@ -448,21 +540,32 @@ hold started at -717 ps and the repair stopped at its buffer limit at
   synthesis. `hl_llr` is split into blocks, and neither its blocks nor the
   unit over their models finished in two attempts (blocks killed in
   detailed routing for memory, the unit stopped in clock tree synthesis
-  with -587 ps of hold at its inputs). `hl_qrd_post` and `hl_kbest` have
-  their block splits, and of their blocks only `hl_qrd_post_smat` and
-  `hl_qrd_post_solve` have been laid out (both clean). `hl_qrd_core` has no partition: with its 16
-  `hl_cordic_rot` and 4 `hl_cordic_vec` units as blocks its glue is still
-  80,629 cells, twice a layout run, and its column steps and phase units
-  differ by their `STEP` parameter, so they cannot be blocks. Each step
-  without its CORDIC units is under 40,000 cells, so a split needs nested
-  blocks, which the flow does not have, or the step logic moved into
-  modules that can be blocks.
-- A hierarchical unit balances its own registers to the clock pins of its
-  blocks, whose internal trees are 280 to 300 ps deep at WC in `hl_llr`.
-  Against the 45 ps hold launch of the SDC this gives hundreds of
-  picoseconds of hold to repair at the unit inputs, which neither run of
-  `hl_llr` could place or finish. The flow has no way to give the blocks a
-  shorter tree than their own layout made.
+  with -587 ps of hold at its inputs). `hl_qrd_post` has its three blocks laid
+  out clean, and the unit over them did not finish in two attempts
+  (stopped at the repair limit in clock tree synthesis, then congested in
+  global routing by 10,106 hold buffers around its register files).
+  `hl_qrd_core` is split, and of its blocks only `hl_cordic_rot` and
+  `hl_cordic_vec` are laid out (both clean): `hl_qrd_step1` stopped at its
+  hold repair limit in one run, and `hl_qrd_step0` met hold after three runs
+  at 35 % but its detailed routing was stopped for memory, with the repairs
+  after global routing skipped around a router fault (GRT-0183). The unit
+  has not run. `hl_kbest` has its five blocks laid out clean,
+  and the unit stopped in clock tree synthesis at the hold repair limit in
+  both runs (-256 ps left with the clock pin at the middle of an edge).
+- Every partition, block or unit, is timed with the one SDC, whose inputs
+  launch at 45 + 50 ps for hold, while the registers behind its ports sit
+  177 to 747 ps into its clock tree. A hierarchical unit balances its glue
+  to the clock pins of its blocks, whose own trees are 113 to 300 ps deep
+  at WC, and a block registers its inputs behind a tree of its own. The
+  hold repair at the ports then needs thousands of buffers: it stopped at
+  the limit or could not be placed in both runs of `hl_llr`, congested the
+  global routing of `hl_qrd_post` (whose inputs reach three register files
+  through the input rounding, about 450 ps of hold delay per data pin at
+  BC), and took 9,784 to 9,930 buffers in the `hl_qrd_core` step blocks,
+  about 2,100 input bits each. A register stage in front of the
+  `hl_qrd_post` register files, as `hl_out` and `hl_tbuf` have, and a clock
+  pin placed by the unit's centre are the next steps we see; neither has
+  been tried in the flow.
 - The SDC launches every input at 280 ps for setup, the largest insertion
   delay measured when it was set. The routed `hl_tbuf` has its flops up to
   311 ps and its macro clock pins up to 326 ps (345 ps on the falling edge)
@@ -531,6 +634,12 @@ hold started at -717 ps and the repair stopped at its buffer limit at
   set-up block, and the slack and early-arrival loops of `syn/sta.tcl`,
   `syn/sta_model.tcl` and `syn/sta_join.tcl` pair by shape (the first runs
   in OpenROAD, the others in OpenSTA alone, with different corner options).
+  The four column-step modules `hl_qrd_step0` to `hl_qrd_step3` repeat the
+  port list of `hl_qrd_step`, which they wrap under a name per step value
+  so that each step can be a layout block, and `hl_qrd_core` connects each
+  of them with the same port map, because Verilog-2005 cannot pick a module
+  name from a parameter. The BER and SINR tests repeat the declarations of
+  their stimulus readers.
 - `.ci/run` takes about 110 minutes on two cores (220 minutes of CPU time),
   far above the aim of half an hour and close to CI's limit of two hours.
   In the first two-core run the two full-size top-level coverage builds
