@@ -462,9 +462,17 @@ global routing then stopped on a router fault in its incremental routing
 after the hold repair (GRT-0183, a heap underflow that the OpenROAD
 project has open reports of). With the repairs after global routing
 skipped for this block (`HL_SKIP_INCREMENTAL_REPAIR_hl_qrd_step0`; that
-repair had found 17 endpoints, worst -15.2 ps) global routing passed, and
-detailed routing was stopped in its first iteration at 12.3 GB, beside
-other runs on the machine. `hl_qrd_step1` stopped at the 35 % limit with
+repair had found 17 endpoints, worst -15.2 ps) global routing passed. Detailed
+routing was stopped once at 12.3 GB beside other runs and then ran alone to
+no violation in 31 minutes. The routed block has 99,680 instances, every
+net routed, WC setup +186.9 ps and hold +69.8 ps, BC setup +544.1 ps and
+BC hold -8.3 ps (TNS -27.7 ps), at the read address pins of a register
+file, the endpoints whose repair after global routing was skipped. Its
+final report stopped on the power grid (PSM-0069): the block grid of
+`syn/block.mk` ends at M5 and has no connection to the M4 power pins of
+the three register files inside the block, the first block with macros of
+its own. The figures above were read with `syn/sta.tcl` on the final
+database, and the block has no abstract. `hl_qrd_step1` stopped at the 35 % limit with
 9,930 buffers and -100 ps left. The unit over its blocks has not run.
 
 `make pnr PARTS=hl_llr` has not finished. Both blocks were placed,
@@ -546,9 +554,11 @@ hold started at -717 ps and the repair stopped at its buffer limit at
   global routing by 10,106 hold buffers around its register files).
   `hl_qrd_core` is split, and of its blocks only `hl_cordic_rot` and
   `hl_cordic_vec` are laid out (both clean): `hl_qrd_step1` stopped at its
-  hold repair limit in one run, and `hl_qrd_step0` met hold after three runs
-  at 35 % but its detailed routing was stopped for memory, with the repairs
-  after global routing skipped around a router fault (GRT-0183). The unit
+  hold repair limit in one run, and `hl_qrd_step0` routed with no violation
+  after three runs, with the repairs after global routing skipped around a
+  router fault (GRT-0183), but misses BC hold by 8.3 ps and has its three
+  register files off the power grid, which the block grid of
+  `syn/block.mk` does not connect (PSM-0069). The unit
   has not run. `hl_kbest` has its five blocks laid out clean,
   and the unit stopped in clock tree synthesis at the hold repair limit in
   both runs (-256 ps left with the clock pin at the middle of an edge).
