@@ -205,7 +205,8 @@ export PRE_GLOBAL_ROUTE_TCL = $(HL_ROOT)/syn/repair_limit.tcl
 # incremental global route then stopped on that net with GRT-0183 (heap
 # underflow in 3D maze routing, a router bug). The block skips the repairs
 # after global route, so these endpoints keep the margin of the repair after
-# CTS only.
+# CTS only. The routed block misses BC hold by 8.3 ps at those read address
+# pins.
 HL_SKIP_INCREMENTAL_REPAIR_hl_qrd_step0 = 1
 export SKIP_INCREMENTAL_REPAIR = $(or $(HL_SKIP_INCREMENTAL_REPAIR_$(DESIGN_NAME)),0)
 
