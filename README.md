@@ -92,7 +92,8 @@ jobs:
 | with the unit builds at `-O0` and the register stage, before the unbounded merge proof and the new top-level tests | 2 (beside the run below on the other 6 for 47 min) | 100 min 55 s | 112 passed, 0 failed |
 | before the smaller enumerator, the tree compare of `hl_rot_admit` and the edge tests | 6 (beside the run above on the other 2) | 47 min 43 s | 116 passed, 0 failed |
 | this tree but for the mutant rows of the new compare | 7, beside layout and gate-level runs | 23 min 26 s | 119 passed, 1 failed (two mutant rows whose lines the compare had moved) |
-| this tree, but for the README and the notes on planted faults | 8, with no other job | 19 min 45 s | 120 passed, 0 failed |
+| before the `hl_qrd_core` partition and the SINR and divider checks | 8, with no other job | 19 min 45 s | 120 passed, 0 failed |
+| this tree, but for the last layout notes of the README and `syn/config.mk` | 8, with no other job | 18 min 54 s | 123 passed, 0 failed |
 
 The six-core run used 220 minutes of CPU time, so a two-core machine needs
 about 110 minutes for it, against the aim of half an hour and the limit of
@@ -130,7 +131,7 @@ flow scripts with `FLOW_HOME` set and are not part of CI.
 | record fields at condition numbers 100, 300, 1,000 | none saturated | none saturated, largest rtil 500.0 of 1,024 | `make test` (`unit_qrd`, `unit_qrd_small`) |
 | latency and throughput of the reduced build | as at full size | 44 and 127 cycles, 0.5 vectors per cycle | `make test` (`top_latency_small`, `top_latency_tree_small`) |
 | QR rate | one tone every four cycles | 4.00 cycles per tone | `make test` (`unit_qrd`) |
-| line and branch coverage of `rtl/` | 90 % | 93.1 % and 92.2 %, every cover point hit | `make coverage` |
+| line and branch coverage of `rtl/` | 90 % | 92.9 % and 91.9 %, every cover point hit | `make coverage` |
 | planted faults | every one caught or proved equivalent | 31 of 33 caught, 2 equivalent and waived | `make mutants` |
 | LLR scale of 4096-QAM above the SINR cap | none in the specification (reported) | MMSE at min(1, 16,384/SINR) of float max-log, 0.652 at 44 dB, 0.259 at 48 dB and 0.017 at 60 dB; K-best 0.999 to 1.000 up to 44 dB, then by the isig2 cap, 0.826 at 48 dB and 0.054 at 60 dB, on unitary 4x4 channels | `make test` (`top_sinr_cap`) |
 | divide and modulo cells in the receive path | none | none in 731 (full size) and 192 (reduced) module instances of `hl_rot`, `hl_lin`, `hl_kbest`, `hl_llr`, `hl_out` after elaboration | `make test` (`unit_rx_divider`) |
