@@ -93,7 +93,7 @@ jobs:
 | before the smaller enumerator, the tree compare of `hl_rot_admit` and the edge tests | 6 (beside the run above on the other 2) | 47 min 43 s | 116 passed, 0 failed |
 | this tree but for the mutant rows of the new compare | 7, beside layout and gate-level runs | 23 min 26 s | 119 passed, 1 failed (two mutant rows whose lines the compare had moved) |
 | before the `hl_qrd_core` partition and the SINR and divider checks | 8, with no other job | 19 min 45 s | 120 passed, 0 failed |
-| this tree, but for the last layout notes of the README and `syn/config.mk` | 8, with no other job | 18 min 54 s | 123 passed, 0 failed |
+| this tree, but for the last layout notes of the README and `syn/config.mk` | 8, beside a three-minute timing run at its start | 18 min 54 s | 123 passed, 0 failed |
 
 The six-core run used 220 minutes of CPU time, so a two-core machine needs
 about 110 minutes for it, against the aim of half an hour and the limit of
