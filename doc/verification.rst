@@ -803,6 +803,71 @@ detectors, every ``nss`` and ``nrx``, each cause of an error vector, each
 counter, the interrupt and each cause of ``PSLVERR``. Verilator measures
 procedural code only, so continuous assignments are not part of the figure.
 
+CI run
+------
+
+``.ci/run`` installs what is missing, starts ``make formal`` and, at the
+lowest CPU priority, ``make lint`` and ``make elab`` in the background, and
+runs ``make test COVERAGE=1 PRUNE=1``, ``make coverage`` and
+``make mutants COVERAGE=1``. It ends with the combined
+``N passed, N failed`` line and prints its own wall time. With
+``COVERAGE=1`` the measured tests run once, on the coverage builds, and
+``make coverage`` reports the data of that run. ``PRUNE=1`` keeps only the
+simulator of each build and deletes it once its tests have run, to keep the
+disk use of a full run small. The unit testbenches compile their C++ at
+``-O0``, because most of that code is testbench tasks that Verilator has
+inlined at every call, and the top-level builds compile at ``-O1``.
+
+The runs below are clean runs on fresh clones with an empty HOME, each
+pinned to its cores with ``taskset`` on an 8-core machine shared with
+layout and test jobs.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 45 25 12 18
+
+   * - tree
+     - cores
+     - wall time
+     - result
+   * - before the unit builds at ``-O0``, the register stage and the new
+       proofs and tests
+     - 2
+     - 105 min 29 s
+     - 112 passed, 0 failed
+   * - with the unit builds at ``-O0`` and the register stage, before the
+       unbounded merge proof and the new top-level tests
+     - 2 (beside the next run on the other 6 for 47 min)
+     - 100 min 55 s
+     - 112 passed, 0 failed
+   * - before the smaller enumerator, the tree compare of ``hl_rot_admit``
+       and the edge tests
+     - 6 (beside the run above on the other 2)
+     - 47 min 43 s
+     - 116 passed, 0 failed
+   * - before the mutant rows of the new compare
+     - 7, beside layout and gate-level runs
+     - 23 min 26 s
+     - 119 passed, 1 failed (two mutant rows whose lines the compare had
+       moved)
+   * - before the ``hl_qrd_core`` partition and the SINR and divider checks
+     - 8, with no other job
+     - 19 min 45 s
+     - 120 passed, 0 failed
+   * - the current RTL and tests (only layout notes changed since)
+     - 8, beside a three-minute timing run at its start
+     - 18 min 54 s
+     - 123 passed, 0 failed
+
+The six-core run used 220 minutes of CPU time, so a two-core machine needs
+about 110 minutes for it, against the aim of half an hour and the limit of
+two hours. Its formal proofs took 56 minutes of CPU time. In the first
+two-core run the two full-size top-level coverage builds took 85 minutes of
+compile slots and the unit builds 59. Compiling the unit testbenches at
+``-O0`` took the two-core run from 105 min 29 s to 100 min 55 s. The later
+runs had the machine more to themselves, and no two-core run was made of
+the later trees. Every check and measurement of the run is kept.
+
 Gate-level checks
 -----------------
 

@@ -1,0 +1,1017 @@
+Physical implementation
+=======================
+
+We synthesize and time the design at full size, and we lay it out at the
+reduced size, one unit at a time. Every run uses the OpenROAD flow scripts on
+ASAP7 with one 320 MHz clock (3,125 ps), the settings of ``syn/config.mk``
+and the constraints of ``syn/constraints.sdc``. Synthesis maps to the slow
+corner (WC), and layout checks setup and hold at the slow and the fast (BC)
+corner. The targets below need the flow scripts with ``FLOW_HOME`` set and
+are not part of CI.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 15 50 35
+
+   * - size
+     - parameters
+     - targets
+   * - full
+     - ``K_MAX`` 16, four streams, four receive chains, 2,048-tone banks
+     - ``make synth``, ``make synth-unit``, ``make synth-join``
+   * - reduced
+     - ``K_MAX`` 4, two streams, two receive chains, 256-tone banks
+     - ``make synth SYN_SIZE=reduced``, ``make pnr``, ``make pnr-block``,
+       ``make gls``
+
+The run times and memory peaks below were measured on an 8-core machine
+with 24 GB that was shared with other layout, synthesis and test jobs, so
+they are upper bounds more than typical values.
+
+Constraints
+-----------
+
+The SDC has the one clock ``clk``. It gives every port 30 % of the cycle on
+the neighbouring side, which is another unit inside the block or the modem
+outside it, and takes one clock-to-q as the shortest path there. Every input
+launch is also moved by the clock insertion delay of the unit that drives
+it. The current file uses two fixed figures for that delay: the smallest
+and the largest measured when it was written.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 20 55
+
+   * - constraint
+     - value
+     - origin
+   * - input delay, max
+     - 937.5 + 280 ps
+     - 30 % of the cycle, launched 280 ps late, the flops of ``hl_rot`` at
+       WC in its routed layout
+   * - input delay, min
+     - 50 + 45 ps
+     - one clock-to-q, launched 45 ps late, the register-file clock pins of
+       ``hl_out`` at BC after clock tree synthesis, in a run before its
+       register stage
+   * - output delay, max
+     - 937.5 ps
+     - 30 % of the cycle
+   * - output delay, min
+     - 0 ps
+     - ideal capture edge, because hold across a boundary is checked at the
+       receiving unit
+   * - input drive
+     - ``BUFx2_ASAP7_75t_R``
+     -
+   * - output load
+     - 2.0 fF
+     -
+
+The hold launch of an input is therefore 95 ps. The partitions routed with
+this SDC show 59 to 139 ps at BC and 133 to 268 ps at WC at their own clock
+pins (``hl_ctl``, ``hl_csi``, ``hl_out`` and ``hl_lin``, read with
+``report_clock_latency`` on the routed layouts), inside the two figures. The
+routed ``hl_tbuf`` is not: its flops sit up to 311 ps and its macro clock
+pins up to 326 ps (345 ps on the falling edge) into its tree at WC, so the
+units that read its outputs are checked against a launch up to about 65 ps
+early.
+
+Two read paths start at ports with no register in between. The read pins
+of the ``hl_tbuf`` macros are driven from its ports ``q_rd_i``,
+``q_tone_i``, ``r_rd_i`` and ``r_tone_i``, which come from ``s_rx`` through
+``hl_rot_admit``. The read enable and address of the ``hl_out`` buffer
+depend on ``m_llr_tready``.
+
+Synthesis
+---------
+
+``make synth`` synthesizes and times each unit alone, with the input and
+output budgets of the SDC at its ports. Each unit keeps its module hierarchy
+through mapping, and identical instances are merged into one module before
+mapping (``syn/dedup_rtlil.py``). The timing script buffers high-fanout nets
+the way the floorplan step does. Cells are the instances of the linked
+netlist. The top is then synthesized with the units as black boxes. Budgets
+are the cell counts planned with the architecture, at full size.
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - budget
+     - cells, full size
+     - WC slack
+     - cells, reduced
+     - WC slack
+   * - ``hl_csi``
+     -
+     - 19,055
+     - +592.8 ps
+     - 7,880
+     - +586.3 ps
+   * - ``hl_qrd_core``
+     - 300,000 with ``hl_qrd_post``
+     - 1,443,471 (1)
+     - +1,394.3 ps
+     - 370,449
+     - +1,414.0 ps
+   * - ``hl_qrd_post``
+     -
+     - 152,900
+     - +1,027.8 ps
+     - 82,913
+     - +1,439.0 ps
+   * - ``hl_tbuf``
+     -
+     - 32,863
+     - +1,307.6 ps
+     - 7,630
+     - +1,438.0 ps
+   * - ``hl_rot``
+     - 45,000
+     - 78,018
+     - +22.3 ps
+     - 23,072
+     - +452.1 ps
+   * - ``hl_lin``
+     - 30,000
+     - 131,614
+     - +645.6 ps
+     - 41,466
+     - +645.6 ps
+   * - ``hl_kbest`` with ``hl_enum``
+     - 500,000
+     - 1,871,550 (1)
+     - +1,382.0 ps
+     - 201,189
+     - +1,539.4 ps
+   * - ``hl_llr``
+     - 50,000
+     - 333,691
+     - +140.2 ps
+     - 109,667
+     - +328.3 ps
+   * - ``hl_out``
+     -
+     - 3,166
+     - +879.5 ps
+     - 2,087
+     - +889.3 ps
+   * - ``hl_ctl``
+     -
+     - 2,034
+     - +505.2 ps
+     - 1,965
+     - +505.3 ps
+   * - ``hl_mimo``, units joined
+     - about 1,000,000
+     - 4,068,378
+     - +494.5 ps (2)
+     - 848,334
+     - +505.3 ps
+
+(1) Without buffering. The buffering runs of ``hl_qrd_core`` and
+``hl_kbest`` were stopped by the kernel for memory, so their figures and
+timing models come from the netlists before buffering
+(``make synth-model UNIT=<unit>``, OpenSTA alone). In the last full-size run
+the kernel stopped the loading of ``hl_qrd_core`` at 3.3 GB and the
+buffering of ``hl_kbest`` at 6.0 GB.
+
+(2) The top level timed against timing models of the ten units, see
+`Joined timing at full size`_.
+
+Every measured path meets 320 MHz at WC. Note that both runs were made
+before three later RTL changes:
+
+* ``hl_enum`` now squares only the entries it keeps. With four children and
+  preselection that took it from 55,417 to 40,750 cells, and without
+  preselection from 34,275 to 18,881 (``make synth-unit UNIT=hl_enum`` at
+  full size, the second pair with ``HL_EXTRA_PARAMS="PRESEL 0"``).
+  ``hl_kbest`` has not been synthesized whole since.
+* ``hl_rot_admit`` compares the wait count against ``swap_wait_i`` with a
+  prefix tree. Mapping had made a ripple chain of the old compare, which
+  was the worst path of ``hl_rot`` (``swap_wait_i`` to ``ev_flag_o`` and
+  ``swap_o``, the +22.3 ps of the table). The layout of ``hl_rot`` is of
+  the new RTL.
+* ``hl_qrd_core`` holds its CORDIC units itself, with each column step a
+  module per step value, so that the steps can be layout blocks. The
+  hierarchy changed and the function did not (the outputs of ``unit_qrd``
+  and its sibling tests are the same to the bit). The unit has not been
+  synthesized whole since.
+
+The reduced run also joins the unit netlists under the top and times the
+whole block. Its worst setup path is the APB read from ``s_apb_paddr`` to
+``s_apb_prdata`` through ``hl_ctl``. Before clock tree synthesis its worst
+hold slack is +47.3 ps at WC and -2.3 ps at BC. The same BC figure, up to
+-2.3 ps, shows in ``hl_qrd_core``, ``hl_lin``, ``hl_kbest`` and ``hl_llr``
+at both sizes. The layout flow repairs hold after clock tree synthesis, and
+the routed partitions meet hold at both corners except where
+`Layout results`_ says otherwise.
+
+Cell counts over budget
+~~~~~~~~~~~~~~~~~~~~~~~
+
+Five units are over their budgets at full size: ``hl_qrd`` (``hl_qrd_core``
+alone has 1,443,471 cells against 300,000 for all of ``hl_qrd``),
+``hl_kbest`` with ``hl_enum`` (1,871,550 against 500,000, before the
+smaller ``hl_enum``), ``hl_llr`` (333,691 against 50,000), ``hl_lin``
+(131,614 against 30,000) and ``hl_rot`` (78,018 against 45,000). The whole
+block is several times the planned million cells.
+
+The work of each unit is already shared over the cycles of a vector or a
+tone. The remaining cost is in the multipliers, the CORDIC gain
+compensation and the comparators of the enumerator and merge, so a cut
+needs a change of architecture. In ``hl_rot`` the eight complex multipliers
+take 52,928 of 78,018 cells, and in ``hl_lin`` the six pair units take
+75,561 of 131,616 (``make synth``).
+
+``hl_qrd_core`` leaves out only the rotation units whose inputs are always
+zero, 73 CORDIC units at full size instead of 78. The other known-zero
+pairs share a unit with live work. Merging the half-used Givens steps m and
+m + 2 would save three rotation units at full size and two at the reduced
+size. At 15,192 cells each (``make synth``) that is about 3 % and 8 % of
+``hl_qrd_core``. It is not built, and ``hl_qrd`` would stay far over its
+budget.
+
+Run time
+~~~~~~~~
+
+``make synth`` takes longer than the hour planned for it. At full size, two
+at a time and before timing, the yosys runs alone took 39 minutes for
+``hl_qrd_core``, 67 for ``hl_kbest``, 25 for ``hl_qrd_post`` and 12 for
+``hl_llr``. The reduced ``make synth`` took 64 minutes. The merge of
+identical instances is what keeps ``hl_qrd_core`` in range. Without it the
+73 rotation units were mapped one by one, and such a run had mapped 35 of
+its modules after about an hour of mapping when we stopped it.
+
+Joined timing at full size
+--------------------------
+
+At full size the joined netlist does not fit in memory with its buffering,
+which grew past 10 GB, so we time the top level against timing models of
+the units instead (``make synth-join`` after the unit runs of
+``make synth``). The timing run of each unit writes an OpenSTA timing model
+per corner after its buffering. A model holds only the late delay of each
+arc, even at BC, so the run also writes the earliest BC arrival at each
+output. ``syn/sta_join.tcl`` sets that arrival as the early delay of the
+arcs to the output, less the minimum input delay of the SDC for arcs from an
+input. Both are lower bounds. The top netlist, with the units as the cells
+of their models, is then timed with the SDC at its ports.
+
+.. list-table::
+   :header-rows: 1
+
+   * - paths
+     - WC setup
+     - BC hold
+   * - all
+     - +494.5 ps
+     - +2.4 ps
+   * - unit to unit
+     - +1,139.7 ps (``hl_kbest`` to ``hl_llr``)
+     - +2.4 ps (``hl_rot`` to ``hl_lin`` and to ``hl_kbest`` on ``vec_ctx``)
+   * - block input to unit
+     - +1,015.8 ps
+     - +89.7 ps
+   * - unit to block output
+     - +1,320.3 ps
+     - +45.2 ps
+   * - block input to block output
+     - +494.5 ps (``s_apb_paddr`` to ``s_apb_prdata`` through ``hl_ctl``)
+     - +95.9 ps
+
+The worst path is the APB read through ``hl_ctl``, which spends the input
+and output budgets of the SDC at both ends. A path between units runs from
+a register of one unit to a register of another, and the worst of them has
+1,140 ps of WC slack, so the 30 % budgets of the unit runs are far from
+binding at full size. The BC hold slack of +2.4 ps is before clock tree
+synthesis. The models leave out:
+
+* paths inside a unit, which the unit's own run covers,
+* buffering in ``hl_qrd_core`` and ``hl_kbest``, whose models come from the
+  unbuffered netlists, so their hold values may differ from those of
+  buffered units,
+* the input slew at a unit, because setup and hold at a model input are
+  scalars for the slew of the driving cell of the SDC,
+* WC hold, because the early delays are set at BC only,
+* wires and the clock tree. Every net has no wire load and every clock is
+  ideal, as in the unit runs. The top level has 16 cells and is not
+  buffered.
+
+``make synth-join-buffered`` times the top with the buffered unit netlists
+and no buffering of its own. It has not run, because ``hl_qrd_core`` and
+``hl_kbest`` have no buffered netlist.
+
+Layout partitions
+-----------------
+
+``make pnr`` lays out the units in the reduced configuration, chosen from
+the reduced ``make synth`` counts. A unit under 50,000 cells is laid out
+whole (flat): ``hl_ctl``, ``hl_out``, ``hl_csi``, ``hl_tbuf``, ``hl_rot``
+and ``hl_lin``. A larger unit is laid out hierarchically. Its leaf modules
+listed in ``syn/config.mk`` (``HL_BLOCKS_<unit>``) are laid out first, each
+once, from ``syn/block.mk``. Their abstracts (a LEF and a timing model per
+corner) then go into the layout of the unit, where every instance of a leaf
+is a macro and the remaining logic, the glue, is placed and routed. The
+leaves are chosen so that every layout run stays under about 40,000 cells of
+synthesis. Blocks route up to M5 only, and the unit runs its M6 power straps
+over them.
+
+A block stands for every instance of its module, so a leaf with instances
+of different parameters cannot be one block. That is why the enumerators
+below the root of ``hl_kbest`` are a module of their own
+(``hl_enum_child``), and why each column step of ``hl_qrd_core`` is a module
+per step value (``hl_qrd_step0`` to ``hl_qrd_step3``), with the CORDIC
+units instances of ``hl_qrd_core`` itself. The reduced build has two
+steps, so ``hl_qrd_step2`` and ``hl_qrd_step3`` are not built.
+
+The cells of the split units come from the reduced ``make synth`` with the
+hierarchy kept, before the smaller ``hl_enum``, or from the syntheses of
+the layout runs where the table says so.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 15 35 15 35
+
+   * - unit
+     - block
+     - instances
+     - cells
+   * - ``hl_llr``
+     - ``hl_llr_axis``
+     - 2
+     - 33,738 (layout run)
+   * -
+     - ``hl_llr_bias``
+     - 1
+     - 18,351 (layout run)
+   * -
+     - glue: the rest of ``hl_llr_tree``, ``hl_llr_pack``, delay lines
+     -
+     - 22,134 with its block instances (layout run)
+   * - ``hl_qrd_post`` (82,913)
+     - ``hl_qrd_post_solve``
+     - 1
+     - 25,425
+   * -
+     - ``hl_qrd_post_smat``
+     - 1
+     - 14,037
+   * -
+     - ``hl_qrd_post_snr``
+     - 1
+     - 28,088
+   * -
+     - glue: input rounding, tone buffers, their register file
+     -
+     - 15,363
+   * - ``hl_kbest`` (201,189)
+     - ``hl_enum_child``
+     - 2
+     - 19,578 (layout run)
+   * -
+     - ``hl_kbest_const``
+     - 1
+     - 37,910 (layout run)
+   * -
+     - ``hl_enum_window`` of the root ``hl_enum``
+     - 2
+     - 3,366 (layout run)
+   * -
+     - ``hl_kbest_merge``
+     - 1
+     - 8,775 (layout run)
+   * -
+     - ``hl_kbest_resid``
+     - 2
+     - 4,843 (layout run)
+   * -
+     - glue: the rest of the root ``hl_enum`` and ``hl_kbest_level``, delay
+       lines
+     -
+     - 39,502 and 13 register files
+   * - ``hl_qrd_core`` (370,449)
+     - ``hl_cordic_rot``
+     - 16
+     - 14,893
+   * -
+     - ``hl_cordic_vec``
+     - 4
+     - 12,883
+   * -
+     - ``hl_qrd_step0``
+     - 1
+     - 31,380 (layout run)
+   * -
+     - ``hl_qrd_step1``
+     - 1
+     - 26,214 (layout run)
+   * -
+     - glue: input norms, output assembly, delay lines
+     -
+     - 21,134 (layout run)
+
+Layout results
+--------------
+
+``make pnr-report`` prints one row per partition from the reports of the
+last runs. Instances after layout include buffers and tap cells. Every
+listed run has every net routed and no router DRC violation. A partition
+that has not finished has no row, see `Unit notes`_.
+
+.. list-table::
+   :header-rows: 1
+
+   * - partition
+     - instances
+     - WC setup
+     - WC hold
+     - BC setup
+     - BC hold
+     - DRC
+     - run time
+     - layout
+   * - ``hl_ctl``
+     - 5,053
+     - +252.0 ps
+     - +16.7 ps
+     - +648.5 ps
+     - +51.2 ps
+     - 0
+     - 69 min
+     - flat
+   * - ``hl_csi``
+     - 19,160
+     - +129.3 ps
+     - +34.4 ps
+     - +590.0 ps
+     - +30.9 ps
+     - 0
+     - 98 min
+     - flat
+   * - ``hl_out``
+     - 11,905
+     - +521.2 ps
+     - +26.7 ps
+     - +705.9 ps
+     - +8.3 ps
+     - 0
+     - 70 min
+     - flat
+   * - ``hl_lin``
+     - 92,775
+     - +36.9 ps
+     - +55.6 ps
+     - +1,075.8 ps
+     - -0.6 ps
+     - 0
+     - 164 min
+     - flat
+   * - ``hl_tbuf``
+     - 58,590
+     - +1,042.3 ps
+     - +16.5 ps
+     - +1,562.4 ps
+     - -15.6 ps
+     - 0
+     - 89 min
+     - flat
+   * - ``hl_rot``
+     - 66,733
+     - +148.7 ps
+     - +49.5 ps
+     - +584.4 ps
+     - +16.9 ps
+     - 0
+     - 32 min
+     - flat
+
+The blocks of the hierarchical units are laid out alone
+(``make pnr-block PNR_UNIT=<unit> PNR_BLOCK=<block>``). Every block below
+has every net routed and no DRC violation. The run times are those of the
+steps of the finished run.
+
+.. list-table::
+   :header-rows: 1
+
+   * - block
+     - instances
+     - WC setup
+     - WC hold
+     - BC setup
+     - BC hold
+     - DRC
+     - run time
+   * - ``hl_qrd_post_smat``
+     - 36,756
+     - +340.6 ps
+     - +29.9 ps
+     - +1,183.5 ps
+     - +41.0 ps
+     - 0
+     - 44 min
+   * - ``hl_qrd_post_solve``
+     - 65,370
+     - +388.8 ps
+     - +61.9 ps
+     - +1,236.7 ps
+     - +30.7 ps
+     - 0
+     - 41 min
+   * - ``hl_qrd_post_snr``
+     - 71,786
+     - +1,294.1 ps
+     - +50.9 ps
+     - +1,656.1 ps
+     - +22.9 ps
+     - 0
+     - 46 min
+   * - ``hl_cordic_rot``
+     - 39,048
+     - +432.3 ps
+     - +59.1 ps
+     - +1,249.4 ps
+     - +42.4 ps
+     - 0
+     - 32 min
+   * - ``hl_cordic_vec``
+     - 37,352
+     - +122.8 ps
+     - +56.6 ps
+     - +585.0 ps
+     - +46.9 ps
+     - 0
+     - 21 min
+   * - ``hl_enum_window``
+     - 10,191
+     - +716.4 ps
+     - +23.3 ps
+     - +1,373.4 ps
+     - +51.0 ps
+     - 0
+     - 8 min
+   * - ``hl_kbest_resid``
+     - 13,112
+     - +617.6 ps
+     - +25.0 ps
+     - +1,325.5 ps
+     - +55.2 ps
+     - 0
+     - 11 min
+   * - ``hl_kbest_merge``
+     - 24,946
+     - +630.0 ps
+     - +41.8 ps
+     - +1,320.8 ps
+     - +27.3 ps
+     - 0
+     - 23 min
+   * - ``hl_enum_child``
+     - 52,615
+     - +1,440.7 ps
+     - +57.2 ps
+     - +1,913.0 ps
+     - +28.7 ps
+     - 0
+     - 34 min
+   * - ``hl_kbest_const``
+     - 97,558
+     - +937.3 ps
+     - +58.2 ps
+     - +1,459.2 ps
+     - +28.3 ps
+     - 0
+     - 95 min
+
+The flow repairs hold to a margin of 10 ps after clock tree synthesis and
+after global routing, on estimated parasitics, and not after detailed
+routing. The two BC hold misses of the partition table are at data pins of
+macros on the extracted routing, below that margin.
+
+Unit notes
+----------
+
+``hl_rot``
+~~~~~~~~~~
+
+We laid out ``hl_rot`` twice with the current SDC. The first run, on the
+RTL before the prefix-tree wait compare of ``hl_rot_admit``, routed with DRC
+0 and missed WC setup by 19.0 ps (66,725 instances, WC hold +36.4 ps, BC
+setup +500.5 ps, BC hold +19.5 ps, 92 min). The failing path was the ripple
+chain of the compare from ``swap_wait_i`` to ``swap_o`` and five other
+admission outputs, timed with the budgets of the SDC at both ends. The row
+of the table is the second run, with the tree compare.
+
+``hl_lin``
+~~~~~~~~~~
+
+``hl_lin`` misses BC hold by 0.6 ps at one endpoint, a data pin of a
+register file in ``hl_lin_rdelay``, on the extracted routing. The two runs
+before it gave no result.
+
+``hl_tbuf``
+~~~~~~~~~~~
+
+The two runs of ``hl_tbuf`` before the current one stopped in clock tree
+synthesis. The unit now has three layout settings of its own. To find them
+we ran clock tree synthesis by hand in
+OpenROAD on the placed design of ``make pnr PARTS=hl_tbuf``, with the options
+of the other units, and read the tree at BC on the placement estimate. The
+pin placer had put ``clk`` near a corner of the die, about 170 um of wire
+from the roots of the macro and register trees at the centre of the core,
+and that wire alone took 126 ps. The flops sat 298 to 332 ps and the macro
+clock pins 269 to 476 ps into the tree, and hold failed on every path class
+that ends at a flop or a macro:
+
+.. list-table::
+   :header-rows: 1
+
+   * - path
+     - failing endpoints
+     - worst hold slack
+   * - input port to flop
+     - 1,140
+     - -222 ps
+   * - input port to macro read pins
+     - 302
+     - -239 ps
+   * - staged flop to macro write pins
+     - 790
+     - -138 ps
+   * - flop to flop
+     - 0
+     -
+
+The settings are:
+
+* ``syn/io_clk_left.tcl`` fixes ``clk`` at the middle of the left edge. On
+  the same placement this brings the flops to 213 to 248 ps and the macros
+  to 184 to 390 ps, and 713, 227 and 764 endpoints of the three classes
+  fail by up to 135, 150 and 134 ps. Placed again with the fixed pin, the
+  unit has its flops at 197 to 262 ps and its macros at 183 to 386 ps after
+  clock tree synthesis, and 1,965 endpoints fail hold.
+* A repair buffer limit of 100 %. The hold repair after clock tree
+  synthesis inserted 9,024 buffers and met hold with its 10 ps margin.
+  After global routing it repaired 101 more endpoints with 185 buffers.
+* A legalizer window of 60 um in both timing steps
+  (``HL_DPL_MAX_DISPLACEMENT_hl_tbuf``). Clock tree synthesis placed two
+  leaf buffers inside macro rows, up to 35 um from a free site, and the
+  default window stopped the run with DPL-0036.
+
+The clock tree options we tried on the placed design did not shorten the
+trees. One tree for macros and flops (``-no_insertion_delay``) put flops at
+up to 412 ps. Smaller macro clusters lowered the earliest macro pin but not
+the latest, larger register clusters gained about 10 ps, and
+``-delay_buffer_derate 0`` changed nothing, because the balancer had
+inserted a single delay buffer. The register tree has five levels of
+BUFx24 over a sink region of 120 um, at about 30 ps each, and a macro leaf
+drives four clock pins of 25 fF up to 84 um apart. A run that left hold to
+the repair after global routing (``SKIP_CTS_REPAIR_TIMING``) ended that
+repair at -74.6 ps of BC hold slack (RSZ-0064), and we stopped it.
+
+With these settings the unit routes every net with no DRC violation and
+meets setup at both corners and hold at WC. It misses BC hold by 15.6 ps
+(hold TNS -25.0 ps) from the staged flops to the macro write pins
+(``wr_r_reg[295]`` to ``wd_in[23]`` of a bank 0 record macro) on the
+extracted routing. Of its 58,590 instances, 37,610 are fill cells and 9,209
+are hold buffers. On the routed layout (``report_clock_latency``, one corner
+loaded at a time) its flops sit 155 to 202 ps and its macro clock pins 129
+to 255 ps into the tree at BC, and 250 to 311 ps and 197 to 326 ps at WC.
+
+``hl_qrd_post``
+~~~~~~~~~~~~~~~
+
+The three blocks are laid out clean. The first detailed routing runs of
+``hl_qrd_post_smat`` and ``hl_qrd_post_solve`` were stopped by the kernel
+for memory, and the detailed routing of the three blocks peaked at 4.6, 7.9
+and 8.3 GB. The clock trees inside them (the longest clock path of each
+block model) are 113 to 220 ps deep at WC and 64 to 131 ps at BC.
+
+``make pnr PARTS=hl_qrd_post`` has not finished in two attempts. At 45 %
+utilization the die is 258 um wide and its standard cells fill 6 % of the
+core. The pin placer put ``clk`` near a corner, 163 ps of wire at BC from
+the root of the tree. After clock tree synthesis the glue flops sit 291 to
+526 ps into the tree at BC and the block clock pins 338 to 420 ps. The
+clock pins of the three register files sit at up to 526 ps, 238 ps of it on
+one unbuffered net from a branch buffer to the six pins. Against the 95 ps
+hold launch of the SDC, 1,693 endpoints failed hold before repair:
+
+.. list-table::
+   :header-rows: 1
+
+   * - path
+     - endpoints at BC
+     - worst BC hold
+     - worst WC hold
+   * - input port to glue flop
+     - 1,456
+     - -207.5 ps
+     - -313.5 ps
+   * - input port to register-file write data, through the input rounding
+     - 185
+     - -454.7 ps
+     - -545.5 ps
+   * - ``rst_n`` and ``in_valid_i`` to the blocks
+     - 6
+     - -244.3 ps
+     - -323.7 ps
+   * - glue flop to register-file read enable
+     - 11
+     - -140.8 ps
+     - -28.3 ps
+   * - glue flop to block
+     - 16
+     - -9.8 ps
+     - met
+   * - block to glue flop
+     - 0
+     -
+     -
+
+The first run stopped at the repair limit (RSZ-0060) after 4,241 hold
+buffers, with -397.8 ps left at the register-file data pins. The second
+run, with a limit of 100 % (``HL_MAX_BUFFER_PERCENT_hl_qrd_post``), met hold
+after clock tree synthesis with 10,106 buffers, 6,588 of them around the
+register files in one corner of the die, and global routing failed there
+with congestion (GRT-0116, overflow 3,884). Outside the flow, on the placed
+design, the clock pin at the middle of the left edge moved every sink about
+60 ps earlier, and the repair with the 100 % limit still left global
+routing congested in the same corner.
+
+``hl_kbest``
+~~~~~~~~~~~~
+
+The five blocks are laid out clean. ``hl_kbest_const`` reads most inputs of
+``hl_kbest`` straight from the ports, and its own hold repair inserted
+4,128 buffers. Its detailed routing started at 12,480 violations, took 75
+minutes and peaked at 12.1 GB. The run time of ``hl_enum_child`` leaves out
+60 minutes in which its detailed routing was held back for memory. We read
+the ``hl_kbest`` block rows with the ``Run`` class of ``syn/report.py``,
+because ``make pnr-report`` stops at the missing report of the unit.
+
+``make pnr PARTS=hl_kbest`` has not finished in two attempts. Both runs
+stopped in clock tree synthesis at the buffer limit of the hold repair
+(RSZ-0060). In the first run ``clk`` sat in a corner of the 339 um die, and
+its wire to the tree root took 277 ps at BC on the placement estimate, of
+605 ps at the clock pin of ``hl_kbest_const``. Its inputs failed hold at 750
+endpoints by up to 497 ps (BC), and the repair stopped after 9,685 buffers
+at -299 ps. With ``clk`` at the middle of the left edge
+(``HL_IO_CONSTRAINTS_hl_kbest``) that wire takes 117 ps, but the tree below
+it still has 8 to 9 levels, with the glue flops 356 to 532 ps and the block
+clock pins 380 to 559 ps deep at BC. Against the 95 ps hold launch of the
+SDC, 748 input endpoints failed before repair:
+
+.. list-table::
+   :header-rows: 1
+
+   * - path
+     - endpoints at BC
+     - worst BC hold
+     - worst WC hold
+   * - input port to ``hl_kbest_const``
+     - 491
+     - -319 ps
+     - -406 ps
+   * - input port to register-file write data
+     - 110
+     - -415 ps
+     - -553 ps
+   * - input port to glue flop
+     - 147
+     - -367 ps
+     - -534 ps
+   * - glue flop to register file
+     - 243
+     - -78 ps
+     - not read
+
+The repair went from -553 ps to -256 ps with 9,915 buffers (hold TNS from
+-239 ns to -66 ns). At about 27 ps per buffer the rest would need about
+2,400 more, a limit of 25 to 30 %, which has not been run.
+
+``hl_qrd_core``
+~~~~~~~~~~~~~~~
+
+``hl_cordic_rot`` and ``hl_cordic_vec`` are laid out clean. The step blocks
+register about 2,100 input bits each straight off their ports (2,231 loaded
+input bits in ``hl_qrd_step0``), behind a clock tree of 269 to 340 ps at WC
+and 177 to 234 ps at BC (``hl_qrd_step0`` after global routing) that clock
+tree synthesis balanced against their three register files. Against the
+95 ps hold launch of the SDC, the repair after clock tree synthesis found
+2,117 hold endpoints in ``hl_qrd_step0`` (worst -317 ps, TNS -280 ns) and
+2,085 in ``hl_qrd_step1`` (worst -265 ps, TNS -295 ns).
+
+At the default buffer limit of 20 % the repair of ``hl_qrd_step0`` stopped
+(RSZ-0060) at 6,729 buffers with -159 ps left. At 35 %
+(``HL_MAX_BUFFER_PERCENT_hl_qrd_step0``) it met hold with 9,784 buffers,
+and global routing then stopped on a router fault in its incremental
+routing after the hold repair (GRT-0183, a heap underflow in 3D maze
+routing, of which the OpenROAD project has open reports). That repair had
+put a buffer on the read address of a register file (17 endpoints, worst
+-15.2 ps). With the repairs after global routing skipped for this block
+(``HL_SKIP_INCREMENTAL_REPAIR_hl_qrd_step0``) global routing passed. Its
+detailed routing was stopped once at 12.3 GB beside other runs and then ran
+alone to no violation in 31 minutes.
+
+The routed ``hl_qrd_step0`` has 99,680 instances, every net routed, WC setup
++186.9 ps and hold +69.8 ps, and BC setup +544.1 ps and hold -8.3 ps (TNS
+-27.7 ps). The BC hold misses are at the read address pins of a register
+file, the endpoints whose repair after global routing was skipped. Its
+final report stopped on the power grid (PSM-0069). The block grid of
+``syn/block.mk`` ends at M5 and has no connection to the M4 power pins of
+the three register files inside the block, which is the first block with
+macros of its own. We read these figures with ``syn/sta.tcl`` on the final
+database, and the block has no abstract.
+
+``hl_qrd_step1`` stopped at the 35 % limit with 9,930 buffers and -100 ps
+left. The unit over its blocks has not run. Its 22 blocks have footprints of
+147,290 um2 against 4,205 um2 of glue cells, which gives a die of about
+500 um at the 60 % utilization set for it.
+
+``hl_llr``
+~~~~~~~~~~
+
+``make pnr PARTS=hl_llr`` has not finished. Both blocks were placed,
+clock-tree synthesized and globally routed, and each of the two detailed
+routing runs of each block was stopped by the kernel for lack of memory
+(``hl_llr_axis`` at 5.2 and 8.2 GB, ``hl_llr_bias`` at 3.3 and 5.7 GB).
+After global routing, on estimated parasitics and read with a timing script
+outside the flow, the blocks stand as follows:
+
+.. list-table::
+   :header-rows: 1
+
+   * - block
+     - instances
+     - WC setup
+     - WC hold
+     - BC setup
+     - BC hold
+   * - ``hl_llr_axis``
+     - 34,747
+     - +460.9 ps
+     - +65.6 ps
+     - +1,269.3 ps
+     - +30.9 ps
+   * - ``hl_llr_bias``
+     - 19,622
+     - +379.7 ps
+     - +37.1 ps
+     - +1,191.2 ps
+     - +25.2 ps
+
+We laid out the unit against models written from the blocks after clock
+tree synthesis, and both of its runs stopped in clock tree synthesis. At
+45 % utilization the core was 290 um wide with the glue cells covering 7 %
+of it. Clock tree synthesis balanced the glue registers against the 280 to
+300 ps clock trees inside the blocks, behind 180 ps of wire from the clock
+pin, so hold at the unit inputs started at -779 ps and the repair buffers
+could not be placed (DPL-0036). At 60 % utilization, with the tree balanced
+to the block clock pins only (``-no_insertion_delay``, now set for every
+unit with blocks), hold started at -717 ps and the repair stopped at its
+buffer limit at -587 ps (RSZ-0060).
+
+Hold at unit and block ports
+----------------------------
+
+Every partition, block or unit, is timed with the one SDC, whose inputs
+launch at 45 + 50 ps for hold, while the registers behind its ports sit 177
+to 747 ps into its own clock tree. A hierarchical unit balances its glue to
+the clock pins of its blocks, whose own trees are 113 to 300 ps deep at WC,
+and a block registers its inputs behind a tree of its own. The hold repair
+at the ports then needs thousands of buffers:
+
+* in ``hl_llr`` it stopped at the limit or could not be placed, in both
+  runs,
+* in ``hl_qrd_post`` it congested global routing, because its inputs reach
+  three register files through the input rounding, with about 450 ps of
+  hold delay per data pin at BC,
+* in the ``hl_qrd_core`` step blocks it took 9,784 to 9,930 buffers for
+  about 2,100 input bits each,
+* in ``hl_kbest`` it stopped at the limit with -256 ps left and the clock
+  pin at the middle of an edge.
+
+We see two next steps, and neither has been tried in the flow. A register
+stage in front of the ``hl_qrd_post`` register files, as ``hl_out`` and
+``hl_tbuf`` have, and a clock pin placed by the centre of the unit.
+
+Block models
+------------
+
+A block model is written per corner, in a run that loads only that corner,
+with its library named ``<block>_<corner>``. With both corners loaded, the
+BC model of ``hl_llr_bias`` took its clock-to-output delays from the WC
+tree (362 ps instead of 213 ps on ``cm_o[0]``), which hides hold violations
+of the unit at BC. The flow also names a ``<block>_typ.lib``, which is a
+copy of the WC model.
+
+The models leave out the paths inside a block, the input and clock slew
+(setup and hold at a block input are scalars), slew and load limits at the
+block pins, crosstalk and any variation of the block tree beyond its
+corner. The block abstract blocks M1 to M5 over the whole block.
+
+Flow settings
+-------------
+
+Most settings are those of the flow with the ASAP7 platform. The ones we
+changed for every run are:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 20 50
+
+   * - setting
+     - value
+     - reason
+   * - ``SYNTH_ARGS``
+     - ``-noabc``
+     - The generic ABC pass of yosys ran scorr and fraig on the whole flat
+       netlist and did not finish on the wide datapath units. The ABC
+       mapping to the cell library still runs.
+   * - ``ADDER_MAP_FILE``
+     - empty
+     - Full-adder extraction took half the synthesis time of the datapath
+       units and mapped to the weak HAxp5 and FAx1 cells.
+   * - ``CORE_UTILIZATION``
+     - 45 % (35 % for a block)
+     - The figure counts the macro area too, and the core is square. A
+       block has four routing layers instead of six.
+   * - ``HOLD_SLACK_MARGIN``
+     - 10 ps
+     - With a margin of 0 the routed ``hl_out`` came out at -0.02 ps of BC
+       hold (``wr_ptr_reg`` to a register-file ``waddr_in``), because the
+       flow does not repair after detailed routing.
+   * - ``CTS_ARGS`` of a unit with blocks
+     - ``-no_insertion_delay``
+     - Balancing the glue against the trees inside the blocks moved the glue
+       registers away from the input launch of the SDC (``hl_llr``).
+
+The settings of single units, as ``HL_<setting>_<unit>`` in
+``syn/config.mk``, are:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 30 50
+
+   * - unit
+     - setting
+     - reason
+   * - ``hl_out``
+     - utilization 35 %
+     - Its four 8.36 x 28 um register files are 49.4 um in a row with their
+       halos and do not fit the 48.7 um core at 45 % (MPL-0004).
+   * - ``hl_out``
+     - repair buffer limit 80 %
+     - The unit writes ``llr_data_i`` and ``llr_ctx_i`` into its register
+       files (228 hold endpoints, 50 ps hold time behind about 130 ps of
+       insertion delay), which needed 1,037 hold buffers where the default
+       limit of 20 % stopped at 433. A later run with its register stage
+       and the default limit stopped in clock tree synthesis after 657 hold
+       buffers, with 23 ps of hold still missing from the staged flops to
+       the register-file data pins, whose clock pins sit later in the tree
+       than the flops.
+   * - ``hl_rot``
+     - utilization 30 %
+     - 3,460 pins against 3,412 pin positions on the 334 um die edge at
+       45 % (PPL-0024). At 30 % the edge has about 4,100.
+   * - ``hl_rot``
+     - repair buffer limit 35 %
+     - About 750 input bits are registered behind about 280 ps (WC) and
+       200 ps (BC) of insertion delay. The default limit stopped the repair
+       at 4,683 buffers with 19.5 ns of its 110.6 ns hold TNS left.
+   * - ``hl_tbuf``
+     - clock pin left, limit 100 %, legalizer window 60 um
+     - See `hl_tbuf`_. The unit registers its write ports in 588 flops that
+       each feed a macro of both banks.
+   * - ``hl_llr``
+     - utilization 60 %
+     - At 45 % its glue was spread thin and its register tree ran 440 ps
+       deep behind 180 ps of wire from the clock pin.
+   * - ``hl_qrd_post``
+     - repair buffer limit 100 %
+     - See `hl_qrd_post`_.
+   * - ``hl_kbest``
+     - clock pin left
+     - See `hl_kbest`_.
+   * - ``hl_qrd_core``
+     - utilization 60 %
+     - Following ``hl_llr``. The unit has not been laid out.
+   * - ``hl_qrd_step0``, ``hl_qrd_step1``
+     - repair buffer limit 35 %
+     - See `hl_qrd_core`_.
+   * - ``hl_qrd_step0``
+     - skip the repairs after global routing
+     - Around the router fault GRT-0183, see `hl_qrd_core`_.
+
+``syn/repair_limit.tcl`` passes the limit of a unit to both timing repairs,
+after clock tree synthesis and after global routing. ``repair_timing``
+accepts at most 100 %.
+
+Gate-level checks
+-----------------
+
+``make gls`` runs the joined netlist of ``make synth SYN_SIZE=reduced``
+under Icarus Verilog with zero-delay cell models, so it checks function and
+reset and not timing, and not the full-size or the layout netlists. Its
+steps, results and limits are in ``doc/verification.rst``, section
+"Gate-level checks".
