@@ -207,3 +207,43 @@ Memories
 The wrappers ``hl_ram_sp`` and ``hl_ram_1r1w`` tile the macros. The 256-tone
 layout build uses ``fakeram7_256x34``. Behavioural models of the three macros,
 written from their pin lists, are used in simulation only.
+
+Repeated code
+-------------
+
+The duplicates tool still reports repeated code. We have factored the
+saturation functions, the strobe, the repeated runs of ``hl_qrd_post_smat``,
+the RAM padding, the macro models, the repeated test blocks, and the port
+lists of the output checker and of the ``hl_rot`` port map. What it still
+reports pairs by shape and is kept:
+
+* In the RTL, ``hl_rot`` and ``hl_rot_admit`` share only the port
+  declarations that ``hl_rot`` passes through to its ``hl_rot_admit``
+  instance. The ``hl_strobe`` instances of three ``hl_qrd_post`` submodules,
+  the register hold chains of ``hl_qrd_post_smat`` and
+  ``hl_qrd_post_solve``, the two- and four-lane branches of
+  ``hl_qrd_post_solve`` and the parameter and port lists of parents and
+  children pair by shape.
+* The four column-step modules ``hl_qrd_step0`` to ``hl_qrd_step3`` repeat
+  the port list of ``hl_qrd_step``, which they wrap under a name per step
+  value so that each step can be a layout block. ``hl_qrd_core`` connects
+  each of them with the same port map, because Verilog-2005 cannot pick a
+  module name from a parameter.
+* In the testbench, the "set, load, wait for the bank, commit, packet"
+  pattern of ``hl_tests.sv``, the declaration blocks of tests that differ in
+  their stimulus, and the net declarations of ``hl_tbuf_props.sv`` and
+  ``tb_rot.sv``. The two edge tests of ``hl_tests_edges.sv`` repeat their
+  set-up block, and the BER and SINR tests repeat the declarations of their
+  stimulus readers.
+* The unit test lanes take their clock, done and error ports from
+  ``dv/unit/common/tb_lane_ports.svh`` (all but the ``hl_tbuf`` and
+  ``hl_recip`` lanes), and their parameter lists still pair by shape.
+* The merge proof repeats the network shape function of the RTL, and two
+  loops of ``hl_kbest_topk_check`` and the helper-check instances of the
+  property file and its SVA twin pair by shape.
+* The gate-level wrapper ``dv/gls/hl_mimo.v`` repeats the port list of
+  ``hl_mimo``, which it stands in for.
+* The slack and early-arrival loops of ``syn/sta.tcl``,
+  ``syn/sta_model.tcl`` and ``syn/sta_join.tcl`` pair by shape, because the
+  first runs in OpenROAD and the others in OpenSTA alone, with different
+  corner options.
