@@ -321,7 +321,8 @@ A block stands for every instance of its module, so a leaf with instances
 of different parameters cannot be one block. That is why the enumerators
 below the root of ``hl_kbest`` are a module of their own
 (``hl_enum_child``), and why each column step of ``hl_qrd_core`` is a module
-per step value (``hl_qrd_step0`` to ``hl_qrd_step3``), with the CORDIC
+per step value (``hl_qrd_step0`` to ``hl_qrd_step3``, which differ by their
+``STEP`` parameter), with the CORDIC
 units instances of ``hl_qrd_core`` itself. The reduced build has two
 steps, so ``hl_qrd_step2`` and ``hl_qrd_step3`` are not built.
 
