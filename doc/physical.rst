@@ -25,8 +25,7 @@ are not part of CI.
        ``make gls``
 
 The run times and memory peaks below were measured on an 8-core machine
-with 24 GB that was shared with other layout, synthesis and test jobs, so
-they are upper bounds more than typical values.
+with 24 GB, shared with other layout, synthesis and test jobs.
 
 Constraints
 -----------
@@ -35,7 +34,7 @@ The SDC has the one clock ``clk``. It gives every port 30 % of the cycle on
 the neighbouring side, which is another unit inside the block or the modem
 outside it, and takes one clock-to-q as the shortest path there. Every input
 launch is also moved by the clock insertion delay of the unit that drives
-it. The current file uses two fixed figures for that delay: the smallest
+it. The current file uses two fixed figures for that delay, the smallest
 and the largest measured when it was written.
 
 .. list-table::

@@ -146,8 +146,8 @@ Every synthesis and layout figure is in `doc/physical.rst`.
 - `hl_out` has its own repair limit (80 %) and utilization (35 %), because
   the default limit stopped its hold repair and its register files do not
   fit the core at 45 %.
-- The `hl_tbuf` macro read pins and the `hl_out` buffer read enable are
-  driven from ports without a register, so their timing rests on the port
+- The `hl_tbuf` macro read pins and the `hl_out` buffer read enable and
+  address are driven from ports without a register, so their timing rests on the port
   budgets of the SDC.
 - `unit_qrd_worst` fails (listed in `dv/known_failures.txt`), because near
   the coupling bound R differs from `numpy.linalg.qr` by up to about 1e-3,
@@ -159,8 +159,8 @@ Every synthesis and layout figure is in `doc/physical.rst`.
   the specification caps there. Only unitary channels and one seed have run.
 - The duplicates tool still reports repeated code, because what is left
   pairs by shape (port lists, test set-up blocks, STA loops in two tools).
-- `.ci/run` takes about 110 minutes on two cores (220 minutes of CPU time),
-  far above the aim of half an hour, because the two full-size coverage
+- `.ci/run` took about 110 minutes on two cores (220 minutes of CPU time, on
+  an earlier tree), far above the aim of half an hour, because the two full-size coverage
   builds, the unit builds and the proofs take most of its CPU time.
 - Coverage is measured on the full-size builds and the unit testbenches,
   so the tests of the reduced build add nothing to it.
