@@ -453,6 +453,50 @@ def extended(tone):
     return np.vstack([h, sigma_value(tone) * np.eye(nss)])
 
 
+def extended_rows(tone, perm):
+    """Permuted extended matrix with all eight rows and nss columns. Sigma rows of absent columns are zero."""
+    nss = tone["nss"]
+    a = np.zeros((8, nss), dtype=complex)
+    a[:4 + nss] = extended(tone)
+    return a[:, list(perm[:nss])]
+
+
+# Q FROM THE CORDIC DIRECTIONS
+QR_ITER = 18
+CORDIC_ANGLES = np.arctan(2.0 ** -np.arange(QR_ITER))
+
+
+def cordic_angle(flip, directions):
+    """Angle of the exact rotation made by a flip and the micro-rotations of a direction word."""
+    signs = np.array([1.0 if (directions >> i) & 1 else -1.0 for i in range(QR_ITER)])
+    return np.pi * flip + float(np.dot(signs, CORDIC_ANGLES))
+
+
+def step_rows(step, perm):
+    """Extended rows of a column step: row k, the H rows below it, then the sigma rows of earlier pivots."""
+    return [step + q if step + q < 4 else 4 + perm[step + q - 4] for q in range(4)]
+
+
+def rebuilt_qh(rotations, perm, steps):
+    """Q^H of all eight rows as the product of the rotations of the first steps, in the order applied.
+
+    rotations maps (step, "P" or "G", index) to (flip, directions, ...). A phase step turns one row by
+    its angle, a Givens step turns row k and its partner as a real pair, row k taking the first element."""
+    qh = np.eye(8, dtype=complex)
+    for k in range(steps):
+        rows = step_rows(k, perm)
+        for q in range(4):
+            flip, directions = rotations[(k, "P", q)][:2]
+            qh[rows[q]] *= np.exp(1j * cordic_angle(flip, directions))
+        for m in range(4):
+            partner = rows[m + 1] if m < 3 else 4 + perm[k]
+            angle = cordic_angle(*rotations[(k, "G", m)][:2])
+            top, bottom = qh[k].copy(), qh[partner].copy()
+            qh[k] = np.cos(angle) * top - np.sin(angle) * bottom
+            qh[partner] = np.sin(angle) * top + np.cos(angle) * bottom
+    return qh
+
+
 def residual_norms(tone, taken):
     """Squared norms of the present extended columns after projection on the columns taken."""
     a = extended(tone)

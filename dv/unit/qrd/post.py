@@ -12,6 +12,10 @@ from hl_fixed import rnd, sat
 
 ERROR_LIMIT = 2.0 ** -12
 RABS_LIMIT = 2.0 ** -11
+CONDITION_LIMIT = 1000.0
+# Rounding and the working precision leave the rebuilt Q^H about one LSB of qh from the record. Four
+# LSB or more means that directions were taken from the wrong operation.
+QH_REBUILD_LIMIT = 4.0 / 65536.0
 PIVOT_RELATIVE = 1e-3
 # Norms are downdated by subtraction, which leaves an absolute error near 1e-5 after a few steps,
 # so a gap below 2^-16 counts as a tie.
@@ -28,8 +32,8 @@ ROFF_MAX = cases.ROFF_MAX
 RTIL_LIMIT = cases.RTIL_MAX / 65536.0
 
 # Near the coupling bound (rtil close to (cond + 1/cond) / 2) R itself moves by up to about 1e-3
-# from numpy's R while Q1 R still meets the target, so on the directed couplings the |R| and
-# sigma-row checks are judged only by unit_qrd_worst, which is a listed known failure.
+# from numpy's R while Q R still meets the target, so on the directed couplings the |R| checks
+# are judged only by unit_qrd_worst, which is a listed known failure.
 JUDGE_WORST_FORWARD = False
 
 failures = []
@@ -50,12 +54,16 @@ def describe(n, tone):
 
 
 def read_log(path):
-    inputs, writes, dones, ranks, models = [], [], [], [], {}
+    inputs, writes, dones, ranks, models, rotations = [], [], [], [], {}, {}
     for line in open(path):
         parts = line.split()
         if not parts:
             continue
-        if parts[0] == "S":
+        if parts[0] == "Q":
+            key = (int(parts[2]), parts[3], int(parts[4]))
+            rotations.setdefault(int(parts[1]), {})[key] = (int(parts[5]), int(parts[6], 16), int(parts[7]),
+                                                            int(parts[8]))
+        elif parts[0] == "S":
             sizes["streams"], sizes["lanes"] = int(parts[1]), int(parts[2])
         elif parts[0] == "M":
             models[int(parts[1])] = (int(parts[2], 16), int(parts[3], 16))
@@ -67,7 +75,7 @@ def read_log(path):
             dones.append((int(parts[1]), int(parts[2])))
         elif parts[0] == "K":
             ranks.append(int(parts[1]))
-    return inputs, writes, dones, ranks, models
+    return inputs, writes, dones, ranks, models, rotations
 
 
 # REFERENCE MODEL
@@ -189,6 +197,64 @@ def roff_r(record, roff):
     return r
 
 
+# OWN FACTORS
+def check_rotations(n, tone, record, rotations):
+    """Every vectoring operation of the build was logged, and those with known operands saw them."""
+    steps = sizes["streams"]
+    wanted = [(k, kind, index) for k in range(steps) for kind in "PG" for index in range(4)]
+    missing = [key for key in wanted if key not in rotations]
+    if missing:
+        fail("%s: no CORDIC directions for %d operations, first %s" % (describe(n, tone), len(missing), missing[0]))
+        return False
+    pivot = record["perm"][0]
+    for q in range(4):
+        seen = rotations[(0, "P", q)][2:]
+        want = (int(tone["re"][q, pivot]) << 7, int(tone["im"][q, pivot]) << 7)
+        if seen != want:
+            fail("%s: phase step of row %d at step 0 vectored %s, expected %s" % (describe(n, tone), q, seen, want))
+            return False
+    for k in range(steps):
+        seen = rotations[(k, "G", 3)][3]
+        if seen != tone["sigma"] << 6:
+            fail("%s: last Givens step of step %d vectored against %d, expected sigma %d << 6" % (
+                describe(n, tone), k, seen, tone["sigma"]))
+            return False
+    return True
+
+
+def own_errors(tone, record, rotations):
+    """Largest element errors of Q R in every row, in the H rows and in the sigma rows, with Q rebuilt
+    from the CORDIC directions, and the largest difference of that Q^H from the record's qh.
+
+    R comes from rtil where it gives every entry of a column back and from roff where no part clips."""
+    nss = tone["nss"]
+    perm = record["perm"]
+    qh = cases.rebuilt_qh(rotations, perm, sizes["streams"])
+    q = qh.conj().T[:, :nss]
+    target = cases.extended_rows(tone, perm)
+    lost = cases.unrepresentable(record, nss)
+    clipped = {j for (i, j), parts in record["roff"].items() if j < nss and ROFF_MAX in map(abs, parts)}
+    from_rtil = np.abs(q @ cases.record_r(record)[:nss, :nss] - target)
+    from_roff = np.abs(q @ roff_r(record, record["roff"])[:nss, :nss] - target)
+    columns = [from_rtil[:, j] for j in range(nss) if not any((i, j) in lost for i in range(j))]
+    columns += [from_roff[:, j] for j in range(nss) if j not in clipped]
+    rows = np.max(columns, axis=0) if columns else np.zeros(8)
+    streams, lanes = sizes["streams"], sizes["lanes"]
+    difference = float(np.abs(qh[:streams, :lanes] - record["qh"][:streams, :lanes]).max())
+    return float(rows.max()), float(rows[:4].max()), float(rows[4:].max()), difference
+
+
+def forward_sigma_rows(tone, record):
+    """Sigma rows of numpy's Q2 times the block's R, a forward error of R that grows with the condition."""
+    nss, nrx = tone["nss"], tone["nrx"]
+    perm = record["perm"][:nss]
+    clipped = {j for (i, j), parts in record["roff"].items() if j < nss and ROFF_MAX in map(abs, parts)}
+    q_float, _ = hl_float.numpy_qr(cases.channel(tone), cases.sigma_value(tone), perm)
+    error = np.abs(q_float[nrx:] @ roff_r(record, record["roff"])[:nss, :nss] - cases.sigma_value(tone) *
+                   np.eye(nss)[:, perm])
+    return max([float(error[:, j].max()) for j in range(nss) if j not in clipped], default=0.0)
+
+
 # PIVOT ORDER
 def check_pivots(n, tone, record):
     """Returns the number of leading steps whose pivot the float model determines."""
@@ -238,7 +304,7 @@ def saturated_fields(tone, record):
     return found
 
 
-def condition_figures(tones, writes):
+def condition_figures(tones, writes, own):
     """Random channels (cond_*) and directed worst couplings (worst_*) at each condition number."""
     stats = {}
     for n, (tone, write) in enumerate(zip(tones, writes)):
@@ -252,6 +318,7 @@ def condition_figures(tones, writes):
             continue
         group = stats.setdefault((family, int(tone["condition"])), {
             "tones": 0, "realistic": 0.0, "small": 0.0, "moderate": 0.0, "rtil_rows": 0.0, "sigma_rows": 0.0,
+            "own": 0.0, "forward": 0.0,
             "rtil": 0, "rtil_abs": (0.0, None), "roff": 0, "qh": 0, "rdiag_min": cases.RDIAG_MAX, "rdiag_max": 0,
             "rinv": 0, "saturated": 0})
         group["tones"] += 1
@@ -270,13 +337,13 @@ def condition_figures(tones, writes):
             fail("%s: Q1 R from rtil is %.3g from H P" % (describe(n, tone), error))
 
         # SIGMA ROWS
-        # The record holds no Q2, so the sigma rows use that of numpy.linalg.qr.
-        q_float, _ = hl_float.numpy_qr(cases.channel(tone), cases.sigma_value(tone), perm)
-        sigma_rows = cases.sigma_value(tone) * np.eye(nss)[:, perm]
-        error = float(np.max(np.abs(q_float[nrx:] @ roff_r(record, record["roff"])[:nss, :nss] - sigma_rows)))
-        group["sigma_rows"] = max(group["sigma_rows"], error)
-        if error > ERROR_LIMIT and (family == "cond" or JUDGE_WORST_FORWARD):
-            fail("%s: sigma rows of Q R are %.3g from sigma P" % (describe(n, tone), error))
+        # The record holds no Q2, so the sigma rows use the Q rebuilt from the CORDIC directions.
+        if n in own:
+            group["own"] = max(group["own"], own[n][0])
+            group["sigma_rows"] = max(group["sigma_rows"], own[n][2])
+            if own[n][2] > ERROR_LIMIT:
+                fail("%s: sigma rows of Q R are %.3g from sigma P" % (describe(n, tone), own[n][2]))
+        group["forward"] = max(group["forward"], forward_sigma_rows(tone, record))
 
         # FIELD RANGES
         for i in range(nss):
@@ -306,8 +373,11 @@ def condition_figures(tones, writes):
                 label, max(g[noise] for noise in noises), g["tones"], noises[0], g[noises[0]], noises[1],
                 g[noises[1]]))
             print("FIGURE qr_error_rtil%s %.3g target <=2^-12 (R from rtil and rdiag)" % (label, g["rtil_rows"]))
-            print("FIGURE qr_error_sigma_rows%s %.3g target <=2^-12 (Q2 of numpy.linalg.qr)" % (
+            print("FIGURE qr_error_own%s %.3g target <=2^-12 (every row, Q from the CORDIC directions)" % (
+                label, g["own"]))
+            print("FIGURE qr_error_sigma_rows%s %.3g target <=2^-12 (Q from the CORDIC directions)" % (
                 label, g["sigma_rows"]))
+            print("FIGURE qr_forward_sigma_rows%s %.3g reported (Q2 of numpy.linalg.qr)" % (label, g["forward"]))
             size, n = g["rtil_abs"]
             if n is not None:
                 measured = tones[n].get("measured", float(condition))
@@ -327,7 +397,7 @@ def main():
     build = sys.argv[1]
     try:
         tones = json.load(open(os.path.join(build, "qrd_cases.json")))
-        inputs, writes, dones, ranks, models = read_log(os.path.join(build, "qrd_out.txt"))
+        inputs, writes, dones, ranks, models, rotations = read_log(os.path.join(build, "qrd_out.txt"))
     except (OSError, ValueError) as error:
         print("RESULT: FAIL cannot read simulation output: %s" % error)
         return 1
@@ -343,6 +413,7 @@ def main():
     error_roff, roff_all, roff_worst, roff_clipped = 0.0, 0.0, 0.0, 0
     worst = None
     over_limit = 0
+    own, own_judged, own_above, qh_difference = {}, [], [], (0.0, None)
     lost_columns, undetermined, high_tones, rank_tones, clipped = 0, 0, 0, 0, 0
     for n, (tone, write) in enumerate(zip(tones, writes)):
         record = cases.decode(write[3], write[4])
@@ -353,6 +424,17 @@ def main():
             continue
         perm = record["perm"][:nss]
         rank_tones += int(any(record["rank"][:nss]))
+
+        # OWN FACTORS
+        if check_rotations(n, tone, record, rotations.get(n, {})):
+            own[n] = own_errors(tone, record, rotations[n])
+            condition = cases.extended_condition(tone)
+            if condition <= CONDITION_LIMIT:
+                own_judged.append((own[n][0], n, condition))
+            else:
+                own_above.append((own[n][0], n, condition))
+            if own[n][3] > qh_difference[0]:
+                qh_difference = (own[n][3], n)
 
         # PIVOTS
         determined = check_pivots(n, tone, record)
@@ -442,7 +524,7 @@ def main():
                     if abs(value) < RTIL_LIMIT * (1 - RTIL_MARGIN) and saturated:
                         fail("%s: rtil[%d][%d] %s clipped, expected %.2f" % (describe(n, tone), i, j, part, value))
 
-    condition_figures(tones, writes)
+    condition_figures(tones, writes, own)
 
     # RANK EVENTS
     if len(ranks) != rank_tones:
@@ -456,6 +538,22 @@ def main():
     if error_high > ERROR_LIMIT:
         fail("error at condition 300 and above is %.3g" % error_high)
     print("FIGURE qr_error_max %.3g target <=2^-12" % error_all)
+    if not own_judged:
+        fail("no tone at condition number 1,000 or less with Q rebuilt from the CORDIC directions")
+    else:
+        error, n, condition = max(own_judged)
+        if error > ERROR_LIMIT:
+            fail("%s: Q R is %.3g from the permuted extended matrix, %d tones over the limit" % (
+                describe(n, tones[n]), error, sum(1 for e in own_judged if e[0] > ERROR_LIMIT)))
+        print("FIGURE qr_error_own_max_cond1000 %.3g target <=2^-12 (every row, Q from the CORDIC directions, "
+              "%d tones, %s, extended condition %.1f)" % (error, len(own_judged), describe(n, tones[n]), condition))
+    if own_above:
+        print("FIGURE qr_error_own_above_cond1000 %.3g not judged (%d tones)" % (max(own_above)[0], len(own_above)))
+    if qh_difference[0] > QH_REBUILD_LIMIT:
+        fail("%s: rebuilt Q^H is %.3g from the record's qh" % (describe(qh_difference[1], tones[qh_difference[1]]),
+                                                              qh_difference[0]))
+    print("FIGURE qr_qh_rebuilt_diff %.3g limit %.3g (Q^H from the CORDIC directions against qh)" % (
+        qh_difference[0], QH_REBUILD_LIMIT))
     print("FIGURE qr_error_max_cond300 %.3g target <=2^-12 (%d tones)" % (error_high, high_tones))
     print("FIGURE qr_rabs_error_max %.3g target <=2^-11" % rabs_all)
     print("FIGURE qr_rabs_error_max_worst %.3g target <=2^-11 (directed couplings)" % rabs_worst)

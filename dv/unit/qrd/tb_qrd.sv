@@ -99,6 +99,81 @@ module tb_qrd #(
     end
   end
 
+  // CORDIC DIRECTIONS
+  // Every vectoring operation is logged with the tone, step and operation it serves, so that the
+  // post step can rebuild Q from the rotations the unit applied. Direction i of an operation
+  // leaves its unit (i + 1) / 2 cycles after the operands, so a word is whole nine cycles later.
+  localparam QW = `HL_QR_W;
+  localparam ITER = `HL_QR_ITER;
+  localparam DIR_AGE = 9;
+  localparam ENTRY_DELAY = 3;  // launch to local time 0 of step 0
+  localparam STEP_CYCLES = 80;
+  localparam PHASE_START = 3;  // phase step of row r at local time 3 + r
+  localparam GIVENS_START = 18;  // Givens step m at local time 18 + 13m
+  localparam GIVENS_GAP = 13;
+
+  int tone_at[longint];
+  int launches = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && dut.u_core.launch) begin
+      tone_at[cycle+ENTRY_DELAY] = launches;
+      launches++;
+    end
+  end
+
+  for (genvar k = 0; k < MAX_STREAMS; k++) begin : g_directions
+    for (genvar unit = 0; unit < 2; unit++) begin : g_unit
+      wire [QW-1:0] x_in;
+      wire [QW-1:0] y_in;
+      wire flip_in;
+      wire [ITER-1:0] dir_in;
+      logic [QW-1:0] x_seen[DIR_AGE+1];
+      logic [QW-1:0] y_seen[DIR_AGE+1];
+      logic flip_seen[DIR_AGE+1];
+      logic [ITER-1:0] dir_seen[DIR_AGE+1];
+
+      if (unit == 0) begin : g_phase
+        assign x_in = dut.u_core.g_step[k].u_phase_vec.x_i;
+        assign y_in = dut.u_core.g_step[k].u_phase_vec.y_i;
+        assign flip_in = dut.u_core.g_step[k].u_phase_vec.flip_o;
+        assign dir_in = dut.u_core.g_step[k].u_phase_vec.dir_o;
+      end else begin : g_givens
+        assign x_in = dut.u_core.g_step[k].u_givens_vec.x_i;
+        assign y_in = dut.u_core.g_step[k].u_givens_vec.y_i;
+        assign flip_in = dut.u_core.g_step[k].u_givens_vec.flip_o;
+        assign dir_in = dut.u_core.g_step[k].u_givens_vec.dir_o;
+      end
+
+      always @(posedge clk) begin
+        logic [ITER-1:0] word;
+        longint start;
+        longint key;
+        for (int age = DIR_AGE; age > 0; age--) begin
+          x_seen[age] = x_seen[age-1];
+          y_seen[age] = y_seen[age-1];
+          flip_seen[age] = flip_seen[age-1];
+          dir_seen[age] = dir_seen[age-1];
+        end
+        x_seen[0] = x_in;
+        y_seen[0] = y_in;
+        flip_seen[0] = flip_in;
+        dir_seen[0] = dir_in;
+        for (int i = 0; i < ITER; i++) word[i] = dir_seen[DIR_AGE-(i+1)/2][i];
+
+        start = cycle - DIR_AGE;
+        for (int index = 0; index < 4; index++) begin
+          if (unit == 0) key = start - STEP_CYCLES * k - PHASE_START - index;
+          else key = start - STEP_CYCLES * k - GIVENS_START - GIVENS_GAP * index;
+          if (rst_n && tone_at.exists(key)) begin
+            $fdisplay(log_file, "Q %0d %0d %s %0d %0d %h %0d %0d", tone_at[key], k, (unit == 0) ? "P" : "G",
+                      index, flip_seen[DIR_AGE], word, $signed(x_seen[DIR_AGE]), $signed(y_seen[DIR_AGE]));
+          end
+        end
+      end
+    end
+  end
+
   // WATCHDOG
   always @(posedge clk) begin
     if (rst_n && cycle - last_activity > IDLE_LIMIT) begin

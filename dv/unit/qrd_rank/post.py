@@ -7,9 +7,7 @@ import numpy as np
 sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "qrd"))
 
 import post
-from post import cases, fail, hl_float
-
-CONDITION_LIMIT = 1000.0
+from post import CONDITION_LIMIT, cases, fail, hl_float
 
 
 def describe(n, tone):
@@ -19,7 +17,8 @@ def describe(n, tone):
 
 
 def errors(tone, record):
-    """Largest element errors of Q R: H rows from rtil, H rows from roff, sigma rows; and of |R|."""
+    """Largest element errors of Q1 R in the H rows with the record's qh, of the sigma rows with numpy's Q2,
+    and of |R| against numpy's R."""
     nss, nrx = tone["nss"], tone["nrx"]
     perm = record["perm"][:nss]
     h = np.zeros((4, 4), dtype=complex)
@@ -37,21 +36,18 @@ def errors(tone, record):
     whole = [j for j in range(nss) if j not in clipped]
     h_rows = max([float(from_rtil[:, j].max()) for j in kept] + [float(from_roff[:, j].max()) for j in whole])
 
-    # SIGMA ROWS
-    # The record holds no Q2, so the sigma rows use that of numpy.linalg.qr.
-    q_float, reference = hl_float.numpy_qr(cases.channel(tone), cases.sigma_value(tone), perm)
-    sigma_rows = np.abs(q_float[nrx:] @ raw - cases.sigma_value(tone) * np.eye(nss)[:, perm])
-    sigma_rows = max([float(sigma_rows[:, j].max()) for j in whole], default=0.0)
-
+    # FORWARD ERRORS
+    _, reference = hl_float.numpy_qr(cases.channel(tone), cases.sigma_value(tone), perm)
+    forward = post.forward_sigma_rows(tone, record)
     rabs = max(abs(abs(raw[i, j]) - abs(reference[i, j])) for i in range(nss) for j in range(i, nss))
-    return h_rows, sigma_rows, float(rabs), len(lost) + len(clipped)
+    return h_rows, forward, float(rabs), len(lost) + len(clipped)
 
 
 def main():
     build = sys.argv[1]
     try:
         tones = json.load(open(os.path.join(build, "qrd_cases.json")))
-        inputs, writes, dones, ranks, models = post.read_log(os.path.join(build, "qrd_out.txt"))
+        inputs, writes, dones, ranks, models, rotations = post.read_log(os.path.join(build, "qrd_out.txt"))
     except (OSError, ValueError) as error:
         print("RESULT: FAIL cannot read simulation output: %s" % error)
         return 1
@@ -64,7 +60,7 @@ def main():
     print("FIGURE qr_small_pivot_model_mismatches %d target 0 (records differing from the reference model)" % (
         differing))
 
-    judged, above, rank_tones = [], [], 0
+    judged, above, rank_tones, qh_difference = [], [], 0, 0.0
     for n, (tone, write) in enumerate(zip(tones, writes)):
         record = cases.decode(write[3], write[4])
         if not post.check_fields(n, tone, record):
@@ -73,22 +69,27 @@ def main():
         nss = tone["nss"]
         rank_tones += int(any(record["rank"][:nss]))
 
+        if not post.check_rotations(n, tone, record, rotations.get(n, {})):
+            continue
         condition = cases.extended_condition(tone)
-        h_rows, sigma_rows, rabs, skipped = errors(tone, record)
-        error = max(h_rows, sigma_rows)
-        entry = (error, h_rows, sigma_rows, rabs, condition, n)
+        own, own_h_rows, sigma_rows, difference = post.own_errors(tone, record, rotations[n])
+        h_rows, forward, rabs, skipped = errors(tone, record)
+        qh_difference = max(qh_difference, difference)
+        error = max(own, h_rows)
+        entry = (error, h_rows, sigma_rows, rabs, condition, n, forward)
         if condition <= CONDITION_LIMIT:
             judged.append(entry)
             verdict = "over 2^-12" if error > post.ERROR_LIMIT else "within 2^-12"
         else:
             above.append(entry)
             verdict = "not judged"
-        print("CASE %s: rdiag %s, condition %.1f, error %.3g (H rows %.3g, sigma rows %.3g), |R| %.3g, "
-              "%d entries skipped, %s" % (describe(n, tone), record["rdiag"][:nss], condition, error, h_rows,
-                                          sigma_rows, rabs, skipped, verdict))
+        print("CASE %s: rdiag %s, condition %.1f, error %.3g (H rows %.3g, %.3g with qh, sigma rows %.3g), "
+              "forward %.3g, |R| %.3g, %d entries skipped, %s" % (
+                  describe(n, tone), record["rdiag"][:nss], condition, error, own_h_rows, h_rows, sigma_rows,
+                  forward, rabs, skipped, verdict))
         if condition <= CONDITION_LIMIT and error > post.ERROR_LIMIT:
-            fail("%s: Q R is %.3g from the permuted extended matrix at condition %.1f (H rows %.3g, "
-                 "sigma rows %.3g)" % (describe(n, tone), error, condition, h_rows, sigma_rows))
+            fail("%s: Q R is %.3g from the permuted extended matrix at condition %.1f (H rows %.3g, %.3g with "
+                 "qh, sigma rows %.3g)" % (describe(n, tone), error, condition, own_h_rows, h_rows, sigma_rows))
 
     # RANK EVENTS
     if len(ranks) != rank_tones:
@@ -98,21 +99,28 @@ def main():
     if not judged:
         fail("no case at condition number 1,000 or less")
     over = [e for e in judged if e[0] > post.ERROR_LIMIT]
-    worst = max(judged, default=(0.0,) * 5 + (0,))
+    worst = max(judged, default=(0.0,) * 5 + (0, 0.0))
     print("FIGURE qr_small_pivot_cases %d, %d at condition 1,000 or less, %d over 2^-12" % (
         len(tones), len(judged), len(over)))
-    print("FIGURE qr_small_pivot_error_max_cond1000 %.3g target <=2^-12 (%s, condition %.1f)" % (
+    print("FIGURE qr_small_pivot_error_max_cond1000 %.3g target <=2^-12 (every row, %s, condition %.1f)" % (
         worst[0], describe(worst[5], tones[worst[5]]), worst[4]))
-    print("FIGURE qr_small_pivot_error_h_rows_cond1000 %.3g target <=2^-12" % max(e[1] for e in judged))
-    print("FIGURE qr_small_pivot_error_sigma_rows_cond1000 %.3g target <=2^-12 (Q2 of numpy.linalg.qr)" % (
+    print("FIGURE qr_small_pivot_error_h_rows_cond1000 %.3g target <=2^-12 (Q1 from qh)" % max(
+        e[1] for e in judged))
+    print("FIGURE qr_small_pivot_error_sigma_rows_cond1000 %.3g target <=2^-12 (Q from the CORDIC directions)" % (
         max(e[2] for e in judged)))
+    print("FIGURE qr_small_pivot_forward_sigma_rows_cond1000 %.3g reported (Q2 of numpy.linalg.qr)" % (
+        max(e[6] for e in judged)))
     print("FIGURE qr_small_pivot_rabs_error_cond1000 %.3g reported (|R| against numpy.linalg.qr)" % (
         max(e[3] for e in judged)))
     if above:
         print("FIGURE qr_small_pivot_error_above_cond1000 %.3g not judged (%d cases, condition %.0f to %.0f, "
-              "H rows %.3g, sigma rows %.3g)" % (max(above)[0], len(above), min(e[4] for e in above),
-                                                 max(e[4] for e in above), max(e[1] for e in above),
-                                                 max(e[2] for e in above)))
+              "H rows %.3g, sigma rows %.3g, forward %.3g)" % (
+                  max(above)[0], len(above), min(e[4] for e in above), max(e[4] for e in above),
+                  max(e[1] for e in above), max(e[2] for e in above), max(e[6] for e in above)))
+    if qh_difference > post.QH_REBUILD_LIMIT:
+        fail("rebuilt Q^H is %.3g from the record's qh" % qh_difference)
+    print("FIGURE qr_small_pivot_qh_rebuilt_diff %.3g limit %.3g (Q^H from the CORDIC directions against qh)" % (
+        qh_difference, post.QH_REBUILD_LIMIT))
 
     if post.failures:
         print("RESULT: FAIL %d errors" % len(post.failures))
