@@ -394,9 +394,11 @@ are named by their proof file and task in ``make formal``.
        of 640 to 943. The Q R error of the sigma rows, taken with the
        float Q of those rows, reaches 1.65e-3 against the 2^-12 target.
      - high
-     - None yet. The H rows of Q R stay within 1.9e-5. The case is a known
-       failure.
-     - ``unit_qrd_rank``, listed in ``dv/known_failures.txt``
+     - No change to the arithmetic. The figure was a forward error of R,
+       because it took the block's R with the Q2 of ``numpy.linalg.qr``.
+       With Q rebuilt from the CORDIC directions of the block, Q R is within
+       1.5e-5 in every row at condition numbers up to 1,000.
+     - ``unit_qrd_rank``
    * - DR37
      - With the neighbouring launch of DR35, the admission outputs of
        ``hl_rot`` (``swap_o``, ``ev_flag_o``, ``sop_admit_o`` and three

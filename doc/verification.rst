@@ -554,13 +554,17 @@ Unit tests
        of Q R against the permuted extended matrix, pivot order, rank flags,
        latency and rate. Random channels and directed worst couplings at
        condition numbers 100, 300 and 1,000 must leave every record field
-       below its saturation code and no rank flag set.
+       below its saturation code and no rank flag set. Q R is judged in every
+       row with the block's own factors (below), at extended condition
+       numbers of 1,000 or less, and the H rows also with the record's Q1.
+       The sigma rows taken with numpy's Q2 are printed as a forward error
+       without a limit.
    * - ``unit_qrd_worst``
-     - The same run with the forward checks (|R| within 2^-11 of numpy's R,
-       and the sigma rows with numpy's Q2) also judged on the directed worst
-       couplings. It fails and is a listed known issue: near the coupling
-       bound R moves by up to about 1e-3 from numpy's R, while Q R still
-       meets the target.
+     - The same run with the forward check of R (magnitudes of R and roff
+       within 2^-11 of those of numpy's R) also judged on the directed worst
+       couplings. It fails and is a listed known issue. Near the coupling
+       bound R moves by up to 1.08e-3 from numpy's R, while Q R with the
+       block's own factors stays within 2.9e-5 in every row.
    * - ``unit_qrd_rank``
      - The ``unit_qrd`` testbench on 432 tones whose weakest pivot is 17 to
        60 LSB of rdiag, just above the rank threshold. The pivot comes from a
@@ -569,14 +573,13 @@ Unit tests
        second step, beside strong columns near the axes or Rayleigh, in 4x4,
        3x3, 2x2 and 4x2. Every record bit is compared with the model, and the run log
        gives per case the condition number of [H; sigma I] (numpy) and the
-       largest element error of Q R against the permuted extended matrix,
-       the H rows with the record's Q1 and the sigma rows with numpy's Q2.
-       A case at condition number 1,000 or less must be within 2^-12. It
-       fails and is a listed known issue: 14 of the 61 judged cases are over,
-       up to 1.65e-3 at condition 943 (a 4x4 weak column, pivot 56, sigma
-       40), all in the sigma rows, from the coarse R of the pivot's row. The
-       H rows stay within 1.9e-5. The zero column with sigma 17 gives
-       3.9e-4 at condition 2,554, which is not judged.
+       largest element error of Q R against the permuted extended matrix
+       with the block's own factors, in every row. A case at condition
+       number 1,000 or less must be within 2^-12. The sigma rows taken with
+       numpy's Q2 are printed as a forward error with no limit. That figure
+       reaches 1.65e-3 at condition 943 (a 4x4 weak column, pivot 56, sigma
+       40), because the coarse R of the small pivot's row is set against a
+       different factorization.
    * - ``unit_rot``
      - Admission, bank rules and rotation against a cycle model in the
        testbench.
@@ -618,6 +621,58 @@ Unit tests
 The unit models in these testbenches were written by the unit's designer
 from the specification. They catch coding slips, not a misreading shared
 with the RTL, which the top-level comparison with ``hl_model`` covers.
+
+QR error with the block's own factors
+-------------------------------------
+
+The QR unit testbench rebuilds the block's own Q. It logs the flip and the
+18 direction bits of every vectoring operation in ``hl_qrd_core``, four
+phase steps and four Givens steps per column step, with the tone and the
+operation they belong to. The post step turns each into the exact rotation
+its micro-rotations make, an angle of pi for the flip plus the sum of
++-atan(2^-i), with the gain left out. The phase steps turn single rows and
+the Givens steps turn row k and its partner as a real pair. Their product,
+in the order applied and on all eight rows of the extended matrix, is Q^H.
+Q R is then formed with R from the record (rdiag with roff, or with rtil
+where it gives every entry of a column back). The test fails when an
+operation is missing, when the operands logged for the phase steps of step
+0 and for the sigma row of each step differ from the tone, or when the
+rebuilt Q^H is more than four LSB of ``qh`` from the record.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 14 14 14 14 14
+
+   * - test
+     - own Q R, every row
+     - H rows, record Q1
+     - sigma rows, own Q
+     - sigma rows, numpy Q2
+     - rebuilt Q^H against ``qh``
+   * - ``unit_qrd`` (1,599 tones)
+     - 2.9e-5
+     - 3.3e-5
+     - 2.4e-5
+     - 4.5e-4
+     - 1.5e-5
+   * - ``unit_qrd_small`` (392 tones)
+     - 2.0e-5
+     - 2.8e-5
+     - 2.0e-5
+     - 2.7e-4
+     - 1.3e-5
+   * - ``unit_qrd_rank`` (61 cases)
+     - 1.5e-5
+     - 1.9e-5
+     - 1.3e-5
+     - 1.65e-3
+     - 1.5e-5
+
+The table gives the largest element errors at extended condition numbers of
+1,000 or less, from ``make test ONLY=unit_qrd``. Above that condition
+number the own Q R stays within 2.8e-5 in all three tests, while the numpy
+figure reaches 1.5e-2 in ``unit_qrd_rank`` and 0.1 on the singular channels
+of ``unit_qrd``.
 
 Elaboration
 -----------

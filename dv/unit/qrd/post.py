@@ -13,8 +13,8 @@ from hl_fixed import rnd, sat
 ERROR_LIMIT = 2.0 ** -12
 RABS_LIMIT = 2.0 ** -11
 CONDITION_LIMIT = 1000.0
-# Rounding and the working precision leave the rebuilt Q^H about one LSB of qh from the record. Four
-# LSB or more means that directions were taken from the wrong operation.
+# Rounding and the working precision leave the rebuilt Q^H about one LSB of qh from the record. More
+# than four LSB means that directions were taken from the wrong operation.
 QH_REBUILD_LIMIT = 4.0 / 65536.0
 PIVOT_RELATIVE = 1e-3
 # Norms are downdated by subtraction, which leaves an absolute error near 1e-5 after a few steps,
