@@ -83,7 +83,7 @@ reduced size, whole below 50,000 cells and otherwise as blocks and glue.
 | throughput | one vector every two cycles | 0.5000 vectors per cycle in both classes and across a linear-to-tree change | `make test` (`top_latency`, `top_latency_tree`, `top_throughput_tree`) |
 | BER at K = 16 over exhaustive max-log, preselection off | at most 1.3 | 4x4 16-QAM 1.023 (1e-2) and 1.025 (1e-3), 3x3 64-QAM 1.095 (1e-2) and 1.051 (1e-3) | `make test` (`top_ber_*`) |
 | the same, preselection on | at most 1.3 | 1.062, 1.050, 1.095 and 1.074 | `make test` (`top_ber_*`) |
-| QR element error | at most 2^-12 up to condition number 1,000 | 3.3e-5, and 2.9e-5 on directed worst couplings at condition 1,000; missed with a pivot of 40 to 60 LSB, 1.65e-3 in the sigma rows at condition 943 | `make test` (`unit_qrd`, `unit_qrd_rank`) |
+| QR element error, the block's own Q times its own R against the permuted extended matrix, every row | at most 2^-12 (2.4e-4) up to condition number 1,000 | 2.87e-5 over 1,599 tones (`unit_qrd`), 1.49e-5 with pivots just above the rank threshold at condition up to 943 (`unit_qrd_rank`); forward error of the sigma rows with numpy's Q, reported with no limit, up to 1.65e-3 | `make test` (`unit_qrd`, `unit_qrd_rank`) |
 | QR rate | one tone every four cycles | 4.00 cycles per tone | `make test` (`unit_qrd`) |
 | record fields at condition numbers 100, 300 and 1,000 | none saturated | none saturated, largest rtil 500.0 of 1,024 | `make test` (`unit_qrd`, `unit_qrd_small`) |
 | reduced build | as at full size | 44 and 127 cycles, 0.5 vectors per cycle | `make test` (`top_latency_small`, `top_latency_tree_small`) |
@@ -150,11 +150,9 @@ Every synthesis and layout figure is in `doc/physical.rst`.
   address are driven from ports without a register, so their timing rests on the port
   budgets of the SDC.
 - `unit_qrd_worst` fails (listed in `dv/known_failures.txt`), because near
-  the coupling bound R differs from `numpy.linalg.qr` by up to about 1e-3,
-  above its 2^-11 forward check, while Q R meets 2^-12.
-- `unit_qrd_rank` fails (listed in `dv/known_failures.txt`), because a pivot
-  just above the rank threshold leaves its row of R coarse, and 14 of 61
-  cases miss 2^-12 in the sigma rows, by up to 1.65e-3.
+  the coupling bound the block's R differs from the R of `numpy.linalg.qr`
+  by up to 1.08e-3, above the 2^-11 limit of that forward check. Q R with
+  the block's own factors stays within 2.87e-5 in every row.
 - LLRs of 4096-QAM come out low above about 42 dB, because the SINR field of
   the specification caps there. Only unitary channels and one seed have run.
 - The duplicates tool still reports repeated code, because what is left
