@@ -300,6 +300,40 @@ module hl_qrd_post #(
     end
   end
 
+  // WRITE STAGE
+  // The rounded qh and roff are registered before the register file, so no macro pin is
+  // driven from a port through logic. The write lands in cycle 1 of the tone and its read
+  // is in cycle 36, so the stage needs no bypass.
+  reg qh_wr_valid_reg;
+  reg qh_wr_valid_next;
+  reg [3:0] qh_wr_addr_reg;
+  reg [3:0] qh_wr_addr_next;
+  reg [QH_BITS+OFF_BITS-1:0] qh_wr_word_reg;
+  reg [QH_BITS+OFF_BITS-1:0] qh_wr_word_next;
+
+  always @(*) begin
+    qh_wr_valid_next = in_valid_i;
+    qh_wr_addr_next  = qh_wr_addr_reg;
+    qh_wr_word_next  = qh_wr_word_reg;
+    if (in_valid_i) begin
+      qh_wr_addr_next = side_wr_reg;
+      qh_wr_word_next = {roff, qh};
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      qh_wr_valid_reg <= 1'b0;
+    end else begin
+      qh_wr_valid_reg <= qh_wr_valid_next;
+    end
+  end
+
+  always @(posedge clk) begin
+    qh_wr_addr_reg <= qh_wr_addr_next;
+    qh_wr_word_reg <= qh_wr_word_next;
+  end
+
   // roff waits for the record in the register file of qh rather than in flops.
   wire [ QH_BITS-1:0] qh_read;
   wire [OFF_BITS-1:0] roff_read;
@@ -309,9 +343,9 @@ module hl_qrd_post #(
       .DEPTH(16)
   ) u_qh_ram (
       .clk    (clk),
-      .we_i   (in_valid_i),
-      .waddr_i(side_wr_reg),
-      .wdata_i({roff, qh}),
+      .we_i   (qh_wr_valid_reg),
+      .waddr_i(qh_wr_addr_reg),
+      .wdata_i(qh_wr_word_reg),
       .re_i   (at[LATENCY-1]),
       .raddr_i(qh_rd_reg),
       .rdata_o({roff_read, qh_read})

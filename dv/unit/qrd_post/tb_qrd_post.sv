@@ -10,6 +10,7 @@ module tb_qrd_post #(
   localparam int EX_BITS = `HL_QGRP_W + `HL_RGRP_W + 1;
   localparam int EX_RANK = `HL_QGRP_W + `HL_RGRP_W;
   localparam int RESET_AT = 1500;
+  localparam int RESET_WRITE_AT = 2222;  // reset meets the staged qh write
   localparam int WATCHDOG = TONES * 16 + 2000;
   localparam int BURST = 400;
 
@@ -215,7 +216,15 @@ module tb_qrd_post #(
       pending.push_back(k);
       in_valid <= 0;
       word <= {IN_BITS{1'bx}};
-      repeat (gap - 1) @(posedge clk);
+      if (k == RESET_WRITE_AT) begin
+        // One reset cycle on the write of the staged qh word, then a tone in the first cycle
+        // after reset.
+        rst_n <= 0;
+        @(posedge clk);
+        rst_n <= 1;
+      end else begin
+        repeat (gap - 1) @(posedge clk);
+      end
       if (k == RESET_AT) begin
         repeat (9) @(posedge clk);
         rst_n <= 0;
