@@ -49,6 +49,11 @@ factors of both linear detectors and 1/sigma^2. Every reciprocal comes from
 ``hl_recip``: a seed interpolated from a 64-entry table, one Newton step and
 a remainder correction that makes the result exact, in ten pipeline stages.
 Above 25 quotient bits (``rinv`` has 28) the correction may add up to three.
+The rounded ``qh`` and ``roff`` of a tone wait for the record in a register
+file. Their word, address and write enable are registered in the glue before
+it, so every pin of its macros comes straight from a flop. The write lands in
+cycle 1 of the tone and the read is in cycle 36, so the stage costs no
+latency and needs no bypass.
 
 ``hl_tbuf`` keeps the two banks, their states, set ids, stream and chain
 counts, written maps and drain counts. Each bank stores the Q group and the
