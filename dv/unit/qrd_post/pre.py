@@ -244,6 +244,9 @@ def generate(out, max_streams=4, max_rx=4, seed=SEED):
         last = 1 if rng.random() < 0.1 else 0
         bank = int(rng.integers(0, 2))
         gap = 4 if tone < 400 or rng.random() < 0.5 else int(rng.integers(5, 12))
+        if tone >= 400 and tone % 100 == 99:
+            # idle past the read of the qh register file, as after the last tone of a set
+            gap = 40
         word = 0
         for i in range(4):
             for j in range(4):
