@@ -547,9 +547,11 @@ Unit tests
        used.
    * - ``unit_qrd_post``
      - The record back end against an independent Python implementation,
-       every record bit. Two resets drop tones in flight, one of them in the
-       cycle in which the staged ``qh`` word of the last tone is written,
-       followed by a tone in the first cycle after reset.
+       every record bit. Every hundredth tone is followed by 40 idle cycles,
+       so its record is read before the next tone arrives. Two resets drop
+       tones in flight, one of them in the cycle in which the staged ``qh``
+       word of the last tone is written, followed by a tone in the first
+       cycle after reset.
    * - ``unit_qrd``, ``unit_qrd_small``
      - The whole QR unit at full and reduced size, every record bit against
        the model, and against ``numpy.linalg.qr``: the largest element error
