@@ -703,8 +703,9 @@ Reset
 
 ``rst_n`` low for one or more cycles clears every control register, counter,
 status bit, bank state, written map and mode register, and drops every vector
-in flight and every unfinished channel set. Credits return to 64 and no set
-is reading. While ``rst_n`` is low and in the first cycle after it rises,
+in flight and every unfinished channel set. Credits return to 64, no set
+is reading, and the tree-to-linear gap ends, so a linear beat can be
+admitted in the first accepting cycle whatever class came before the reset. While ``rst_n`` is low and in the first cycle after it rises,
 ``s_csi_tready``, ``s_rx_tready``, ``m_llr_tvalid`` and ``s_apb_pready`` are
 low. The next cycle is the first that can accept a transfer. Memories are
 not reset, and no output depends on them until they are written. There is

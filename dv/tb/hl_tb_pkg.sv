@@ -624,6 +624,7 @@ package hl_tb_pkg;
         outstanding     = 0;
         first_of_symbol = 1;
         wait_cnt        = 0;
+        last_tree       = -1000;
       end else begin
         if (rx_x) begin
           tree = model.rx_is_tree(rx_vif.tuser);
