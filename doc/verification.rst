@@ -241,6 +241,51 @@ build.
        their latency right behind the beat before, and when fewer than 129
        beats in a row leave with 60 or more vectors in the buffer. Prints
        both counts.
+   * - ``out_ready_edges``, ``out_ready_edges_small``
+     - Ready patterns on an empty or nearly empty output buffer, for both
+       classes. ``m_llr_tready`` is low for one or two cycles in exactly the
+       cycle the first of one to six vectors arrives. One-cycle ready pulses
+       every two, three and five cycles run at two phases over 40 vectors
+       at full rate and at one vector every three cycles, period two being
+       the toggle of every cycle. Eight patterns of one-cycle pulses fall
+       before, at and after the arrival of a single vector. Every departure
+       is compared with the cycle the ready log gives, and the test fails
+       when a pattern misses its corner.
+   * - ``out_fill_levels``, ``out_fill_levels_small``
+     - The sink stays low until the buffer holds 1, 2, limit - 1 and limit
+       vectors of one class (31 and 32 linear, 63 and 64 tree), then opens
+       for good in the cycle the last of them arrives or in the one after.
+       Admission must stop at the class limit, and every vector admitted
+       after the release must leave at exactly its latency.
+   * - ``out_class_change``, ``out_class_change_small``
+     - Class changes while the sink is low. A tree packet past the tree
+       limit with a linear packet waiting behind it for credits and the
+       class gap, released when the buffer is full or 100 cycles later, at
+       full rate or with a ready pulse every three cycles. A short tree
+       burst with a linear packet admitted behind it during the stall,
+       released with none, one, two or five linear vectors in the buffer,
+       ready high or toggling. A linear packet with tree vectors behind it.
+       The first beat of the new class must leave right behind the last one
+       of the old.
+   * - ``out_latency_hold``, ``out_latency_hold_small``
+     - 4,000 vectors in linear and tree packets at full rate under random
+       sink stalls of 1 to 90 cycles. Every vector whose ``m_llr_tready``
+       stayed high from its admission to its due cycle must leave at
+       exactly its latency, and at least 200 of each class must do so.
+       Prints the count and latency range per class.
+   * - ``bank_read_corners``, ``bank_read_corners_small``
+     - Six rounds. Each leaves vectors in the output buffer or in flight
+       and resets. A beat and a set are presented in the first cycle after
+       the reset, which must take both, and the beat leaves as an error
+       vector with the sink low in its arrival cycle. The swap beat to the
+       set, whose first tone is the last record the set writes, is held
+       back to the first cycle BANK shows the set ready and must be
+       admitted there. After a second reset two ready sets are read by
+       back-to-back symbols that each swap, the second swap two cycles
+       after the last beat before it. Six more sets follow, each read by a
+       symbol that swaps to it and either waits under rule 3 or is held
+       back, and must be admitted in the first ready cycle of its set.
+       Every third set first writes a decoy record of its last tone.
    * - ``edges_tree_ties``, ``edges_tree_ties_small``
      - K-best vectors aimed with the model's record of their tone, so that
        for one path of the tree the residual at every level lies exactly

@@ -380,6 +380,9 @@ package hl_tb_pkg;
     int               burst_left;
     bit               force_stall;
     bit               ready_plan[$];  // m_llr_tready of the coming cycles, ahead of the random sink
+    bit               ready_at[longint];  // m_llr_tready of given cycles, ahead of the plan
+    bit               keep_ready;
+    bit               ready_log[longint];  // m_llr_tready by cycle, kept while keep_ready is set
 
     // admission prediction
     bit               prev_rst_n;
@@ -671,6 +674,7 @@ package hl_tb_pkg;
       prev_acc    = rx_x;
       prev_rst_n  = rst_n;
       if (!llr_vif.tready) last_llr_stall = cycle;
+      if (keep_ready) ready_log[cycle] = llr_vif.tready;
       irq_log[cycle % 256] = sys_vif.irq;
       irq_step(rst_n, apb_x, en_start, breg);
 
@@ -863,7 +867,10 @@ package hl_tb_pkg;
       if (burst_left > 0) burst_left--;
       else if (burst_per_mille > 0 && int'($urandom % 1000) < burst_per_mille)
         burst_left = urange(burst_min, burst_max);
-      if (ready_plan.size() > 0) llr_vif.tready = ready_plan.pop_front();
+      if (ready_at.exists(cycle)) begin
+        llr_vif.tready = ready_at[cycle];
+        ready_at.delete(cycle);
+      end else if (ready_plan.size() > 0) llr_vif.tready = ready_plan.pop_front();
       else llr_vif.tready = !force_stall && burst_left == 0 && !chance(stall_pct);
     endfunction
 

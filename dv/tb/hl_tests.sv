@@ -90,6 +90,7 @@ package hl_test_pkg;
   typedef class hl_hazard_tests;
   typedef class hl_edge_tests;
   typedef class hl_sinr_tests;
+  typedef class hl_corner_tests;
 
   class hl_tests;
 
@@ -240,6 +241,7 @@ package hl_test_pkg;
           if (!found) hl_hazard_tests::run(this, name, found);
           if (!found) hl_edge_tests::run(this, name, found);
           if (!found) hl_sinr_tests::run(this, name, found);
+          if (!found) hl_corner_tests::run(this, name, found);
           if (!found) begin
             fail($sformatf("unknown test '%s'", name));
             env.finish_now();
@@ -992,5 +994,8 @@ package hl_test_pkg;
 
   // SINR CAP TESTS
   `include "dv/tb/hl_tests_sinr.sv"
+
+  // OUTPUT BUFFER AND BANK READ CORNER TESTS
+  `include "dv/tb/hl_tests_corners.sv"
 
 endpackage
