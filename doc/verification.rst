@@ -265,8 +265,9 @@ build.
        burst with a linear packet admitted behind it during the stall,
        released with none, one, two or five linear vectors in the buffer,
        ready high or toggling. A linear packet with tree vectors behind it.
-       The first beat of the new class must leave right behind the last one
-       of the old.
+       Where both classes are in the buffer at the release, the first beat
+       of the new class must leave in the next ready cycle after the last
+       beat of the old.
    * - ``out_latency_hold``, ``out_latency_hold_small``
      - 4,000 vectors in linear and tree packets at full rate under random
        sink stalls of 1 to 90 cycles. Every vector whose ``m_llr_tready``

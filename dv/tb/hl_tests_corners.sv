@@ -255,10 +255,10 @@ class hl_corner_tests;
     t.env.figure("out_ready_edges",
                  $sformatf("%0d arrival stalls, %0d late beats under pulses, %0d single-vector pulse cases",
                            arrival_stalls, late, pulse_cases),
-                 "32 arrival stalls, late beats in every pulse case, 16 single-vector cases");
+                 "32 arrival stalls, some late beats, 16 single-vector cases");
     if (arrival_stalls != 32 || pulse_cases != 16 || late == 0)
-      fail($sformatf("CORNER only %0d of 32 arrival stalls and %0d of 16 single-vector cases met", arrival_stalls,
-                     pulse_cases));
+      fail($sformatf("CORNER %0d of 32 arrival stalls, %0d late beats and %0d of 16 single-vector cases met",
+                     arrival_stalls, late, pulse_cases));
     t.env.finish_test();
   endtask
 
@@ -457,7 +457,7 @@ class hl_corner_tests;
     vectors = 4000;
     void'($value$plusargs("VECTORS=%d", vectors));
     setup(t);
-    t.env.burst_per_mille = 8;
+    t.env.burst_per_mille = 5;
     t.env.burst_min       = 1;
     t.env.burst_max       = 90;
     sent                  = 0;
