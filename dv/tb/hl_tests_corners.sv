@@ -6,7 +6,7 @@ class hl_corner_tests;
   static hl_mode        lin;
   static hl_mode        tree;
   static hl_mode        active;   // mode the next beat carries without a sop
-  static bit            reading;  // set of the output tests is reading
+  static bit            reading;  // shared set taken by a swap
 
   // DISPATCH
   static task run(hl_tests t, string name, output bit found);
