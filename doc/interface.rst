@@ -18,14 +18,14 @@ Clock, reset and parameters
 The block has one clock ``clk`` and one synchronous, active-low reset
 ``rst_n``. Every port is sampled at the rising edge of ``clk``.
 
-============== ======= ============================================================
-parameter      default meaning
-============== ======= ============================================================
-``K_MAX``      16      largest K-best list, 4, 8, 12 or 16
-``MAX_STREAMS`` 4      streams supported, 2 to 4
-``MAX_RX``     4       receive chains supported, ``MAX_STREAMS`` to 4
-``BANK_TONES`` 2048    tones per channel bank (2048 or 256)
-============== ======= ============================================================
+=============== ======= ============================================================
+parameter       default meaning
+=============== ======= ============================================================
+``K_MAX``       16      largest K-best list, 4, 8, 12 or 16
+``MAX_STREAMS`` 4       streams supported, 2 to 4
+``MAX_RX``      4       receive chains supported, ``MAX_STREAMS`` to 4
+``BANK_TONES``  2048    tones per channel bank (2048 or 256)
+=============== ======= ============================================================
 
 Ports, beat formats and the record layout are the same in every build. A
 build with fewer streams or receive chains has no hardware for the others,
@@ -688,6 +688,9 @@ write to MODE, MODULATION or LLR in a ``sop`` cycle   ``PSLVERR``, no change, wh
                                                       start of the cycle and the ``sop`` was admitted
 STATUS write of 1 and a new event on that bit         bit stays set
 counter clear and a count in one cycle                counter reads 0 afterwards
+STATUS or counter clear while a vector or tone whose  free: the event may land before or after the
+event it counts is in flight                          clear. Once no vector is in flight and no bank is
+                                                      writing, every event has landed
 credit return and admission in one cycle              admission sees the count at the start of the cycle
 set completion and a swap naming that set             the swap sees the bank as writing and the beat waits
                                                       under rule 3 or is an error vector under rule 4
