@@ -83,28 +83,28 @@ Samples are 16-bit two's complement with 15 fractional bits. Both input
 streams use the same packing. Lane ``r`` (receive chain ``r``) occupies bits
 ``32r+31:32r``, with I in the low half and Q in the high half.
 
-================== ============ ===================================================
-field              bits         meaning
-================== ============ ===================================================
-``s_csi_tdata``    ``32r+15:32r`` Re h(r, c) for the column c of this beat
+================== ================= ===================================================
+field              bits              meaning
+================== ================= ===================================================
+``s_csi_tdata``    ``32r+15:32r``    Re h(r, c) for the column c of this beat
                    ``32r+31:32r+16`` Im h(r, c)
-``s_csi_tuser``    10:0         tone index
-                   26:11        noise variance, float (see below)
-                   28:27        ``nss`` minus 1 (streams, columns per tone)
-                   30:29        ``nrx`` minus 1 (receive chains used)
-                   34:31        set id
-                   35           ``discard``
-``s_rx_tdata``     ``32r+15:32r`` Re y(r)
+``s_csi_tuser``    10:0              tone index
+                   26:11             noise variance, float (see below)
+                   28:27             ``nss`` minus 1 (streams, columns per tone)
+                   30:29             ``nrx`` minus 1 (receive chains used)
+                   34:31             set id
+                   35                ``discard``
+``s_rx_tdata``     ``32r+15:32r``    Re y(r)
                    ``32r+31:32r+16`` Im y(r)
-``s_rx_tuser``     10:0         tone index
-                   11           ``sop``, first beat of a packet
-                   12           ``swap``, first beat of a symbol that needs its set
-                   16:13        set id
-``m_llr_tdata``    ``8l+7:8l``  LLR lane ``l``, l = 0 to 47
-``m_llr_tuser``    10:0         tone index
-                   11           ``sop`` of the vector
-                   12           ``err``, the vector was not detected and every LLR is 0
-================== ============ ===================================================
+``s_rx_tuser``     10:0              tone index
+                   11                ``sop``, first beat of a packet
+                   12                ``swap``, first beat of a symbol that needs its set
+                   16:13             set id
+``m_llr_tdata``    ``8l+7:8l``       LLR lane ``l``, l = 0 to 47
+``m_llr_tuser``    10:0              tone index
+                   11                ``sop`` of the vector
+                   12                ``err``, the vector was not detected and every LLR is 0
+================== ================= ===================================================
 
 The noise variance is E|n|^2 per receive chain in units of full-scale power.
 Its 16 bits hold a mantissa M in bits 11:0 and an exponent E in bits 15:12.
@@ -360,17 +360,17 @@ sorted stream below ``nss``.
 stream ``perm[i]``. The tables hold, per modulation, a = 1 / sqrt(n) for the
 constellation normalization n and the PAM size per axis.
 
-========== === ===== ========== ======== =========
-modulation n   PAM   A (Q1.16)  IA (Q7.10) A2 (Q1.24)
-========== === ===== ========== ======== =========
-BPSK       1   2     65536      1024     16777216
-QPSK       2   2     46341      1448     8388608
-16-QAM     10  4     20724      3238     1677722
-64-QAM     42  8     10112      6636     399458
-256-QAM    170 16    5026       13351    98690
-1024-QAM   682 32    2510       26742    24600
-4096-QAM   2730 64   1254       53503    6146
-========== === ===== ========== ======== =========
+========== ==== ===== ========== ========== ==========
+modulation n    PAM   A (Q1.16)  IA (Q7.10) A2 (Q1.24)
+========== ==== ===== ========== ========== ==========
+BPSK       1    2     65536      1024       16777216
+QPSK       2    2     46341      1448       8388608
+16-QAM     10   4     20724      3238       1677722
+64-QAM     42   8     10112      6636       399458
+256-QAM    170  16    5026       13351      98690
+1024-QAM   682  32    2510       26742      24600
+4096-QAM   2730 64    1254       53503      6146
+========== ==== ===== ========== ========== ==========
 
 With the unbias factor and SINR of the detector (``unb_m``, ``sinr_m`` for
 MMSE, ``unb_s``, ``sinr_s`` for MMSE-SIC):
@@ -408,7 +408,7 @@ bit 1. Then
 * ``llr = min(C, max(-C, v))`` with C the ``CLIP`` field.
 
 A positive LLR favours a 0 bit. The vector counts once in ``SAT_LLR`` if any
-of its LLRs had |v| > C. Error vectors count in none of ``SAT_IN``,
+of its LLRs had \|v\| > C. Error vectors count in none of ``SAT_IN``,
 ``SAT_ROT`` and ``SAT_LLR``. Status bit ``SAT`` is set by any count in
 ``SAT_IN``, ``SAT_ROT`` or ``SAT_LLR``.
 
@@ -424,7 +424,7 @@ A vector whose mode has DET = 2 is detected by a breadth-first tree search
 over its sorted streams, from stream ``nss - 1`` (the root level) down to
 stream 0. Every level keeps a list of at most K candidate paths, with
 K = 4(KSEL + 1). The search runs on the extended R, so its metric contains
-sigma^2 |x|^2, and that bias is removed before the LLRs are formed. Input,
+sigma^2 \|x\|^2, and that bias is removed before the LLRs are formed. Input,
 normalization, rotation and yt are as in the linear modes, and so are the
 ``SAT_IN`` and ``SAT_ROT`` counts.
 
@@ -514,7 +514,7 @@ H0 be the entries whose point has that bit at 0 and H1 those with the bit at
   is -C.
 
 A positive LLR favours a 0 bit, as in the linear modes. The vector counts
-once in ``SAT_LLR`` if |v| > C for a bit with both sets non-empty and g not
+once in ``SAT_LLR`` if \|v\| > C for a bit with both sets non-empty and g not
 0. A bit set to the clip value because a set is empty is not counted. Lanes are
 packed as in the linear modes, and an error vector has every lane zero and
 counts in none of the saturation counters.
@@ -608,33 +608,33 @@ read-only registers and illegal field values complete with ``PSLVERR`` and
 change nothing, and such reads return 0. Byte strobes apply to writable
 registers, and legality is checked on the merged value. Reserved bits read 0.
 
-============= ======= ======== ============================================================
-address       name    access   fields
-============= ======= ======== ============================================================
-0x000         ID      RO       0x484C4D01
-0x004         CONFIG  RO       [2:0] MAX_STREAMS, [5:3] MAX_RX, [10:6] K_MAX, [15:11] log2 BANK_TONES
-0x010         CTRL    RW       [0] COMMIT: write 1 arms the pending set, reads 1 while armed.
-                               [1] CANCEL: write 1 disarms, reads 0.
-0x014         MODE    RW       [1:0] DET: 0 MMSE, 1 MMSE-SIC, 2 K-best. [3:2] KSEL, K = 4(KSEL+1).
-                               [4] PRESEL
-0x018         MODULATION RW    [3s+2:3s] modulation of stream s, codes 0 to 6 as in the table above
-0x01C         LLR     RW       [7:0] SCALE in Q4.4. [14:8] CLIP, 1 to 127
-0x020         ACT_MODE RO      active MODE
-0x024         ACT_MODULATION RO active MODULATION
-0x028         ACT_LLR RO       active LLR
-0x030         STATUS  RW1C     sticky bits, see below
-0x034         IRQ_ENABLE RW    one enable per status bit
-0x038         BANK    RO       [2:0] bank 0 state, [7:4] bank 0 set id, [10:8] bank 1 state,
-                               [15:12] bank 1 set id. A free bank keeps the id of its last
-                               set, 0 after reset.
-0x03C         SWAP_WAIT RW     [15:0] cycles a rule-3 beat may wait, 0 waits without limit
-0x040         SAT_IN  RO/WC    vectors with a saturated input sample
-0x044         SAT_ROT RO/WC    vectors with a saturation in normalization or rotation
-0x048         SAT_LLR RO/WC    vectors with a clipped LLR
-0x04C         CSI_CLAMP RO/WC  tones whose sigma was clamped
-0x050         RANK    RO/WC    tones with a pivot below the rank threshold
-0x054         ERR_VEC RO/WC    error vectors
-============= ======= ======== ============================================================
+======= ============== ======== ============================================================
+address name           access   fields
+======= ============== ======== ============================================================
+0x000   ID             RO       0x484C4D01
+0x004   CONFIG         RO       [2:0] MAX_STREAMS, [5:3] MAX_RX, [10:6] K_MAX, [15:11] log2 BANK_TONES
+0x010   CTRL           RW       [0] COMMIT: write 1 arms the pending set, reads 1 while armed.
+                                [1] CANCEL: write 1 disarms, reads 0.
+0x014   MODE           RW       [1:0] DET: 0 MMSE, 1 MMSE-SIC, 2 K-best. [3:2] KSEL, K = 4(KSEL+1).
+                                [4] PRESEL
+0x018   MODULATION     RW       [3s+2:3s] modulation of stream s, codes 0 to 6 as in the table above
+0x01C   LLR            RW       [7:0] SCALE in Q4.4. [14:8] CLIP, 1 to 127
+0x020   ACT_MODE       RO       active MODE
+0x024   ACT_MODULATION RO       active MODULATION
+0x028   ACT_LLR        RO       active LLR
+0x030   STATUS         RW1C     sticky bits, see below
+0x034   IRQ_ENABLE     RW       one enable per status bit
+0x038   BANK           RO       [2:0] bank 0 state, [7:4] bank 0 set id, [10:8] bank 1 state,
+                                [15:12] bank 1 set id. A free bank keeps the id of its last
+                                set, 0 after reset.
+0x03C   SWAP_WAIT      RW       [15:0] cycles a rule-3 beat may wait, 0 waits without limit
+0x040   SAT_IN         RO/WC    vectors with a saturated input sample
+0x044   SAT_ROT        RO/WC    vectors with a saturation in normalization or rotation
+0x048   SAT_LLR        RO/WC    vectors with a clipped LLR
+0x04C   CSI_CLAMP      RO/WC    tones whose sigma was clamped
+0x050   RANK           RO/WC    tones with a pivot below the rank threshold
+0x054   ERR_VEC        RO/WC    error vectors
+======= ============== ======== ============================================================
 
 Reset values are MODE 0, MODULATION 0x249 (QPSK on every stream), LLR
 0x7F10 (SCALE 1.0, CLIP 127), IRQ_ENABLE 0, SWAP_WAIT 0, and zero for status
@@ -681,7 +681,7 @@ Requests that meet
 ===================================================== =====================================================
 meeting                                               outcome
 ===================================================== =====================================================
-COMMIT write and an admitted ``sop`` in one cycle      the ``sop`` applies the set as it was armed at the
+COMMIT write and an admitted ``sop`` in one cycle     the ``sop`` applies the set as it was armed at the
                                                       start of the cycle, the write arms for the next ``sop``
 write to MODE, MODULATION or LLR while armed          ``PSLVERR``, no change
 write to MODE, MODULATION or LLR in a ``sop`` cycle   ``PSLVERR``, no change, when the set was armed at the

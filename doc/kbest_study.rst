@@ -17,7 +17,7 @@ specification, section "K-best detection", in real arithmetic:
   are both opposite to those of yt of the root stream (its MMSE estimate)
   are excluded, and the remaining points of the other I sign come after
   those of the same I sign when metrics tie;
-* removal of the sigma^2 |x|^2 bias from the final list, list max-log LLRs
+* removal of the sigma^2 \|x\|^2 bias from the final list, list max-log LLRs
   and the clip value for a bit without a counter-hypothesis.
 
 Fixed-point effects are left out (rounding, saturation and the clamp of the
