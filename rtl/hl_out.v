@@ -27,6 +27,9 @@ module hl_out #(
 
   localparam DEPTH = `HL_CREDITS;
   localparam ADDR_W = $clog2(DEPTH);
+  localparam PTR_W = ADDR_W + 1;
+  localparam SLOTS = 3;  // head and two entries fetched ahead
+  localparam [2:0] SLOTS_N = SLOTS;
   localparam KEEP_W = `HL_CTX_TAGGED_BIT + 1;  // ctx bits kept with the LLRs
   localparam DATA_W = MAX_STREAMS * (`HL_LLR_LANES / 4) * `HL_LLR_W;  // lanes a build can fill
   localparam ENTRY_W = DATA_W + KEEP_W;
@@ -63,27 +66,23 @@ module hl_out #(
     end
   end
 
-  // BUFFER POINTERS AND DUE COUNT
-  reg  [   ADDR_W-1:0] wr_ptr_reg;
-  reg  [   ADDR_W-1:0] wr_ptr_next;
-  reg  [   ADDR_W-1:0] rd_ptr_reg;
-  reg  [   ADDR_W-1:0] rd_ptr_next;
+  // DUE COUNT
   reg  [`HL_CNT_W-1:0] due_count_reg;
   reg  [`HL_CNT_W-1:0] due_count_next;
   reg                  valid_reg;
   reg                  valid_next;
+  reg  [          1:0] fill_reg;  // entries held in the slots
+  reg  [          1:0] fill_next;
 
   wire                 beat_valid;
   wire                 sent;
 
   // The beat is masked during reset because the synchronous clear of valid_reg only
   // shows in the cycle after the first reset cycle.
-  assign beat_valid = valid_reg & rst_n;
+  assign beat_valid = valid_reg & (fill_reg != 2'd0) & rst_n;
   assign sent = beat_valid & m_llr_tready;
 
   always @(*) begin
-    wr_ptr_next = wr_ptr_reg + {{(ADDR_W - 1) {1'b0}}, llr_valid_i};
-    rd_ptr_next = rd_ptr_reg + {{(ADDR_W - 1) {1'b0}}, sent};
     due_count_next = due_count_reg
                    + {{(`HL_CNT_W - 1) {1'b0}}, lin_due}
                    + {{(`HL_CNT_W - 1) {1'b0}}, tree_due}
@@ -93,13 +92,9 @@ module hl_out #(
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      wr_ptr_reg    <= {ADDR_W{1'b0}};
-      rd_ptr_reg    <= {ADDR_W{1'b0}};
       due_count_reg <= {`HL_CNT_W{1'b0}};
       valid_reg     <= 1'b0;
     end else begin
-      wr_ptr_reg    <= wr_ptr_next;
-      rd_ptr_reg    <= rd_ptr_next;
       due_count_reg <= due_count_next;
       valid_reg     <= valid_next;
     end
@@ -110,32 +105,31 @@ module hl_out #(
   reg                wr_valid_next;
   reg [ ADDR_W-1:0]  wr_addr_reg;
   reg [ ADDR_W-1:0]  wr_addr_next;
-  reg [ENTRY_W-1:0]  wr_entry_reg;
+  reg [ENTRY_W-1:0]  wr_entry_reg;  // always the last entry written
   reg [ENTRY_W-1:0]  wr_entry_next;
-  reg                bypass_reg;
-  reg                bypass_next;
+  reg [  PTR_W-1:0]  wr_ptr_reg;
+  reg [  PTR_W-1:0]  wr_ptr_next;
 
-  // A read of the entry that is in the write stage returns the old word, which the
-  // staged entry then replaces. LLR writes are never in adjacent cycles, so the stage
-  // still holds that entry in the cycle of the beat.
+  wire [ENTRY_W-1:0] port_entry = {llr_ctx_i[KEEP_W-1:0], llr_data_i[DATA_W-1:0]};
+
   always @(*) begin
     wr_valid_next = llr_valid_i;
     wr_addr_next  = wr_addr_reg;
     wr_entry_next = wr_entry_reg;
+    wr_ptr_next   = wr_ptr_reg + {{(PTR_W - 1) {1'b0}}, llr_valid_i};
     if (llr_valid_i) begin
-      wr_addr_next  = wr_ptr_reg;
-      wr_entry_next = {llr_ctx_i[KEEP_W-1:0], llr_data_i[DATA_W-1:0]};
+      wr_addr_next  = wr_ptr_reg[ADDR_W-1:0];
+      wr_entry_next = port_entry;
     end
-    bypass_next = wr_valid_reg & (wr_addr_reg == rd_ptr_next);
   end
 
   always @(posedge clk) begin
     if (!rst_n) begin
       wr_valid_reg <= 1'b0;
-      bypass_reg   <= 1'b0;
+      wr_ptr_reg   <= {PTR_W{1'b0}};
     end else begin
       wr_valid_reg <= wr_valid_next;
-      bypass_reg   <= bypass_next;
+      wr_ptr_reg   <= wr_ptr_next;
     end
   end
 
@@ -144,11 +138,42 @@ module hl_out #(
     wr_entry_reg <= wr_entry_next;
   end
 
+  // FETCH
+  // The memory read is decided from flops alone, so it cannot count on a beat leaving
+  // and waits until the slots can take its word in any case. The newest entry is taken
+  // from the write stage or the write port instead, so that a vector written in the
+  // cycle before its beat still leaves on time.
+  reg  [PTR_W-1:0] fetch_ptr_reg;
+  reg  [PTR_W-1:0] fetch_ptr_next;
+  reg              arrive_reg;  // the memory word of the last read arrives now
+  reg              arrive_next;
+
+  wire [PTR_W-1:0] unfetched = wr_ptr_reg - fetch_ptr_reg;
+  wire             in_stage = unfetched == {{(PTR_W - 1) {1'b0}}, 1'b1};
+  wire             on_port = (unfetched == {PTR_W{1'b0}}) & llr_valid_i;
+  wire             in_memory = ~in_stage & (unfetched != {PTR_W{1'b0}});
+  wire [      2:0] claimed = {1'b0, fill_reg} + {2'b00, arrive_reg};
+
+  wire             fetch = in_memory & (claimed < SLOTS_N);
+  wire             capture = (in_stage | on_port) & (claimed - {2'b00, sent} < SLOTS_N);
+
+  always @(*) begin
+    fetch_ptr_next = fetch_ptr_reg + {{(PTR_W - 1) {1'b0}}, fetch | capture};
+    arrive_next = fetch;
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      fetch_ptr_reg <= {PTR_W{1'b0}};
+      arrive_reg    <= 1'b0;
+    end else begin
+      fetch_ptr_reg <= fetch_ptr_next;
+      arrive_reg    <= arrive_next;
+    end
+  end
+
   // BUFFER
-  // The head is read again in every cycle in which a beat is due, so a held beat
-  // stays stable without relying on the read port keeping its last word.
   wire [ENTRY_W-1:0] stored;
-  wire [ENTRY_W-1:0] entry;
 
   hl_ram_1r1w #(
       .WIDTH(ENTRY_W),
@@ -158,19 +183,61 @@ module hl_out #(
       .we_i   (wr_valid_reg),
       .waddr_i(wr_addr_reg),
       .wdata_i(wr_entry_reg),
-      .re_i   (valid_next),
-      .raddr_i(rd_ptr_next),
+      .re_i   (fetch),
+      .raddr_i(fetch_ptr_reg[ADDR_W-1:0]),
       .rdata_o(stored)
   );
 
-  assign entry = bypass_reg ? wr_entry_reg : stored;
+  // SLOTS
+  // Slot 0 is the head and drives the beat. An arriving word and a captured entry
+  // can both land in one cycle, the word first because it is the older entry.
+  reg  [ENTRY_W-1:0] slot_reg [0:SLOTS-1];
+  reg  [ENTRY_W-1:0] slot_next[0:SLOTS-1];
+
+  wire [ENTRY_W-1:0] captured = in_stage ? wr_entry_reg : port_entry;
+  wire [        1:0] kept = fill_reg - {1'b0, sent};
+  wire [        1:0] capture_at = kept + {1'b0, arrive_reg};
+  integer k;
+
+  always @(*) begin
+    for (k = 0; k < SLOTS; k = k + 1) begin
+      slot_next[k] = slot_reg[k];
+      if (sent && k < SLOTS - 1) begin
+        slot_next[k] = slot_reg[k+1];
+      end
+      if (arrive_reg && kept == k[1:0]) begin
+        slot_next[k] = stored;
+      end
+      if (capture && capture_at == k[1:0]) begin
+        slot_next[k] = captured;
+      end
+    end
+    fill_next = capture_at + {1'b0, capture};
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      fill_reg <= 2'd0;
+    end else begin
+      fill_reg <= fill_next;
+    end
+  end
+
+  genvar s;
+  generate
+    for (s = 0; s < SLOTS; s = s + 1) begin : g_slot
+      always @(posedge clk) begin
+        slot_reg[s] <= slot_next[s];
+      end
+    end
+  endgenerate
 
   // OUTPUT BEAT
   // The payload is forced to zero while no beat is presented so that no port shows
   // buffer words that were never written.
   wire [ENTRY_W-1:0] beat;
 
-  assign beat = entry & {ENTRY_W{beat_valid}};
+  assign beat = slot_reg[0] & {ENTRY_W{beat_valid}};
 
   assign m_llr_tvalid = beat_valid;
   generate

@@ -63,7 +63,7 @@ module hl_rot #(
   localparam MR = MAX_RX;
   localparam SLOTS = (MS + 1) / 2;  // streams per cycle
   localparam UNITS = SLOTS * MR;
-  localparam DEPTH = 8;  // handshake to vec_valid_o
+  localparam DEPTH = `HL_T_VEC;  // handshake to vec_valid_o
   localparam M_W = SW;  // scaled sample before the common shift
   localparam LANE_W = 3 * M_W + 2 + 4;  // m_re, m_im - m_re, m_re + m_im, two correction signs
   localparam K_W = 35;
@@ -151,22 +151,29 @@ module hl_rot #(
   );
 
   // PIPE CONTROL
+  // The bank groups arrive two cycles after their request, so the Q group of a
+  // vector arrives at stage 2.
   reg [DEPTH:1] valid_reg;  // bit k: a vector is k cycles past its handshake
   reg [DEPTH:1] valid_next;
+  reg read_wait_reg;  // the R group is read this cycle
+  reg read_wait_next;
   reg read_done_reg;  // the R group arrives this cycle
   reg read_done_next;
 
   always @(*) begin
     valid_next = {valid_reg[DEPTH-1:1], adm_any_o};
-    read_done_next = r_rd_o;
+    read_wait_next = r_rd_o;
+    read_done_next = read_wait_reg;
   end
 
   always @(posedge clk) begin
     if (!rst_n) begin
       valid_reg <= {DEPTH{1'b0}};
+      read_wait_reg <= 1'b0;
       read_done_reg <= 1'b0;
     end else begin
       valid_reg <= valid_next;
+      read_wait_reg <= read_wait_next;
       read_done_reg <= read_done_next;
     end
   end
@@ -174,13 +181,15 @@ module hl_rot #(
   // CONTEXT PIPE
   reg [CTX_W-1:0] ctx_reg[1:DEPTH-1];
   reg [CTX_W-1:0] ctx_next[1:DEPTH-1];
+  reg [32*MR-1:0] y_wait_reg;  // sample while its Q group is read
+  reg [32*MR-1:0] y_wait_next;
   reg [32*MR-1:0] y_reg;
   reg [32*MR-1:0] y_next;
   reg sat_in_reg;
   reg sat_in_next;
   wire [`HL_EXP_W-1:0] q_exp = q_data_i[`HL_QGRP_EXP_LSB+:`HL_EXP_W];
-  wire [GEO_W-1:0] nrx_m1 = ctx_reg[1][`HL_CTX_NRX_LSB+:GEO_W];
-  wire err_1 = ctx_reg[1][`HL_CTX_ERR_BIT] | (ctx_reg[1][`HL_CTX_TAGGED_BIT] & ~q_written_i);
+  wire [GEO_W-1:0] nrx_m1 = ctx_reg[2][`HL_CTX_NRX_LSB+:GEO_W];
+  wire err_2 = ctx_reg[2][`HL_CTX_ERR_BIT] | (ctx_reg[2][`HL_CTX_TAGGED_BIT] & ~q_written_i);
   integer r;
   integer part;
   integer stage;
@@ -241,18 +250,21 @@ module hl_rot #(
   end
 
   always @(*) begin
-    y_next = s_rx_tdata[32*MR-1:0];
+    y_wait_next = s_rx_tdata[32*MR-1:0];
+    y_next = y_wait_reg;
     ctx_next[1] = adm_ctx;
     ctx_next[2] = ctx_reg[1];
-    ctx_next[2][`HL_CTX_ERR_BIT] = err_1;
-    ctx_next[2][`HL_CTX_SATR_BIT] = sat_norm & ~err_1;
-    sat_in_next = sat_input & ~err_1;
-    for (stage = 3; stage < DEPTH; stage = stage + 1) begin
+    ctx_next[3] = ctx_reg[2];
+    ctx_next[3][`HL_CTX_ERR_BIT] = err_2;
+    ctx_next[3][`HL_CTX_SATR_BIT] = sat_norm & ~err_2;
+    sat_in_next = sat_input & ~err_2;
+    for (stage = 4; stage < DEPTH; stage = stage + 1) begin
       ctx_next[stage] = ctx_reg[stage-1];
     end
   end
 
   always @(posedge clk) begin
+    y_wait_reg <= y_wait_next;
     y_reg <= y_next;
     sat_in_reg <= sat_in_next;
   end
@@ -268,8 +280,8 @@ module hl_rot #(
 
   wire unused_tdata = ^s_rx_tdata;
 
-  assign ev_err_vec_o = valid_reg[2] & ctx_reg[2][`HL_CTX_ERR_BIT];
-  assign ev_sat_in_o  = valid_reg[2] & sat_in_reg;
+  assign ev_err_vec_o = valid_reg[3] & ctx_reg[3][`HL_CTX_ERR_BIT];
+  assign ev_sat_in_o  = valid_reg[3] & sat_in_reg;
 
   // MULTIPLIER OPERANDS
   // The first SLOTS streams go through the multipliers first and the others
@@ -285,7 +297,7 @@ module hl_rot #(
   integer j;
 
   always @(*) begin
-    if (valid_reg[1]) begin
+    if (valid_reg[2]) begin
       lane_next = lane;
       exp_m_next = q_exp;
       hold_q_next = {UNITS * QE_W{1'b0}};
@@ -462,10 +474,10 @@ module hl_rot #(
   end
 
   // R GROUP READ
-  assign r_rd_o = valid_reg[DEPTH-2] & ctx_reg[DEPTH-2][`HL_CTX_TAGGED_BIT] &
-      ~ctx_reg[DEPTH-2][`HL_CTX_ERR_BIT];
-  assign r_bank_o = ctx_reg[DEPTH-2][`HL_CTX_BANK_BIT];
-  assign r_tone_o = ctx_reg[DEPTH-2][`HL_CTX_TONE_LSB+:`HL_TONE_W];
+  assign r_rd_o = valid_reg[DEPTH-3] & ctx_reg[DEPTH-3][`HL_CTX_TAGGED_BIT] &
+      ~ctx_reg[DEPTH-3][`HL_CTX_ERR_BIT];
+  assign r_bank_o = ctx_reg[DEPTH-3][`HL_CTX_BANK_BIT];
+  assign r_tone_o = ctx_reg[DEPTH-3][`HL_CTX_TONE_LSB+:`HL_TONE_W];
 
   // VECTOR OUTPUT
   reg [SLOTS*2*YW-1:0] first_yr_reg;  // first streams, one cycle ahead

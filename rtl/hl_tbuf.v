@@ -150,6 +150,18 @@ module hl_tbuf #(
   wire [BANKS-1:0] map_bit;
 
   // READ SIDE
+  reg q_rd_reg;
+  reg q_rd_next;
+  reg q_rd_bank_reg;
+  reg q_rd_bank_next;
+  reg [ADDR_W-1:0] q_rd_addr_reg;
+  reg [ADDR_W-1:0] q_rd_addr_next;
+  reg r_rd_reg;
+  reg r_rd_next;
+  reg r_rd_bank_reg;
+  reg r_rd_bank_next;
+  reg [ADDR_W-1:0] r_rd_addr_reg;
+  reg [ADDR_W-1:0] r_rd_addr_next;
   reg q_bank_reg;
   reg q_bank_next;
   reg r_bank_reg;
@@ -402,17 +414,46 @@ module hl_tbuf #(
     end
   end
 
+  // READ REQUESTS
+  // Requests are registered before they reach the macros, so a group arrives two
+  // cycles after its request.
+  always @(*) begin
+    q_rd_next = q_rd_i;
+    q_rd_bank_next = q_bank_i;
+    q_rd_addr_next = q_addr;
+    r_rd_next = r_rd_i;
+    r_rd_bank_next = r_bank_i;
+    r_rd_addr_next = r_addr;
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      q_rd_reg <= 1'b0;
+      r_rd_reg <= 1'b0;
+    end else begin
+      q_rd_reg <= q_rd_next;
+      r_rd_reg <= r_rd_next;
+    end
+  end
+
+  always @(posedge clk) begin
+    q_rd_bank_reg <= q_rd_bank_next;
+    q_rd_addr_reg <= q_rd_addr_next;
+    r_rd_bank_reg <= r_rd_bank_next;
+    r_rd_addr_reg <= r_rd_addr_next;
+  end
+
   // READ SELECT
   always @(*) begin
     q_bank_next = q_bank_reg;
     r_bank_next = r_bank_reg;
     q_written_next = q_written_reg;
-    if (q_rd_i) begin
-      q_bank_next = q_bank_i;
-      q_written_next = map_bit[q_bank_i];
+    if (q_rd_reg) begin
+      q_bank_next = q_rd_bank_reg;
+      q_written_next = map_bit[q_rd_bank_reg];
     end
-    if (r_rd_i) begin
-      r_bank_next = r_bank_i;
+    if (r_rd_reg) begin
+      r_bank_next = r_rd_bank_reg;
     end
   end
 
@@ -428,8 +469,8 @@ module hl_tbuf #(
   generate
     for (g = 0; g < BANKS; g = g + 1) begin : g_bank
       wire write = wr_valid_reg && wr_bank_reg == g;
-      wire q_read = q_rd_i && q_bank_i == g;
-      wire r_read = r_rd_i && r_bank_i == g;
+      wire q_read = q_rd_reg && q_rd_bank_reg == g;
+      wire r_read = r_rd_reg && r_rd_bank_reg == g;
 
       // written map, cleared by the claim and set by every record write
       reg [BANK_TONES-1:0] map_reg;
@@ -453,7 +494,7 @@ module hl_tbuf #(
         end
       end
 
-      assign map_bit[g] = map_reg[q_addr];
+      assign map_bit[g] = map_reg[q_rd_addr_reg];
 
       hl_ram_sp #(
           .WIDTH(PQ_W),
@@ -462,7 +503,7 @@ module hl_tbuf #(
           .clk    (clk),
           .ce_i   (write | q_read),
           .we_i   (write),
-          .addr_i (write ? wr_addr_reg : q_addr),
+          .addr_i (write ? wr_addr_reg : q_rd_addr_reg),
           .wdata_i(wr_q_reg),
           .rdata_o(q_rdata[g*PQ_W+:PQ_W])
       );
@@ -474,7 +515,7 @@ module hl_tbuf #(
           .clk    (clk),
           .ce_i   (write | r_read),
           .we_i   (write),
-          .addr_i (write ? wr_addr_reg : r_addr),
+          .addr_i (write ? wr_addr_reg : r_rd_addr_reg),
           .wdata_i(wr_r_reg),
           .rdata_o(r_rdata[g*PR_W+:PR_W])
       );

@@ -41,13 +41,19 @@ module hl_tbuf_checker #(
     input logic                       sent_bank_i,
     input logic                       ev_discard_o,
     input logic                       wr_valid_reg,
-    input logic                       wr_bank_reg
+    input logic                       wr_bank_reg,
+    input logic                       q_rd_reg,
+    input logic                       q_rd_bank_reg,
+    input logic                       r_rd_reg,
+    input logic                       r_rd_bank_reg
 );
 
   logic [`HL_BANK_ST_W-1:0] state0;
   logic [`HL_BANK_ST_W-1:0] state1;
   logic [`HL_BANK_ST_W-1:0] q_state;
   logic [`HL_BANK_ST_W-1:0] r_state;
+  logic [`HL_BANK_ST_W-1:0] q_macro_state;
+  logic [`HL_BANK_ST_W-1:0] r_macro_state;
   logic [`HL_BANK_ST_W-1:0] swap_state;
   logic [`HL_BANK_ST_W-1:0] wr_state;
   logic [`HL_BANK_ST_W-1:0] done_state;
@@ -56,6 +62,8 @@ module hl_tbuf_checker #(
   assign state1 = bank_state_o[`HL_BANK_ST_W+:`HL_BANK_ST_W];
   assign q_state = q_bank_i ? state1 : state0;
   assign r_state = r_bank_i ? state1 : state0;
+  assign q_macro_state = q_rd_bank_reg ? state1 : state0;
+  assign r_macro_state = r_rd_bank_reg ? state1 : state0;
   assign swap_state = swap_bank_i ? state1 : state0;
   assign wr_state = wr_bank_i ? state1 : state0;
   assign done_state = set_done_bank_i ? state1 : state0;
@@ -70,6 +78,17 @@ module hl_tbuf_checker #(
   assert property (@(posedge clk) disable iff (!rst_n)
       r_rd_i |-> r_state != `HL_BANK_WRITING && r_state != `HL_BANK_FREE)
   else $error("R group read from bank %0d in state %0d", r_bank_i, r_state);
+
+  // The macros see a request one cycle after the port, and the bank must still be filled then.
+  q_macro_filled :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      q_rd_reg |-> q_macro_state != `HL_BANK_WRITING && q_macro_state != `HL_BANK_FREE)
+  else $error("Q macro read of bank %0d in state %0d", q_rd_bank_reg, q_macro_state);
+
+  r_macro_filled :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      r_rd_reg |-> r_macro_state != `HL_BANK_WRITING && r_macro_state != `HL_BANK_FREE)
+  else $error("R macro read of bank %0d in state %0d", r_rd_bank_reg, r_macro_state);
 
   // ONE READING BANK
   one_reading :
@@ -110,7 +129,8 @@ module hl_tbuf_checker #(
   // NO READ AND WRITE OF A BANK IN ONE CYCLE
   read_write_apart :
   assert property (@(posedge clk) disable iff (!rst_n)
-      wr_valid_reg |-> !(q_rd_i && q_bank_i == wr_bank_reg) && !(r_rd_i && r_bank_i == wr_bank_reg))
+      wr_valid_reg |-> !(q_rd_reg && q_rd_bank_reg == wr_bank_reg) &&
+          !(r_rd_reg && r_rd_bank_reg == wr_bank_reg))
   else $error("bank %0d read while its record write lands", wr_bank_reg);
 
 endmodule

@@ -20,7 +20,7 @@ module hl_out_props #(
     input wire [`HL_SEQ_W-1:0] watch_i
 );
 
-  localparam DEADLINE = `HL_LAT_LIN - 6;
+  localparam DEADLINE = `HL_T_WR_LIN;  // the write of the receive pipe, one cycle before the beat
 
   wire                       m_llr_tvalid;
   wire [ `HL_LLR_DATA_W-1:0] m_llr_tdata;

@@ -187,6 +187,10 @@ module hl_tbuf_props #(
   reg                     claim_bank_q = 1'b0;
   reg [              7:0] infl_0 = 8'd0;
   reg [              7:0] infl_1 = 8'd0;
+  reg                     q_rd_q = 1'b0;  // requests as the macros see them
+  reg                     q_bank_q = 1'b0;
+  reg                     r_rd_q = 1'b0;
+  reg                     r_bank_q = 1'b0;
 
   always @(posedge clk) begin
     first        <= 1'b0;
@@ -195,6 +199,10 @@ module hl_tbuf_props #(
     st1_q        <= st1;
     claimed_q    <= claim_i && claim_ok;
     claim_bank_q <= claim_bank;
+    q_rd_q       <= rst_n && q_rd;
+    q_bank_q     <= q_bank;
+    r_rd_q       <= rst_n && r_rd;
+    r_bank_q     <= r_bank;
     if (!rst_n) begin
       infl_0 <= 8'd0;
       infl_1 <= 8'd0;
@@ -229,6 +237,9 @@ module hl_tbuf_props #(
       // READS ONLY FROM FILLED BANKS
       ap_q_rd_filled : assert property (@(posedge clk)
           !(rst_n && q_rd && (q_st == `HL_BANK_FREE || q_st == `HL_BANK_WRITING)));
+      ap_q_macro_filled : assert property (@(posedge clk)
+          !(rst_n && q_rd_q && ((q_bank_q ? st1 : st0) == `HL_BANK_FREE ||
+                                (q_bank_q ? st1 : st0) == `HL_BANK_WRITING)));
 
       // ONE READING BANK
       ap_one_reading : assert property (@(posedge clk)
@@ -244,6 +255,9 @@ module hl_tbuf_props #(
       // R group reads trail the admission, so they depend on the drain count
       ap_r_rd_filled : assert property (@(posedge clk)
           !(rst_n && r_rd && (r_st == `HL_BANK_FREE || r_st == `HL_BANK_WRITING)));
+      ap_r_macro_filled : assert property (@(posedge clk)
+          !(rst_n && r_rd_q && ((r_bank_q ? st1 : st0) == `HL_BANK_FREE ||
+                                (r_bank_q ? st1 : st0) == `HL_BANK_WRITING)));
 
       // DRAIN ENDS ONLY WHEN NOTHING IS IN FLIGHT
       ap_drain0 : assert property (@(posedge clk)

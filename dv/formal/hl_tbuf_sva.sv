@@ -52,6 +52,14 @@ module hl_tbuf_sva (
   ap_r_rd_filled :
   assert property (@(posedge clk) disable iff (!rst_n)
       r_rd_i |-> r_st != `HL_BANK_FREE && r_st != `HL_BANK_WRITING);
+  ap_q_macro_filled :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      q_rd_i |=> (($past(q_bank_i) ? st1 : st0) != `HL_BANK_FREE &&
+                  ($past(q_bank_i) ? st1 : st0) != `HL_BANK_WRITING));
+  ap_r_macro_filled :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      r_rd_i |=> (($past(r_bank_i) ? st1 : st0) != `HL_BANK_FREE &&
+                  ($past(r_bank_i) ? st1 : st0) != `HL_BANK_WRITING));
 
   // ONE READING BANK
   ap_one_reading :

@@ -220,14 +220,14 @@
 
 // RECEIVE PIPE TIMING
 // Cycles after the s_rx handshake: hl_rot hands the vector on, hl_lin gives the
-// yt signs and its estimates, and both classes write hl_out two cycles before
+// yt signs and its estimates, and both classes write hl_out in the cycle before
 // their beat is due.
-`define HL_T_VEC           8
-`define HL_T_YT_SIGN       13
-`define HL_T_EST           26
-`define HL_T_WR_LIN        42
-`define HL_T_LIST          111
-`define HL_T_WR_TREE       125
+`define HL_T_VEC           9
+`define HL_T_YT_SIGN       14
+`define HL_T_EST           27
+`define HL_T_WR_LIN        43
+`define HL_T_LIST          112
+`define HL_T_WR_TREE       126
 
 // TREE SEARCH
 `define HL_KSEL_W          2

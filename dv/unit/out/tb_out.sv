@@ -102,6 +102,9 @@ module tb_out #(
   int errors = 0;
   int beats = 0;
   int on_time = 0;
+  int behind = 0;  // beats on time right after a late beat in the cycle before
+  longint last_beat = -10;
+  bit last_late = 1'b0;
   longint max_wait = 0;
   int held_peak = 0;
   bit in_reset = 1'b1;
@@ -111,6 +114,8 @@ module tb_out #(
   int admit_pct = 0;
   int tree_pct = 0;
   int ready_pct = 100;
+  int ready_low = 0;  // with ready_period, tready low in the first ready_low cycles of each period
+  int ready_period = 0;
   int delay_lin = 38;
   int delay_tree = 118;
   bit fill = 1'b0;  // admit as fast as the rules allow
@@ -132,7 +137,7 @@ module tb_out #(
     llr_valid = 1'b0;
     llr_ctx = {$urandom, $urandom};
     llr_data = '0;
-    tready = chance(ready_pct);
+    tready = ready_period != 0 ? (cycle % ready_period) >= ready_low : chance(ready_pct);
 
     if (rst_n && !after_reset && last_adm != cycle - 1 && (fill || chance(admit_pct))) begin
       want_tree = chance(tree_pct);
@@ -197,6 +202,9 @@ module tb_out #(
         end
         beats++;
         if (cycle == v.due) on_time++;
+        if (cycle == v.due && last_late && last_beat == cycle - 1) behind++;
+        last_late = cycle != v.due;
+        last_beat = cycle;
         if (cycle - v.due > max_wait) max_wait = cycle - v.due;
         head++;
       end
@@ -256,7 +264,7 @@ module tb_out #(
     run(6000);
 
     // WRITES AT THE PIPE SCHEDULE
-    // Each write comes two cycles before its beat is due, the latest the pipe allows.
+    // Each write comes in the cycle before its beat is due, the latest the pipe allows.
     delay_lin  = `HL_T_WR_LIN;
     delay_tree = `HL_T_WR_TREE;
     ready_pct  = 90;
@@ -270,6 +278,61 @@ module tb_out #(
     run(4000);
     delay_lin  = `HL_T_WR_LIN;
     delay_tree = `HL_T_WR_TREE;
+
+    // ONE VECTOR AT A TIME
+    // Every write delay from the cycle after the admission to the cycle before the beat, into
+    // an empty buffer, with ready low for up to three cycles around the due cycle.
+    admit_pct = 0;
+    ready_pct = 100;
+    run(300);
+    for (int tree = 0; tree < 2; tree++) begin
+      int latency;
+      latency  = tree ? `HL_LAT_TREE : `HL_LAT_LIN;
+      tree_pct = tree ? 100 : 0;
+      for (int delay = 1; delay < latency; delay++) begin
+        int on_time_before;
+        if (tree) delay_tree = delay;
+        else delay_lin = delay;
+        on_time_before = on_time;
+        ready_pct = 100;
+        admit_pct = 100;
+        run(1);
+        admit_pct = 0;
+        run(latency - 1 - (delay % 4));
+        ready_pct = 0;
+        run(delay % 4);
+        ready_pct = 100;
+        run(8);
+        if (delay % 4 == 0 && on_time != on_time_before + 1) begin
+          errors++;
+          $display("ERROR: vector written %0d cycles after admission left late", delay);
+        end
+      end
+      run(`HL_GAP_TREE_LIN);
+    end
+    delay_lin  = `HL_T_WR_LIN;
+    delay_tree = `HL_T_WR_TREE;
+
+    // READY DROPS AT FULL RATE
+    // Admission at every other cycle with ready low for one to four cycles in each period, so
+    // that the head is taken or held in every phase of the fetch ahead of it.
+    tree_pct = 0;
+    fill = 1'b1;
+    for (int low = 1; low <= 4; low++) begin
+      for (int period = low + 1; period <= low + 6; period++) begin
+        ready_low = low;
+        ready_period = period;
+        run(400);
+      end
+    end
+    fill = 1'b0;
+    ready_period = 0;
+    ready_pct = 100;
+    run(200);
+    if (behind == 0) begin
+      errors++;
+      $display("ERROR: no beat left on time right behind a late one");
+    end
 
     // STALL WITH 64 HELD
     admit_pct  = 0;
@@ -294,6 +357,25 @@ module tb_out #(
       errors++;
       $display("ERROR: %0d vectors left after the release", outstanding());
     end
+
+    // FULL BUFFER, ONE BEAT AT A TIME
+    // Tree vectors refill the buffer as each beat leaves, so it wraps while holding 63 or 64.
+    ready_pct = 0;
+    tree_pct = 100;
+    fill = 1'b1;
+    run(300);
+    ready_low = 47;
+    ready_period = 48;
+    run(48 * 80);
+    if (outstanding() < `HL_CREDITS - 1) begin
+      errors++;
+      $display("ERROR: full buffer holds only %0d vectors", outstanding());
+    end
+    fill = 1'b0;
+    ready_period = 0;
+    ready_pct = 100;
+    run(300);
+    tree_pct = 0;
 
     // LONG STALLS UNDER LOAD
     admit_pct = 70;
@@ -360,8 +442,8 @@ module tb_out #(
       $display("ERROR: bound checker reported %0d errors", u_dut.u_out_checker.errors);
     end
 
-    $display("FIGURE out MAX_STREAMS=%0d beats %0d on_time %0d max_wait %0d held_peak %0d", MaxStreams, beats, on_time,
-             max_wait, held_peak);
+    $display("FIGURE out MAX_STREAMS=%0d beats %0d on_time %0d behind %0d max_wait %0d held_peak %0d",
+             MaxStreams, beats, on_time, behind, max_wait, held_peak);
     if (errors == 0 && beats > 1000) $display("RESULT: PASS");
     else $display("RESULT: FAIL %0d errors, %0d beats", errors, beats);
     $finish;

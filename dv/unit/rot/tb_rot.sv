@@ -7,7 +7,7 @@ module tb_rot #(
 
   localparam int TONES = 256;
   localparam int CYCLES = 120000;
-  localparam int DEPTH = 8;
+  localparam int DEPTH = `HL_T_VEC;
   localparam int SEED = 20250611;
   localparam int STALL_LIMIT = 20000;
   localparam int MAX_REPORT = 20;
@@ -287,6 +287,12 @@ module tb_rot #(
   bit s_r_rd;
   bit s_r_bank;
   int s_r_tone;
+  bit w_q_rd = 0;  // requests of the previous cycle, read by hl_tbuf now
+  bit w_q_bank;
+  int w_q_tone;
+  bit w_r_rd = 0;
+  bit w_r_bank;
+  int w_r_tone;
 
   function automatic longint sat(input longint v, input int w);
     longint hi;
@@ -469,13 +475,13 @@ module tb_rot #(
         satr   = 0;
         satin  = 0;
         cov_err++;
-        expect_err.push_back(cyc + 2);
+        expect_err.push_back(cyc + 3);
       end else begin
         model_vector(s_rx_tdata, nrx_m1, nss_m1, qmem[e_bank][tone], v.yr, satr, satin);
         v.rgrp = rmem[e_bank][tone] & record_mask();
         if (satin) begin
           cov_sat_in++;
-          expect_sat_in.push_back(cyc + 2);
+          expect_sat_in.push_back(cyc + 3);
         end
       end
       if (satr) cov_satr++;
@@ -538,6 +544,8 @@ module tb_rot #(
       expect_err.delete();
       expect_sat_in.delete();
       flight.delete();
+      w_q_rd = 0;
+      w_r_rd = 0;
       for (int b = 0; b < 2; b++) begin
         bst[b]   = FREE;
         drain[b] = 0;
@@ -627,16 +635,22 @@ module tb_rot #(
       endcase
     end
 
-    // record reads
-    if (s_q_rd) begin
-      q_data = qmem[s_q_bank][s_q_tone];
-      q_written = written[s_q_bank][s_q_tone];
+    // record reads, two cycles after the request as in hl_tbuf
+    if (w_q_rd) begin
+      q_data = qmem[w_q_bank][w_q_tone];
+      q_written = written[w_q_bank][w_q_tone];
     end else begin
       for (int w = 0; w < `HL_QGRP_W; w += 32) q_data[w+:32] = $urandom;
       q_written = rnd(2) == 0;
     end
-    if (s_r_rd) r_data = rmem[s_r_bank][s_r_tone];
+    if (w_r_rd) r_data = rmem[w_r_bank][w_r_tone];
     else for (int w = 0; w < `HL_RGRP_W; w += 32) r_data[w+:32] = $urandom;
+    w_q_rd   = s_q_rd;
+    w_q_bank = s_q_bank;
+    w_q_tone = s_q_tone;
+    w_r_rd   = s_r_rd;
+    w_r_bank = s_r_bank;
+    w_r_tone = s_r_tone;
 
     // source
     if (e_acc) have_beat = 0;

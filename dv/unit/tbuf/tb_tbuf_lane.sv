@@ -173,6 +173,7 @@ module tb_tbuf_lane #(
   logic [`HL_QGRP_W-1:0] q_shadow[int];  // keyed by bank * 4096 + tone
   logic [`HL_RGRP_W-1:0] r_shadow[int];
 
+  // A request is registered before the macros, so its group is checked two edges later.
   bit q_pending = 0;
   bit q_known;
   logic [`HL_QGRP_W-1:0] q_expected;
@@ -180,6 +181,13 @@ module tb_tbuf_lane #(
   bit r_pending = 0;
   bit r_known;
   logic [`HL_RGRP_W-1:0] r_expected;
+  bit q_due = 0;
+  bit q_due_known;
+  logic [`HL_QGRP_W-1:0] q_due_data;
+  bit q_due_written;
+  bit r_due = 0;
+  bit r_due_known;
+  logic [`HL_RGRP_W-1:0] r_due_data;
 
   int transitions[5][5];
 
@@ -210,6 +218,8 @@ module tb_tbuf_lane #(
     m_discard_event = 0;
     q_pending = 0;
     r_pending = 0;
+    q_due = 0;
+    r_due = 0;
   endfunction
 
   // one clock edge with the inputs now driven
@@ -221,6 +231,15 @@ module tb_tbuf_lane #(
     claim_ok_now = model_claim_ok();
     claimed_bank = model_claim_bank();
     m_discard_event = 0;
+
+    // requests of the previous cycle reach their macros
+    q_due = q_pending;
+    q_due_known = q_known;
+    q_due_data = q_expected;
+    q_due_written = q_written_expected;
+    r_due = r_pending;
+    r_due_known = r_known;
+    r_due_data = r_expected;
 
     // reads see the state before the edge
     if (q_rd) begin
@@ -309,14 +328,14 @@ module tb_tbuf_lane #(
     if (model_claim_ok() && claim_bank !== 1'(model_claim_bank())) fail("claim_bank");
     if (ev_discard !== m_discard_event) fail("discard event");
     if (ev_discard) discard_events++;
-    if (q_pending) begin
-      if (q_written !== q_written_expected)
-        fail($sformatf("written bit %0b expected %0b", q_written, q_written_expected));
-      if (q_known && q_data !== q_expected) fail("q data");
+    if (q_due) begin
+      if (q_written !== q_due_written)
+        fail($sformatf("written bit %0b expected %0b", q_written, q_due_written));
+      if (q_due_known && q_data !== q_due_data) fail("q data");
       q_checked++;
     end
-    if (r_pending) begin
-      if (r_known && r_data !== r_expected) fail("r data");
+    if (r_due) begin
+      if (r_due_known && r_data !== r_due_data) fail("r data");
       r_checked++;
     end
   end
@@ -500,6 +519,41 @@ module tb_tbuf_lane #(
     step();
   endtask
 
+  // Reads of a bank in the cycle of its swap and in the two after it, while the other
+  // bank takes record writes of the same tones in those cycles.
+  task automatic read_around_swap(int set);
+    int b;
+    b = model_claim_bank();
+    load(set, 3);
+    claim = 1;
+    claim_set = 4'(set + 1);
+    step();
+    expect_state(!b, WRITING, "claim beside a ready bank");
+    for (int k = 0; k < 3; k++) begin
+      if (k == 0) begin
+        swap = 1;
+        swap_bank = 1'(b);
+        adm = 1;
+        adm_bank = 1'(b);
+      end
+      q_rd   = 1;
+      q_bank = 1'(b);
+      q_tone = 11'(k * 3);
+      r_rd   = 1;
+      r_bank = 1'(b);
+      r_tone = 11'(6 - k * 3);
+      wr_en   = 1;
+      wr_bank = 1'(!b);
+      wr_tone = 11'(k * 3);
+      wr_qgrp = random_q();
+      wr_rgrp = random_r();
+      step();
+    end
+    expect_state(b, READING, "swap");
+    step();
+    step();
+  endtask
+
   initial begin
     errors = 0;
     done   = 0;
@@ -585,6 +639,10 @@ module tb_tbuf_lane #(
       read_first_ready(6 + late, 1'(late));
       read_first_ready(8 + late, 1'(late));
     end
+
+    // reads around a swap
+    do_reset();
+    read_around_swap(11);
 
     // random traffic with resets
     for (int k = 0; k < 40000; k++) begin
