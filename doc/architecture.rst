@@ -62,16 +62,23 @@ last record is in the memories, and a vector admitted in the first ready
 cycle reads the new record. The written map is set by the staged write
 together with the record.
 
+Read requests from ``hl_rot`` are registered in the same way. The macros
+see the enable, bank and tone one cycle after the request, and the group
+arrives one cycle later, two cycles after the request. The written bit of
+the tone is read from the map with the registered tone, so it arrives
+together with the Q group.
+
 Receive path
 ------------
 
 ``hl_rot`` is the admission point. ``s_rx_tready`` is computed from
 registered state and the presented beat: the two-cycle slot, the outstanding
 count against the class limit, the tree-to-linear gap and the bank rules.
-An admitted vector reads its Q group in the handshake cycle, is normalized
-and rotated by eight complex multipliers of three real products each over
-its two cycles, and reads its R group so that the record arrives together
-with y'.
+An admitted vector requests its Q group in the handshake cycle and gets it
+two cycles later, while its samples wait in a register stage. It is then
+normalized and rotated by eight complex multipliers of three real products
+each over its two cycles, and requests its R group so that the record
+arrives together with y'. The vector leaves ``hl_rot`` at cycle 9.
 
 ``hl_lin`` scales y' by 1/r_ii into a 33-bit yt that cannot overflow and
 runs the back-substitution from the last sorted stream, one pipeline section
@@ -115,7 +122,7 @@ are among the rank pairs with (i + 1)(j + 1) at most n, which are summed and
 sorted exactly. With preselection the allowed points are two such
 rectangles, and their sorted lists are merged.
 
-``hl_llr`` takes the final list at cycle 111. It removes the bias of the
+``hl_llr`` takes the final list at cycle 112. It removes the bias of the
 extended metric with one product per entry and stream, orders the entries
 pairwise, and finds for every label bit the best entry and the first entry
 with the other bit value. One product with the LLR gain per bit, rounding and
@@ -123,8 +130,8 @@ clipping follow, and the lanes are packed by the same packer as the linear
 modes. The linear datapath handles the I axes in the first cycle of the
 vector slot and the Q axes in the second.
 
-Both classes write the output buffer two cycles before their beat is due,
-linear vectors at cycle 42 and tree vectors at cycle 125. The class gap
+Both classes write the output buffer in the cycle before their beat is due,
+linear vectors at cycle 43 and tree vectors at cycle 126. The class gap
 keeps the two write streams apart.
 
 ``hl_out`` holds up to 64 vectors in a 1R1W memory. Its output timing comes
@@ -133,11 +140,18 @@ exactly the class latency after its handshake whatever the fill level, and
 the decoder stalls ``s_rx`` through the credit count instead of stretching
 latency.
 
-The LLR write is registered before the memory as well. A vector written two
-cycles before its beat is read in the cycle in which its write lands, and
-the memory then returns the old word, so the staged entry is presented
-instead. Writes are never in adjacent cycles, which keeps that entry in the
-stage until its beat. Neither latency changes.
+The LLR write is registered before the memory as well, and the beat comes
+from a head register, the first of three slots that act as the registered
+output of a FIFO. The read enable and address of the memory are flops or a
+decode of flops. A word is read while the next entry for the slots has a
+newer entry behind it and the slots can take the word even if no beat
+leaves, and it lands in the slots one cycle later. The newest entry is
+taken from the write stage instead, and an entry written while the slots
+have room goes from the write port straight into them, so a vector written
+in the cycle before its beat still leaves on time. A word and a captured
+entry can land in the same cycle, which keeps the fetch from falling behind
+the writes. With three slots the buffer drains one beat per cycle after a
+stall, as the admission limits assume.
 
 Build sizes
 -----------

@@ -510,7 +510,8 @@ Bound checkers with concurrent assertions run in every top-level test.
 * ``hl_tbuf_checker`` on ``hl_tbuf``: no read of a writing or free bank, at
   most one bank reading, swaps and rule-3 frees only of ready banks, record
   writes and set completions only on writing banks, no record write in the
-  cycle after its set completed, no read of a bank while its staged record
+  cycle after its set completed, no macro read of a free or writing bank
+  one cycle after its request, no read of a bank while its staged record
   write lands.
 * ``hl_enum_checker`` on every enumerator: live children form a prefix, the
   partial metric never decreases, absent children have zero fields.
@@ -537,7 +538,10 @@ Unit tests
    * - ``unit_tbuf``
      - Every bank transition, the meetings of the specification's table, the
        written map after claim and reset, drain to free, a read of the last
-       record in the first ready cycle, both sizes.
+       record in the first ready cycle, reads in the cycle of a swap and the
+       two after it while the other bank takes record writes of the same
+       tones, both sizes. Every group is checked two cycles after its
+       request.
    * - ``unit_qrd_core``
      - The CORDIC QR against an independent Python implementation of the
        specification, every output bit, 724 tones with corner cases, and the
@@ -607,7 +611,14 @@ Unit tests
    * - ``unit_out``
      - Exact latency of both classes under random ready, stall and release
        with 64 held, reset in flight, writes early and at the pipe schedule
-       of two cycles before the beat.
+       of one cycle before the beat. One vector at a time into the empty
+       buffer with every write delay from the cycle after the admission to
+       the cycle before the beat, ready low for up to three cycles at the
+       due cycle. Full-rate admission with ready low for one to four cycles
+       in periods of up to ten. A full buffer that releases one beat every
+       48 cycles while tree vectors refill it, so it wraps with 63 or 64
+       held. Fails when no beat leaves at its latency right behind a late
+       beat in the cycle before.
    * - ``unit_ctl``
      - Every register, PSLVERR case, strobe and meeting of the specification
        against a register model in the testbench.
@@ -702,17 +713,20 @@ top-level test.
        85 cycles of a tree beat
      - unbounded (abc pdr)
    * - ``hl_tbuf`` prove, with ``hl_rot``
-     - no Q read of a free or writing bank, at most one bank reading, a claim
-       takes only a free bank
+     - no Q read of a free or writing bank, at the request or at the macros
+       a cycle later, at most one bank reading, a claim takes only a free
+       bank
      - unbounded (abc pdr)
    * - ``hl_tbuf`` count, with ``hl_rot``
-     - no R read of a free or writing bank, a draining bank frees only with
-       no vector in flight, no claim of a bank with vectors in flight
+     - no R read of a free or writing bank, at the request or at the macros
+       a cycle later, a draining bank frees only with no vector in flight,
+       no claim of a bank with vectors in flight
      - bounded, depth 60
    * - ``hl_out`` order and data
      - every written vector presented once and in order, never before it is
        due, presented at t0 + 44 once every earlier vector has left, payload
-       held until the handshake
+       held until the handshake, with each vector written at any cycle from
+       t0 + 1 to t0 + 43
      - bounded, depth 56 (order) and 46 (with the 384-bit data)
    * - ``hl_ctl`` prove
      - an access that ends with ``PSLVERR`` changes no output or later read,
