@@ -676,7 +676,9 @@ M11, M20, M21, M31, M33 and M38, which left the table with 32 rows. The
 prefix-tree wait compare of ``hl_rot_admit`` moved M09 and rewrote the line
 of M10, which now inverts the zero test in front of the new compare, and
 M48 was added by hand in the compare tree itself (``>=`` made ``>``), so the
-table has 33 rows. Each
+table had 33 rows. The registered read side added M49, a read of the
+``hl_out`` memory that fills a fourth slot, and M50, a Q read request
+decoded for the wrong bank of ``hl_tbuf``, which makes 35 rows. Each
 row gives the old text, the new text and the test that must catch it. ``make mutants`` applies each to a copy of the tree, never to the
 tree itself, and runs its test. A build error or a wall-clock time-out is not
 a kill. Two survivors, M32 and M43, are equivalent mutants and are waived in

@@ -4,7 +4,9 @@
 // and only the tone, flags and tlast identify and compare vectors, which
 // keeps the output buffer small enough for a deep bound.
 module hl_out_props #(
-    parameter DATA_CHECK = 1
+    parameter DATA_CHECK = 1,
+    // last cycle after the admission for the LLR write, the cycle before the beat
+    parameter DEADLINE = `HL_T_WR_LIN
 ) (
     input wire clk,
     input wire rst_n,
@@ -19,8 +21,6 @@ module hl_out_props #(
     // sequence number of the watched vector, the same in every cycle
     input wire [`HL_SEQ_W-1:0] watch_i
 );
-
-  localparam DEADLINE = `HL_T_WR_LIN;  // the write of the receive pipe, one cycle before the beat
 
   wire                       m_llr_tvalid;
   wire [ `HL_LLR_DATA_W-1:0] m_llr_tdata;

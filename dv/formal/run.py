@@ -17,6 +17,7 @@ PROOFS = [
     ("hl_tbuf", "count"),
     ("hl_tbuf", "cover"),
     ("hl_out", "order"),
+    ("hl_out", "late"),
     ("hl_out", "data"),
     ("hl_out", "cover"),
     ("hl_ctl", "prove"),
