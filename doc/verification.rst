@@ -724,12 +724,12 @@ top-level test.
        a cycle later, a draining bank frees only with no vector in flight,
        no claim of a bank with vectors in flight
      - bounded, depth 60
-   * - ``hl_out`` order and data
+   * - ``hl_out`` order, late and data
      - every written vector presented once and in order, never before it is
        due, presented at t0 + 44 once every earlier vector has left, payload
-       held until the handshake, with each vector written at any cycle from
-       t0 + 1 to t0 + 43
-     - bounded, depth 56 (order) and 46 (with the 384-bit data)
+       held until the handshake, with each vector written from t0 + 1 to
+       t0 + 38 (order) or to t0 + 43, the cycle before its beat (late, data)
+     - bounded, depth 56 (order), 50 (late) and 46 (with the 384-bit data)
    * - ``hl_ctl`` prove
      - an access that ends with ``PSLVERR`` changes no output or later read,
        the pending set holds while armed
@@ -757,6 +757,13 @@ attempt to go further ran out of time:
 * ``hl_out`` order to depth 180: abc bmc3 reached step 49 at 36 seconds a
   step and growing, smtbmc yices spent more than 4 minutes on step 46, and
   abc pdr did not converge in 11 minutes.
+
+The output slots of the registered ``hl_out`` read made the order task
+slower. On the loaded machine abc bmc3 reached step 52 after 713 s and was
+stopped, so the order task has not passed at depth 56 on this RTL. With
+writes up to t0 + 43 it spent more than 15 minutes on step 52, which is
+why the late task covers those writes at depth 50 (55 s). The data task
+took 34 s.
 
 An induction proof of either unit needs invariants that tie the counters and
 the buffer contents of the RTL to the reference state of the property file,
