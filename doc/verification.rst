@@ -556,7 +556,8 @@ Bound checkers with concurrent assertions run in every top-level test.
 * ``hl_tbuf_checker`` on ``hl_tbuf``: no read of a writing or free bank, at
   most one bank reading, swaps and rule-3 frees only of ready banks, record
   writes and set completions only on writing banks, no record write in the
-  cycle after its set completed, no read of a bank while its staged record
+  cycle after its set completed, no macro read of a free or writing bank
+  one cycle after its request, no read of a bank while its staged record
   write lands.
 * ``hl_enum_checker`` on every enumerator: live children form a prefix, the
   partial metric never decreases, absent children have zero fields.
@@ -583,7 +584,10 @@ Unit tests
    * - ``unit_tbuf``
      - Every bank transition, the meetings of the specification's table, the
        written map after claim and reset, drain to free, a read of the last
-       record in the first ready cycle, both sizes.
+       record in the first ready cycle, reads in the cycle of a swap and the
+       two after it while the other bank takes record writes of the same
+       tones, both sizes. Every group is checked two cycles after its
+       request.
    * - ``unit_qrd_core``
      - The CORDIC QR against an independent Python implementation of the
        specification, every output bit, 724 tones with corner cases, and the
@@ -660,7 +664,14 @@ Unit tests
    * - ``unit_out``
      - Exact latency of both classes under random ready, stall and release
        with 64 held, reset in flight, writes early and at the pipe schedule
-       of two cycles before the beat.
+       of one cycle before the beat. One vector at a time into the empty
+       buffer with every write delay from the cycle after the admission to
+       the cycle before the beat, ready low for up to three cycles at the
+       due cycle. Full-rate admission with ready low for one to four cycles
+       in periods of up to ten. A full buffer that releases one beat every
+       48 cycles while tree vectors refill it, so it wraps with 63 or 64
+       held. Fails when no beat leaves at its latency right behind a late
+       beat in the cycle before.
    * - ``unit_ctl``
      - Every register, PSLVERR case, strobe and meeting of the specification
        against a register model in the testbench.
@@ -770,7 +781,9 @@ M11, M20, M21, M31, M33 and M38, which left the table with 32 rows. The
 prefix-tree wait compare of ``hl_rot_admit`` moved M09 and rewrote the line
 of M10, which now inverts the zero test in front of the new compare, and
 M48 was added by hand in the compare tree itself (``>=`` made ``>``), so the
-table has 33 rows. Each
+table had 33 rows. The registered read side added M49, a read of the
+``hl_out`` memory that fills a fourth slot, and M50, a Q read request
+decoded for the wrong bank of ``hl_tbuf``, which makes 35 rows. Each
 row gives the old text, the new text and the test that must catch it. ``make mutants`` applies each to a copy of the tree, never to the
 tree itself, and runs its test. A build error or a wall-clock time-out is not
 a kill. Two survivors, M32 and M43, are equivalent mutants and are waived in
@@ -807,18 +820,21 @@ top-level test.
        85 cycles of a tree beat
      - unbounded (abc pdr)
    * - ``hl_tbuf`` prove, with ``hl_rot``
-     - no Q read of a free or writing bank, at most one bank reading, a claim
-       takes only a free bank
+     - no Q read of a free or writing bank, at the request or at the macros
+       a cycle later, at most one bank reading, a claim takes only a free
+       bank
      - unbounded (abc pdr)
    * - ``hl_tbuf`` count, with ``hl_rot``
-     - no R read of a free or writing bank, a draining bank frees only with
-       no vector in flight, no claim of a bank with vectors in flight
+     - no R read of a free or writing bank, at the request or at the macros
+       a cycle later, a draining bank frees only with no vector in flight,
+       no claim of a bank with vectors in flight
      - bounded, depth 60
-   * - ``hl_out`` order and data
+   * - ``hl_out`` order, late and data
      - every written vector presented once and in order, never before it is
        due, presented at t0 + 44 once every earlier vector has left, payload
-       held until the handshake
-     - bounded, depth 56 (order) and 46 (with the 384-bit data)
+       held until the handshake, with each vector written from t0 + 1 to
+       t0 + 38 (order) or to t0 + 43, the cycle before its beat (late, data)
+     - bounded, depth 56 (order), 50 (late) and 46 (with the 384-bit data)
    * - ``hl_ctl`` prove
      - an access that ends with ``PSLVERR`` changes no output or later read,
        the pending set holds while armed
@@ -846,6 +862,13 @@ attempt to go further ran out of time:
 * ``hl_out`` order to depth 180: abc bmc3 reached step 49 at 36 seconds a
   step and growing, smtbmc yices spent more than 4 minutes on step 46, and
   abc pdr did not converge in 11 minutes.
+
+The output slots of the registered ``hl_out`` read made the order task
+slower. On the loaded machine abc bmc3 reached step 52 after 713 s and was
+stopped, so the order task has not passed at depth 56 on this RTL. With
+writes up to t0 + 43 it spent more than 15 minutes on step 52, which is
+why the late task covers those writes at depth 50 (55 s). The data task
+took 34 s.
 
 An induction proof of either unit needs invariants that tie the counters and
 the buffer contents of the RTL to the reference state of the property file,
