@@ -518,6 +518,7 @@ class hl_corner_tests;
     int            first_ready;
     int            back_to_back;
     int            chained;
+    int            in_gap;
     rounds = 6;
     chain  = 8;
     void'($value$plusargs("ROUNDS=%d", rounds));
@@ -533,6 +534,7 @@ class hl_corner_tests;
     first_ready      = 0;
     back_to_back     = 0;
     chained          = 0;
+    in_gap           = 0;
     id               = 0;
     for (int r = 0; r < rounds; r++) begin
       m = modes[r % 3];
@@ -546,7 +548,11 @@ class hl_corner_tests;
       t.env.force_stall = 1;
       t.packet(s, id, 2, 52, m, 0, 0, first);
       t.env.wait_accepted(first);
-      if (r % 2 || m.det == `HL_DET_KBEST) t.env.wait_rx_quiet(`HL_GAP_TREE_LIN + 10);
+      // an even tree round resets inside the tree-to-linear gap, which the reset ends
+      if (m.det == `HL_DET_KBEST && r % 2 == 0) begin
+        t.env.clocks(urange(2, 40));
+        in_gap++;
+      end else if (r % 2 || m.det == `HL_DET_KBEST) t.env.wait_rx_quiet(`HL_GAP_TREE_LIN + 10);
       else t.env.clocks(urange(10, 200));
       $display("INFO round %0d: reset with %0d outstanding, %0d queued", r, t.env.outstanding, t.env.rx_q.size());
       t.env.rx_q.delete();
@@ -640,9 +646,10 @@ class hl_corner_tests;
       end
       t.env.wait_idle();
     end
+    if (rounds >= 3 && in_gap == 0) fail("CORNER no reset inside the tree-to-linear gap");
     t.env.figure("bank_read_corners",
-                 $sformatf("%0d transfers in the first cycle after reset, %0d swaps in the first ready cycle after reset, %0d back-to-back swap pairs, %0d chained swaps in the first ready cycle",
-                           after_reset, first_ready, back_to_back, chained),
+                 $sformatf("%0d transfers in the first cycle after reset (%0d inside the tree-to-linear gap), %0d swaps in the first ready cycle after reset, %0d back-to-back swap pairs, %0d chained swaps in the first ready cycle",
+                           after_reset, in_gap, first_ready, back_to_back, chained),
                  $sformatf("%0d, %0d, %0d and %0d", rounds, rounds, rounds, rounds * (chain - 2)));
     t.env.finish_test();
   endtask
