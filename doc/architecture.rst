@@ -151,9 +151,11 @@ output of a FIFO. The read enable and address of the memory are flops or a
 decode of flops. A word is read while the next entry for the slots has a
 newer entry behind it and the slots can take the word even if no beat
 leaves, and it lands in the slots one cycle later. The newest entry is
-taken from the write stage instead, and an entry written while the slots
-have room goes from the write port straight into them, so a vector written
-in the cycle before its beat still leaves on time. A word and a captured
+taken from the write stage instead, and an entry written while every older
+entry has been fetched and the slots have room (counting a word that lands
+in the same cycle) goes from the write port straight into them, so a vector
+written in the cycle before its beat still leaves on time and no entry can
+pass an older one. A word and a captured
 entry can land in the same cycle, which keeps the fetch from falling behind
 the writes. With three slots the buffer drains one beat per cycle after a
 stall, as the admission limits assume.
