@@ -834,7 +834,7 @@ top-level test.
        due, presented at t0 + 44 once every earlier vector has left, payload
        held until the handshake, with each vector written from t0 + 1 to
        t0 + 38 (order) or to t0 + 43, the cycle before its beat (late, data)
-     - bounded, depth 56 (order), 50 (late) and 46 (with the 384-bit data)
+     - bounded, depth 53 (order), 50 (late) and 46 (with the 384-bit data)
    * - ``hl_ctl`` prove
      - an access that ends with ``PSLVERR`` changes no output or later read,
        the pending set holds while armed
@@ -864,11 +864,12 @@ attempt to go further ran out of time:
   abc pdr did not converge in 11 minutes.
 
 The output slots of the registered ``hl_out`` read made the order task
-slower. On the loaded machine abc bmc3 reached step 52 after 713 s and was
-stopped, so the order task has not passed at depth 56 on this RTL. With
-writes up to t0 + 43 it spent more than 15 minutes on step 52, which is
-why the late task covers those writes at depth 50 (55 s). The data task
-took 34 s.
+slower. abc bmc3 reached step 52 after 713 s on the loaded machine, and
+smtbmc bitwuzla took 2.5 minutes for step 53 and more than 5 minutes for
+step 54. The order task therefore runs on bitwuzla to depth 53, down from
+56 before the change, and passed in 237 s. With writes up to t0 + 43 abc
+bmc3 spent more than 15 minutes on step 52, which is why the late task
+covers those writes at depth 50 (55 s). The data task took 34 s.
 
 An induction proof of either unit needs invariants that tie the counters and
 the buffer contents of the RTL to the reference state of the property file,

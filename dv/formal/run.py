@@ -30,7 +30,7 @@ PROOFS = [
 # longest start first, so that two of them do not end the run one after the other.
 SECONDS = {
     ("hl_kbest_merge", "prove"): 1460, ("hl_tbuf", "count"): 710, ("hl_rot_admit", "prove"): 608,
-    ("hl_out", "order"): 139,
+    ("hl_out", "order"): 240,
     ("hl_ctl", "prove"): 87, ("hl_out", "data"): 38, ("hl_kbest_merge", "cover"): 173,
     ("hl_tbuf", "cover"): 14, ("hl_rot_admit", "cover"): 11,
 }

@@ -166,7 +166,7 @@ Every synthesis and layout figure is in `doc/physical.rst`.
   because hold is repaired in layout only.
 - The accuracy test counts a zero LLR as a wrong bit, so the 7 to 37 zero
   LLRs per K-best point give the gap of 1.02 to 1.07 to the float K-best.
-- The bank drain and output order proofs are bounded (depths 60 and 56,
+- The bank drain and output order proofs are bounded (depths 60 and 53,
   where a wrap of the output buffer needs 174), because deeper runs and pdr
   did not finish and the induction invariants are not written.
 - The merge proof assumes the child order and metric ranges of the
