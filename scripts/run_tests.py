@@ -19,7 +19,7 @@ BUILD = os.environ.get("HL_TEST_BUILD") or os.path.join(ROOT, "build", "test")
 # mutant) recompiled all of it, where the compiler cache now serves the rest.
 VERILATOR_FLAGS = [
     "--binary", "--timing", "--assert", "-Wno-fatal", "-Wno-lint", "-Wno-style",
-    "--x-initial", "unique", "--x-assign", "unique", "-O2", "-CFLAGS", "-O1",
+    "--x-initial", "unique", "--x-assign", "unique", "-O2",
     "-Irtl/include", "--quiet-exit", "--output-groups", "0",
 ]
 
@@ -40,16 +40,40 @@ def use_compiler_cache(env=os.environ):
     env.setdefault("CCACHE_MAXSIZE", "2G")
 
 
-def sh(cmd, log, timeout):
+# CPU TIME
+# CPU seconds of each build and run, its own processes and those they waited for.
+cpu_seconds = {}
+cpu_lock = threading.Lock()
+
+
+def add_cpu(key, seconds):
+    with cpu_lock:
+        cpu_seconds[key] = cpu_seconds.get(key, 0.0) + seconds
+
+
+def sh(cmd, log, timeout, cpu_key=None):
     with open(log, "a") as out:
         out.write("$ " + " ".join(cmd) + "\n")
         out.flush()
+        proc = subprocess.Popen(cmd, cwd=ROOT, stdout=out, stderr=subprocess.STDOUT)
+        timed_out = threading.Event()
+
+        def stop():
+            timed_out.set()
+            proc.kill()
+        timer = threading.Timer(timeout, stop)
+        timer.start()
         try:
-            return subprocess.run(cmd, cwd=ROOT, stdout=out, stderr=subprocess.STDOUT,
-                                  timeout=timeout).returncode
-        except subprocess.TimeoutExpired:
+            _, status, usage = os.wait4(proc.pid, 0)
+        finally:
+            timer.cancel()
+        proc.returncode = os.waitstatus_to_exitcode(status)
+        if cpu_key:
+            add_cpu(cpu_key, usage.ru_utime + usage.ru_stime)
+        if timed_out.is_set():
             out.write("TIMEOUT after %d s\n" % timeout)
             return -1
+        return proc.returncode
 
 
 def filelist_lines(filelist):
@@ -64,14 +88,14 @@ def filelist_lines(filelist):
     return lines
 
 
-def build(name, filelist, top, jobs, extra=(), flags=None, mdir=None):
+def build(name, filelist, top, jobs, extra=(), flags=None, mdir=None, cpu_key=None):
     mdir = mdir or os.path.join(BUILD, name)
     os.makedirs(mdir, exist_ok=True)
     log = os.path.join(mdir, "build.log")
     open(log, "w").close()
     cmd = ["verilator"] + list(VERILATOR_FLAGS if flags is None else flags) + list(extra) + [
         "-j", str(jobs), "-f", filelist, "--top-module", top, "-Mdir", mdir, "-o", "sim"]
-    ok = sh(cmd, log, 3600) == 0 and os.path.exists(os.path.join(mdir, "sim"))
+    ok = sh(cmd, log, 3600, cpu_key or ("build", name)) == 0 and os.path.exists(os.path.join(mdir, "sim"))
     return ok, log
 
 
@@ -197,35 +221,28 @@ NOT_MEASURED = ["*dv/model/*", "*dv/checkers/*", "*dv/formal/*", "*dv/unit/*", "
                 "*dv/tb/hl_check_pkg.sv", "*verilated_std*"]
 
 
-def without_cflags(flags):
-    base = list(flags)
-    if "-CFLAGS" in base:
-        del base[base.index("-CFLAGS"):base.index("-CFLAGS") + 2]
-    return base
-
-
-def cover_flags(fast="-O1"):
-    # the coverage tables are one long function per model that takes GCC very long at -O1
-    return without_cflags(VERILATOR_FLAGS) + ["-MAKEFLAGS", "OPT_FAST=" + fast, "-MAKEFLAGS", "OPT_SLOW=-O0",
-                                              "--output-split-cfuncs", "2000"]
-
-
-# UNIT BUILD OPTIMIZATION
+# BUILD OPTIMIZATION
 # A unit testbench calls its tasks from hundreds of places and Verilator inlines
 # every call, so its C++ is mostly testbench code that runs for seconds. Unit
 # builds compile it at -O0, in half the CPU time of -O1 (292 against 600 s for
 # the hl_ctl testbench with coverage). unit_recip runs longer than it compiles.
-UNIT_OPTIMIZED = ("unit_recip",)
+#
+# Top-level builds compile their fast code at -Og. The bound checkers flatten
+# into functions of several thousand lines, on which the RTL combiner of GCC 12
+# takes most of the -O1 time: 79 s for one such file against 17 s at -Og and
+# 5 s at -O0. The full-size tests run for minutes, which rules out -O0.
+FAST_LEVEL = {"unit_recip": "-O1"}
 
 
-def unit_fast(name):
-    return "-O1" if name in UNIT_OPTIMIZED else "-O0"
+def fast_level(name):
+    return "-Og" if name.startswith("top") else FAST_LEVEL.get(name, "-O0")
 
 
-def unit_flags(name):
-    if unit_fast(name) == "-O1":
-        return None
-    return without_cflags(VERILATOR_FLAGS) + ["-MAKEFLAGS", "OPT_FAST=-O0", "-MAKEFLAGS", "OPT_SLOW=-O0"]
+def build_flags(name, cover=False):
+    flags = VERILATOR_FLAGS + ["-MAKEFLAGS", "OPT_FAST=" + fast_level(name), "-MAKEFLAGS", "OPT_SLOW=-O0"]
+    if cover:
+        flags += ["--output-split-cfuncs", "2000"]
+    return flags
 
 
 def cover_config_file(folder):
@@ -282,9 +299,9 @@ def file_hash(path):
 
 
 # DURATIONS
-# Seconds of each run and slot-seconds of each build (wall time times compile
-# jobs) of the last run, used only to start the longest work first. A run writes build/test/durations.json; without it the runner uses
-# scripts/durations.json, a copy of one such file.
+# CPU seconds of each run and build of the last run, used only to start the
+# longest work first. A run writes build/test/durations.json; without it the
+# runner uses scripts/durations.json, a copy of one such file.
 def read_durations():
     for path in (os.path.join(BUILD, "durations.json"), os.path.join(ROOT, "scripts", "durations.json")):
         try:
@@ -340,19 +357,19 @@ def run_one(test):
     open(log, "w").close()
     start = time.time()
     pre, post = hook(test, "pre"), hook(test, "post")
-    if pre and sh([sys.executable, pre, rundir] + args, log, 900) != 0:
+    if pre and sh([sys.executable, pre, rundir] + args, log, 900, ("run", name)) != 0:
         return name, False, "%s failed" % os.path.basename(pre), [], time.time() - start
     seed = test.get("seed", 1)
     cmd = [os.path.join(mdir, "sim"), "+BUILD=" + rundir, "+verilator+rand+reset+2",
            "+verilator+seed+%d" % seed] + args + list(test.get("sim_args", ()))
-    code = sh(cmd, log, test.get("timeout", 1800))
+    code = sh(cmd, log, test.get("timeout", 1800), ("run", name))
     text = open(log, errors="replace").read()
     results = re.findall(r"^RESULT: (PASS|FAIL.*)$", text, re.M)
     figures = re.findall(r"^FIGURE .*$", text, re.M)
     # A top-level post step also runs after a failed run, so that its figures are printed.
     post_ok = True
     if post and code == 0 and (results == ["PASS"] or not unit_dir):
-        post_ok = sh([sys.executable, post, rundir] + args, log, 900) == 0
+        post_ok = sh([sys.executable, post, rundir] + args, log, 900, ("run", name)) == 0
         figures = re.findall(r"^FIGURE .*$", open(log, errors="replace").read(), re.M)
     if code != 0:
         return name, False, "exit code %d" % code, figures, time.time() - start
@@ -438,7 +455,7 @@ def main():
     builds = {}
     for t in tests:
         builds.setdefault(t["build"], {"filelist": t["filelist"], "top": t["top"], "extra": [],
-                                       "flags": unit_flags(t["build"])})
+                                       "flags": build_flags(t["build"])})
 
     # TOP-LEVEL TESTS
     # One build per distinct size; the sizes reach tb_hl_mimo as defines.
@@ -449,7 +466,8 @@ def main():
         bad_tests = [t for t in top if t["size_error"]]
         top = [t for t in top if not t["size_error"]]
         for name in sorted({t["build"] for t in top}):
-            builds[name] = {"filelist": "dv/tb/files.f", "top": "tb_hl_mimo", "extra": top_build_defines(name)}
+            builds[name] = {"filelist": "dv/tb/files.f", "top": "tb_hl_mimo", "extra": top_build_defines(name),
+                            "flags": build_flags(name)}
         tests += top
 
     # COVERAGE BUILDS
@@ -462,7 +480,7 @@ def main():
                 builds[t["build"]]["cover"] = True
         for name, b in builds.items():
             if b.get("cover"):
-                b["flags"] = cover_flags() if name.startswith("top") else cover_flags(unit_fast(name))
+                b["flags"] = build_flags(name, cover=True)
                 b["extra"] = COVER_FLAGS + [config] + b["extra"]
                 if name.startswith("top") and os.path.exists(os.path.join(ROOT, COVER_FILE)):
                     b["extra"] = b["extra"] + [COVER_FILE]
@@ -495,13 +513,16 @@ def main():
     def run_cost(t):
         return run_secs.get(t["name"], 1.0)
 
+    def build_key(name):
+        return ("cov/" if builds[name].get("cover") else "") + name
+
     def build_task(name):
         b = builds[name]
 
         def fn(slots):
-            start = time.time()
-            ok, log = build(name, b["filelist"], b["top"], slots, b["extra"], b.get("flags"), b.get("mdir"))
-            return ok, log, (time.time() - start) * slots
+            ok, log = build(name, b["filelist"], b["top"], slots, b["extra"], b.get("flags"), b.get("mdir"),
+                            ("build", build_key(name)))
+            return ok, log, cpu_seconds.get(("build", build_key(name)), 0.0)
         return fn
 
     def run_task(t):
@@ -510,8 +531,7 @@ def main():
         return fn
 
     for name in builds:
-        key = ("cov/" if builds[name].get("cover") else "") + name
-        cost = build_secs.get(key, 600.0 if name.startswith("top") else 60.0)
+        cost = build_secs.get(build_key(name), 600.0 if name.startswith("top") else 60.0)
         slots = max(2, jobs // 2) if name.startswith("top") else max(1, jobs // min(len(builds), jobs))
         tail = max([run_cost(t) for t in per_build.get(name, [])] or [0])
         sched.add(cost / slots + tail, slots, build_task(name), ("build", name))
@@ -570,7 +590,7 @@ def main():
             else:
                 ok, log, secs = result
             if ok:
-                new_build_secs[("cov/" if builds[name].get("cover") else "") + name] = round(secs, 1)
+                new_build_secs[build_key(name)] = round(secs, 1)
             if not ok:
                 print("BUILD FAILED %s (see %s)" % (name, os.path.relpath(log, ROOT)))
                 sys.stdout.flush()
@@ -587,7 +607,7 @@ def main():
             if isinstance(result, Exception):
                 result = (name, False, "runner error: %s" % result, [], 0.0)
             results[name] = ("run",) + tuple(result[1:])
-            new_run_secs[name] = round(result[4], 1)
+            new_run_secs[name] = round(cpu_seconds.get(("run", name), 0.0), 1)
             test = next(t for t in tests if t["name"] == name)
             runs_left[test["build"]] -= 1
             if opts.prune and runs_left[test["build"]] == 0:
@@ -599,6 +619,9 @@ def main():
 
     for line in figures:
         print(line)
+    build_cpu = sum(v for k, v in cpu_seconds.items() if k[0] == "build")
+    run_cpu = sum(v for k, v in cpu_seconds.items() if k[0] == "run")
+    print("cpu: %.0f s in %d builds, %.0f s in %d runs" % (build_cpu, len(new_build_secs), run_cpu, len(new_run_secs)))
     if known_failed[0]:
         print("known-failing tests (listed in dv/known_failures.txt and the README): %d" % known_failed[0])
     try:
