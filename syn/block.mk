@@ -5,7 +5,7 @@ include $(dir $(lastword $(MAKEFILE_LIST)))config.mk
 
 # The unit runs its M6 straps over the block and connects them to its M5
 # straps, so the block power grid ends at M5 and its routing does too.
-export PDN_TCL           = $(PLATFORM_DIR)/openRoad/pdn/BLOCK_grid_strategy.tcl
+export PDN_TCL           = $(HL_ROOT)/syn/pdn_block.tcl
 export MAX_ROUTING_LAYER = M5
 
 # Four routing layers instead of six

@@ -78,6 +78,21 @@ ifneq ($(BLOCKS),)
 export PDN_TCL = $(HL_ROOT)/syn/pdn_blocks.tcl
 endif
 
+# INTERFACE CLOCK
+# The ports of a layout run are timed against the clock arrival at a register
+# clock pin of its own tree (syn/constraints.sdc). make pnr-clock
+# PNR_UNIT=<unit> [PNR_BLOCK=<block>] measures it after clock tree synthesis
+# without timing repair and prints the three figures of a partition:
+# HL_CLOCK_PIN, the pin nearest the earliest arrival at both corners,
+# HL_CLOCK_SPREAD, from that pin to the latest arrival at either corner, and
+# HL_CLOCK_EARLY, the earliest arrival at either corner. A layout run
+# (FLOW_VARIANT pnr) of a partition without them stops in its SDC. Synthesis
+# and the measurement time the ports against the ideal clock edge.
+export HL_CLOCK_PIN    = $(if $(filter pnr,$(FLOW_VARIANT)),$(HL_CLOCK_PIN_$(DESIGN_NAME)))
+export HL_CLOCK_SPREAD = $(HL_CLOCK_SPREAD_$(DESIGN_NAME))
+export HL_CLOCK_EARLY  = $(HL_CLOCK_EARLY_$(DESIGN_NAME))
+export HL_CLOCK_IDEAL  = $(if $(filter pnr,$(FLOW_VARIANT)),,1)
+
 # CORNERS
 # Synthesis maps to the slow corner; layout checks setup and hold at both.
 export CORNER       = WC
@@ -124,15 +139,11 @@ export TNS_END_PERCENT  = 100
 # CLOCK TREE OF A HIERARCHICAL UNIT
 # CTS balances the registers of the glue against the clock tree inside each
 # block (max_clock_tree_path of its model, 280 to 300 ps in hl_llr_axis at
-# WC). That delay moved every glue register away from the input launch of the
-# SDC, and the hold repair at the inputs of hl_llr (up to -779 ps) could not
-# be placed (DPL-0036). The unit balances to the block clock pins instead;
-# the block models still time every path across the block boundary. This
-# alone does not close hl_llr: at 60% the hold repair started at -717 ps and
-# stopped at its buffer limit (RSZ-0060) at -587 ps.
-ifneq ($(BLOCKS),)
-export CTS_ARGS = -sink_clustering_enable -repair_clock_nets -no_insertion_delay
-endif
+# WC), which is the flow's default. The input registers of a block sit behind
+# that tree, so the glue registers that feed them and the interface clock of
+# the unit take the same delay. Two earlier runs of hl_llr balanced to the
+# block clock pins instead (-no_insertion_delay) against an SDC that launched
+# every input at a fixed 95 ps for hold, and both stopped at the hold repair.
 
 # CLOCK PORT
 # hl_tbuf: the pin placer put clk in a corner of the die, about 170 um of
@@ -154,10 +165,11 @@ export IO_CONSTRAINTS = $(HL_IO_CONSTRAINTS_$(DESIGN_NAME))
 
 # HOLD REPAIR
 # The flow repairs hold after CTS and after global route, on estimated
-# parasitics, and not after detailed routing; on the extracted routing hl_out
-# came out at -0.02 ps hold (BC, wr_ptr_reg to a register-file waddr_in) with
-# a margin of 0. Repair to 10 ps so that the routed layout keeps it.
-export HOLD_SLACK_MARGIN = 10
+# parasitics, and has no repair after detailed routing. On the extracted
+# routing BC hold came out 10.6 ps (hl_lin) and 25.6 ps (hl_tbuf) below the
+# 10 ps margin of that repair, so the margin is 30 ps, above the larger of
+# the two differences.
+export HOLD_SLACK_MARGIN = 30
 # repair_timing gives up (RSZ-0060, the flow stops) once it has inserted
 # buffers for 20% of the instances. hl_out writes its input ports llr_data_i
 # and llr_ctx_i straight into its register-file macros (228 hold endpoints),

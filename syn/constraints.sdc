@@ -9,21 +9,52 @@ set io_max [expr {0.30 * $clk_period}]
 set in_min 50.0
 set out_min 0.0
 
-# NEIGHBOUR CLOCK TREE
-# The flop that drives an input port sits behind the clock tree of its own
-# unit, so every input launch is moved by that unit's insertion delay: for
-# hold the smallest measured (45 ps, the register-file clock pins of
-# hl_out at BC after CTS), for setup the largest (280 ps, the flops of hl_rot
-# at WC after routing). Hold across a boundary is checked here, at the
-# receiving unit; the output side keeps an ideal capture edge.
-set launch_early 45.0
-set launch_late 280.0
-
 set data_in [all_inputs -no_clocks]
 
-set_input_delay  -clock clk -max [expr {$io_max + $launch_late}] $data_in
-set_input_delay  -clock clk -min [expr {$in_min + $launch_early}] $data_in
-set_output_delay -clock clk -max $io_max  [all_outputs]
+# INTERFACE CLOCK
+# A partition is one piece of a block whose clock tree is balanced as a whole,
+# so the neighbour that drives an input sees the clock at about the insertion
+# delay of this partition's own tree. The flow reads one SDC for both corners,
+# so the launch follows the clock arrival at one register clock pin of the
+# partition (HL_CLOCK_PIN, the earliest in its pnr-clock run), which OpenSTA
+# takes per corner once the clock is propagated and as zero while it is ideal.
+# HL_CLOCK_SPREAD moves the setup launch from that pin to the latest clock pin.
+# OpenSTA ignores a reference pin on an output, so the setup capture of an
+# output is moved by a fixed HL_CLOCK_EARLY, the earliest arrival at either
+# corner. Hold across a boundary is checked at the receiving unit.
+# A run without figures (HL_CLOCK_IDEAL: synthesis, the pnr-clock
+# measurement) launches and captures at the ideal edge, where every register
+# of the partition is before clock tree synthesis.
+proc hl_env {name} {
+  if {![info exists ::env($name)]} {
+    return ""
+  }
+  return $::env($name)
+}
+
+set clock_pin [hl_env HL_CLOCK_PIN]
+if {$clock_pin ne ""} {
+  set spread [hl_env HL_CLOCK_SPREAD]
+  set early [hl_env HL_CLOCK_EARLY]
+  if {![string is double -strict $spread] || ![string is double -strict $early]} {
+    error "HL_CLOCK_SPREAD '$spread' or HL_CLOCK_EARLY '$early' is not a figure"
+  }
+  set reference [get_pins -quiet $clock_pin]
+  if {[llength $reference] != 1} {
+    error "HL_CLOCK_PIN '$clock_pin' is not a pin of [current_design]"
+  }
+  puts "HL interface clock pin $clock_pin spread $spread early $early"
+  set_input_delay -clock clk -max [expr {$io_max + $spread}] -reference_pin $reference $data_in
+  set_input_delay -clock clk -min $in_min -reference_pin $reference $data_in
+  set_output_delay -clock clk -max [expr {$io_max - $early}] [all_outputs]
+} elseif {[hl_env HL_CLOCK_IDEAL] ne ""} {
+  puts "HL interface clock ideal"
+  set_input_delay -clock clk -max $io_max $data_in
+  set_input_delay -clock clk -min $in_min $data_in
+  set_output_delay -clock clk -max $io_max [all_outputs]
+} else {
+  error "no interface clock figures for [current_design], see make pnr-clock"
+}
 set_output_delay -clock clk -min $out_min [all_outputs]
 
 # DRIVE AND LOAD

@@ -6,8 +6,12 @@ from pathlib import Path
 
 
 # A missing report or an unparsed line is an error, never a zero.
+class Missing(Exception):
+    pass
+
+
 def fail(msg):
-    sys.exit(f"report: {msg}")
+    raise Missing(msg)
 
 
 def read(path):
@@ -120,6 +124,7 @@ class Run:
             for corner in CORNERS:
                 find(rf"^read_liberty -corner {corner} \S*/{re.escape(model)}_{corner}\.lib$",
                      text, sta_log)
+        self.clock = interface_clock(self.results, read(logs / "1_synth.log"), logs)
 
     def ok(self):
         return (self.drc == 0 and self.unrouted == 0
@@ -130,7 +135,29 @@ class Run:
         return (f"{unit}: {self.name:<14} cells {self.cells:>7} "
                 f"WC setup {wc[0]:8.2f} hold {wc[1]:7.2f} BC setup {bc[0]:8.2f} hold {bc[1]:7.2f} ps "
                 f"drc {self.drc} unrouted {self.unrouted} "
-                f"time {self.seconds / 60:.0f} min peak {self.peak / 1048576:.1f} GB")
+                f"time {self.seconds / 60:.0f} min peak {self.peak / 1048576:.1f} GB\n"
+                f"{unit}: {self.name:<14} {self.clock}")
+
+
+# The interface clock of the SDC against the routed tree: the hold launch
+# sits at the reference pin, which should be the earliest clock pin, and the
+# setup launch at least at the latest.
+def interface_clock(results, synth_log, logs):
+    m = find(r"^HL interface clock pin (\S+) spread (\S+) early (\S+)$", synth_log,
+             logs / "1_synth.log")
+    pin, spread, early = m.group(1), float(m.group(2)), float(m.group(3))
+    parts = []
+    for corner in CORNERS:
+        path = results / f"clock_final_{corner}.txt"
+        arrivals = clock_arrivals(path)
+        if pin not in arrivals:
+            fail(f"reference pin {pin} missing from {path}")
+        first = min(e for e, _ in arrivals.values())
+        last = max(l for _, l in arrivals.values())
+        at, at_late = arrivals[pin]
+        parts.append(f"{corner} clock {first:.1f} to {last:.1f} ps, hold launch +{at - first:.1f}, "
+                     f"setup launch {at_late + spread - last:+.1f}, output capture {early - first:+.1f}")
+    return "; ".join(parts)
 
 
 def macro_count(netlist, master):
@@ -152,7 +179,25 @@ def layout(work, parts):
     for part in parts:
         unit, _, blocks = part.partition("=")
         blocks = blocks.split(",") if blocks else []
-        top = Run(work, unit, unit, models=blocks)
+        # Every block and unit is read, so that one missing report does not
+        # hide the others; the partition then has no row of figures.
+        found = {}
+        for name in blocks + [unit]:
+            try:
+                if name == unit:
+                    found[name] = Run(work, unit, unit, models=blocks)
+                else:
+                    found[name] = Run(work, f"{unit}_{name}", name, block=True)
+            except Missing as e:
+                print(f"{unit}: {name:<14} MISSING {e}")
+        for name in blocks + [unit]:
+            if name in found:
+                print(found[name].line(unit))
+        if len(found) != len(blocks) + 1:
+            rows.append(f"| `{unit}` | missing | | | | | | | |")
+            ok = False
+            continue
+        top = found[unit]
         runs = [top]
         cells = top.cells
         split = []
@@ -160,7 +205,7 @@ def layout(work, parts):
         if blocks:
             netlist = top.results / "6_final.v"
             for block in blocks:
-                run = Run(work, f"{unit}_{block}", block, block=True)
+                run = found[block]
                 n = macro_count(netlist, block)
                 runs.append(run)
                 macros += n
@@ -168,8 +213,6 @@ def layout(work, parts):
                 split.append(f"{n} x `{block}` ({run.cells:,})" if n > 1
                              else f"`{block}` ({run.cells:,})")
             split.append(f"glue {top.cells - macros:,}")
-        for run in runs:
-            print(run.line(unit))
         worst = {key: min(r.slack[key[0]][key[1]] for r in runs)
                  for key in [("WC", 0), ("WC", 1), ("BC", 0), ("BC", 1)]}
         drc = sum(r.drc for r in runs)
@@ -184,6 +227,46 @@ def layout(work, parts):
         print(row)
     print(f"layout: {'PASS' if ok else 'FAIL'}")
     return 0 if ok else 1
+
+
+# INTERFACE CLOCK
+# One pin stands for the launch at both corners, so it is the pin closest to
+# the earliest arrival at its worse corner. The spread then reaches the latest
+# arrival from that pin at either corner.
+def clock_arrivals(path):
+    pins = {}
+    for line in read(path).splitlines():
+        fields = line.split()
+        try:
+            name, early, late = fields[0], float(fields[1]), float(fields[2])
+        except (IndexError, ValueError):
+            fail(f"unparsed line '{line}' in {path}")
+        if not (math.isfinite(early) and math.isfinite(late)):
+            fail(f"no arrival in '{line}' in {path}")
+        pins[name] = (early, late)
+    if not pins:
+        fail(f"no clock pin in {path}")
+    return pins
+
+
+def clock(name, results):
+    arrivals = {c: clock_arrivals(results / f"clock_cts_{c}.txt") for c in CORNERS}
+    if set(arrivals["WC"]) != set(arrivals["BC"]):
+        fail(f"the clock pins of {name} differ between the corners")
+    earliest = {c: min(e for e, _ in arrivals[c].values()) for c in CORNERS}
+    latest = {c: max(l for _, l in arrivals[c].values()) for c in CORNERS}
+    pin = min(arrivals["WC"], key=lambda p: (max(arrivals[c][p][0] - earliest[c] for c in CORNERS), p))
+    offset = {c: arrivals[c][pin][0] - earliest[c] for c in CORNERS}
+    spread = max(latest[c] - arrivals[c][pin][1] for c in CORNERS)
+    early = min(earliest.values())
+    for c in CORNERS:
+        print(f"{name}: {c} clock pins {len(arrivals[c])} earliest {earliest[c]:.1f} ps "
+              f"latest {latest[c]:.1f} ps, {pin} at {arrivals[c][pin][0]:.1f} ps "
+              f"(+{offset[c]:.1f} ps)")
+    print(f"HL_CLOCK_PIN_{name} = {pin.replace('$', '$$')}")
+    print(f"HL_CLOCK_SPREAD_{name} = {math.ceil(spread)}")
+    print(f"HL_CLOCK_EARLY_{name} = {math.floor(early)}")
+    return 0
 
 
 # TOP AGAINST UNIT MODELS
@@ -283,11 +366,24 @@ def main():
         p.add_argument("blocks", nargs="*")
         if stage == "join":
             p.add_argument("--left-out", nargs="*", default=[])
+    p = sub.add_parser("clock")
+    p.add_argument("name")
+    p.add_argument("results")
     p = sub.add_parser("layout")
     p.add_argument("parts", nargs="+", help="unit, or unit=block,block for a hierarchical unit")
     a = ap.parse_args()
+    try:
+        return run_stage(a)
+    except Missing as e:
+        print(f"report: {e}", file=sys.stderr)
+        return 1
+
+
+def run_stage(a):
     work = Path(a.work)
 
+    if a.stage == "clock":
+        return clock(a.name, Path(a.results))
     if a.stage == "layout":
         return layout(work, a.parts)
     if a.stage == "join":

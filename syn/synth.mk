@@ -146,6 +146,15 @@ comma := ,
 
 .PHONY: pnr-report pnr-block
 
+# The clock arrival at every register and macro clock pin of the routed
+# layout, one corner at a time, for the interface clock check of the report
+define PNR_CLOCK_FINAL
+for corner in WC BC; do \
+	  $(1) CORNERS=$$corner run RUN_SCRIPT=$(CURDIR)/syn/clock_arrival.tcl \
+	    RUN_LOG_NAME_STEM=hl_clock_final_$$corner HL_CLOCK_STAGE=final || exit 1; \
+	done
+endef
+
 pnr: $(addprefix pnr-,$(PARTS))
 
 # SYNTHESIS OF A HIERARCHICAL UNIT
@@ -179,6 +188,7 @@ $(addprefix pnr-,$(PARTS)): pnr-%:
 	    mv $(call PNR_RESULTS,$*)/1_2_yosys.v.strip $(call PNR_RESULTS,$*)/1_2_yosys.v; })
 	$(PNR_ORFS) DESIGN_NAME=$* finish
 	$(PNR_ORFS) DESIGN_NAME=$* $(SYN_STA) HL_STAGE=final
+	$(call PNR_CLOCK_FINAL,$(PNR_ORFS) DESIGN_NAME=$*)
 	$(SYN_REPORT) layout $(call PNR_SPLIT,$*)
 
 # BLOCK OF A HIERARCHICAL UNIT
@@ -219,6 +229,37 @@ pnr-block:
 	  echo $(PNR_BLOCK_ORFS) $(SYN_STA) HL_STAGE=final; \
 	  $(PNR_BLOCK_ORFS) $(SYN_STA) HL_STAGE=final || exit 1; \
 	fi
+	$(call PNR_CLOCK_FINAL,$(PNR_BLOCK_ORFS))
+
+# INTERFACE CLOCK MEASUREMENT
+# make pnr-clock PNR_UNIT=<unit> [PNR_BLOCK=<block>] takes a partition through
+# clock tree synthesis without timing repair (FLOW_VARIANT clock), against the
+# ideal interface clock of the SDC, reads the clock arrival at every register
+# and macro clock pin, one corner at a time, and prints the HL_CLOCK figures
+# of syn/config.mk. A unit with blocks is not measured this way yet, because
+# the flow finds the block abstracts under the variant of the unit.
+PNR_CLOCK_NAME = $(or $(PNR_BLOCK),$(PNR_UNIT))
+PNR_CLOCK_NICK = $(if $(PNR_BLOCK),$(PNR_UNIT)_$(PNR_BLOCK),$(PNR_UNIT))
+PNR_CLOCK_ORFS = $(SYN_ORFS) NUM_CORES=$(PNR_CORES) FLOW_VARIANT=clock $(SYN_PARAMS_reduced) \
+                 $(if $(PNR_BLOCK),DESIGN_CONFIG=$(CURDIR)/syn/block.mk) \
+                 DESIGN_NAME=$(PNR_CLOCK_NAME) DESIGN_NICKNAME=$(PNR_CLOCK_NICK) \
+                 SKIP_CTS_REPAIR_TIMING=1
+HL_CLOCK_STAGE ?= cts
+
+.PHONY: pnr-clock
+
+pnr-clock:
+	@test -n "$(PNR_UNIT)" || { echo "pnr-clock: PNR_UNIT is not set"; exit 1; }
+	@test -n "$(PNR_BLOCK)" -o -z "$(call PNR_BLOCKS_OF,$(PNR_UNIT))" || \
+	  { echo "pnr-clock: $(PNR_UNIT) is laid out in blocks, measure a block"; exit 1; }
+	@mkdir -p $(SYN_DIR)
+	$(PNR_CLOCK_ORFS) cts
+	@for corner in WC BC; do \
+	  echo $(PNR_CLOCK_ORFS) CORNERS=$$corner run HL_CLOCK_STAGE=$(HL_CLOCK_STAGE); \
+	  $(PNR_CLOCK_ORFS) CORNERS=$$corner run RUN_SCRIPT=$(CURDIR)/syn/clock_arrival.tcl \
+	    RUN_LOG_NAME_STEM=hl_clock_$$corner HL_CLOCK_STAGE=$(HL_CLOCK_STAGE) || exit 1; \
+	done
+	$(SYN_REPORT) clock $(PNR_CLOCK_NAME) $(SYN_DIR)/results/asap7/$(PNR_CLOCK_NICK)/clock
 
 pnr-report:
 	$(SYN_REPORT) layout $(call PNR_SPLIT,$(PARTS))
