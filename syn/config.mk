@@ -88,6 +88,22 @@ endif
 # HL_CLOCK_EARLY, the earliest arrival at either corner. A layout run
 # (FLOW_VARIANT pnr) of a partition without them stops in its SDC. Synthesis
 # and the measurement time the ports against the ideal clock edge.
+# The figures below come from make pnr-clock on the RTL of each partition as
+# laid out, read from hl_clock_WC.log and hl_clock_BC.log of its clock
+# variant after clock tree synthesis (earliest to latest arrival, WC and BC).
+# hl_ctl: 123.1 to 138.5 ps and 66.5 to 77.2 ps
+HL_CLOCK_PIN_hl_ctl    = count_reg[80]$$_SDFFE_PP0P_/CLK
+HL_CLOCK_SPREAD_hl_ctl = 7
+HL_CLOCK_EARLY_hl_ctl  = 66
+# hl_csi: 143.8 to 173.0 ps and 87.4 to 110.6 ps
+HL_CLOCK_PIN_hl_csi    = slot_reg[434]$$_DFFE_PP_/CLK
+HL_CLOCK_SPREAD_hl_csi = 15
+HL_CLOCK_EARLY_hl_csi  = 87
+# hl_rot: 224.0 to 298.7 ps and 146.4 to 213.8 ps
+HL_CLOCK_PIN_hl_rot    = sum_reg[73]$$_DFF_P_/CLK
+HL_CLOCK_SPREAD_hl_rot = 61
+HL_CLOCK_EARLY_hl_rot  = 146
+
 export HL_CLOCK_PIN    = $(if $(filter pnr,$(FLOW_VARIANT)),$(HL_CLOCK_PIN_$(DESIGN_NAME)))
 export HL_CLOCK_SPREAD = $(HL_CLOCK_SPREAD_$(DESIGN_NAME))
 export HL_CLOCK_EARLY  = $(HL_CLOCK_EARLY_$(DESIGN_NAME))

@@ -55,6 +55,18 @@ report_checks -path_delay max -corner WC -group_path_count 8 -endpoint_path_coun
   -unique_paths_to_endpoint -fields {fanout} -digits 1
 if {$stage ne "synth"} {
   report_checks -path_delay min -corner BC -group_path_count 3 -digits 1
+
+  # INTERFACE PATHS
+  # The launch and capture clock of the SDC at the ports, with the clock tree
+  set data_in [all_inputs -no_clocks]
+  foreach corner $::env(CORNERS) {
+    report_checks -from $data_in -path_delay min -corner $corner -format full_clock_expanded \
+      -digits 1
+    report_checks -from $data_in -path_delay max -corner $corner -format full_clock_expanded \
+      -digits 1
+    report_checks -to [all_outputs] -path_delay max -corner $corner -format full_clock_expanded \
+      -digits 1
+  }
 }
 
 # TIMING MODELS AND BUFFERED NETLIST

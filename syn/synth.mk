@@ -261,5 +261,17 @@ pnr-clock:
 	done
 	$(SYN_REPORT) clock $(PNR_CLOCK_NAME) $(SYN_DIR)/results/asap7/$(PNR_CLOCK_NICK)/clock
 
+# POWER GRID OF A PARTITION
+# make pnr-pdn PNR_UNIT=<unit> [PNR_BLOCK=<block>] builds the floorplan and
+# power grid of a block or a flat unit in the clock variant and checks that
+# the grid reaches every macro and tap cell (syn/pdn_check.tcl). A unit with
+# blocks gets its grid checked in the final report of its layout run.
+.PHONY: pnr-pdn
+
+pnr-pdn:
+	@mkdir -p $(SYN_DIR)
+	$(PNR_CLOCK_ORFS) floorplan
+	$(PNR_CLOCK_ORFS) run RUN_SCRIPT=$(CURDIR)/syn/pdn_check.tcl RUN_LOG_NAME_STEM=hl_pdn
+
 pnr-report:
 	$(SYN_REPORT) layout $(call PNR_SPLIT,$(PARTS))
