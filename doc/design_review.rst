@@ -385,10 +385,17 @@ are named by their proof file and task in ``make formal``.
        launch earlier than the real one, and hold against a launch that
        ignores the clock tree of the driving unit.
      - medium
-     - ``syn/constraints.sdc`` adds the clock insertion delay of the
-       neighbouring unit to every input launch, 45 ps for hold and 280 ps
-       for setup, the same for every partition.
-     - ``make pnr``, insertion delays read from the routed partitions
+     - A fixed neighbouring launch (45 ps for hold, 280 ps for setup) was
+       tried first and stopped the larger units in their hold repair, with
+       the registers behind an input up to 747 ps into the tree. Now
+       ``syn/constraints.sdc`` launches every input at the clock arrival at
+       one register clock pin of the partition's own tree, at each corner,
+       50 ps later for hold and 30 % of the cycle plus the spread of the tree
+       later for setup. Outputs are captured for setup at the earliest
+       arrival. The pin and figures of each partition come from
+       ``make pnr-clock`` and are kept in ``syn/config.mk``.
+     - ``make pnr``, and ``make pnr-report``, which compares the figures
+       with the clock tree of each routed partition
    * - DR36
      - A pivot 40 to 60 LSB above the rank threshold, at condition numbers
        of 640 to 943. The Q R error of the sigma rows, taken with the

@@ -103,6 +103,11 @@ HL_CLOCK_EARLY_hl_csi  = 87
 HL_CLOCK_PIN_hl_rot    = sum_reg[73]$$_DFF_P_/CLK
 HL_CLOCK_SPREAD_hl_rot = 61
 HL_CLOCK_EARLY_hl_rot  = 146
+# hl_lin: 303.4 to 354.9 ps and 206.2 to 265.6 ps. The pin is the earliest at
+# BC and 9.1 ps behind the earliest at WC, the nearest of any pin.
+HL_CLOCK_PIN_hl_lin    = u_bsub.g_est[0].u_est.gmax_reg[44]$$_DFF_P_/CLK
+HL_CLOCK_SPREAD_hl_lin = 48
+HL_CLOCK_EARLY_hl_lin  = 206
 
 export HL_CLOCK_PIN    = $(if $(filter pnr,$(FLOW_VARIANT)),$(HL_CLOCK_PIN_$(DESIGN_NAME)))
 export HL_CLOCK_SPREAD = $(HL_CLOCK_SPREAD_$(DESIGN_NAME))
