@@ -108,6 +108,14 @@ HL_CLOCK_EARLY_hl_rot  = 146
 HL_CLOCK_PIN_hl_lin    = u_bsub.g_est[0].u_est.gmax_reg[44]$$_DFF_P_/CLK
 HL_CLOCK_SPREAD_hl_lin = 48
 HL_CLOCK_EARLY_hl_lin  = 206
+# hl_llr_bias (block of hl_llr): 192.1 to 228.1 ps and 121.0 to 152.0 ps
+HL_CLOCK_PIN_hl_llr_bias    = pp_lo_reg[219]$$_DFF_P_/CLK
+HL_CLOCK_SPREAD_hl_llr_bias = 24
+HL_CLOCK_EARLY_hl_llr_bias  = 121
+# hl_llr_axis (block of hl_llr): 241.2 to 287.4 ps and 162.6 to 202.9 ps
+HL_CLOCK_PIN_hl_llr_axis    = dl_s2_reg[46]$$_DFF_P_/CLK
+HL_CLOCK_SPREAD_hl_llr_axis = 31
+HL_CLOCK_EARLY_hl_llr_axis  = 162
 
 export HL_CLOCK_PIN    = $(if $(filter pnr,$(FLOW_VARIANT)),$(HL_CLOCK_PIN_$(DESIGN_NAME)))
 export HL_CLOCK_SPREAD = $(HL_CLOCK_SPREAD_$(DESIGN_NAME))
