@@ -49,6 +49,11 @@ factors of both linear detectors and 1/sigma^2. Every reciprocal comes from
 ``hl_recip``: a seed interpolated from a 64-entry table, one Newton step and
 a remainder correction that makes the result exact, in ten pipeline stages.
 Above 25 quotient bits (``rinv`` has 28) the correction may add up to three.
+The rounded ``qh`` and ``roff`` of a tone wait for the record in a register
+file. Their word, address and write enable are registered in the glue before
+it, so every pin of its macros comes straight from a flop. The write lands in
+cycle 1 of the tone and the read is in cycle 36, so the stage costs no
+latency and needs no bypass.
 
 ``hl_tbuf`` keeps the two banks, their states, set ids, stream and chain
 counts, written maps and drain counts. Each bank stores the Q group and the
@@ -62,16 +67,23 @@ last record is in the memories, and a vector admitted in the first ready
 cycle reads the new record. The written map is set by the staged write
 together with the record.
 
+Read requests from ``hl_rot`` are registered in the same way. The macros
+see the enable, bank and tone one cycle after the request, and the group
+arrives one cycle later, two cycles after the request. The written bit of
+the tone is read from the map with the registered tone, so it arrives
+together with the Q group.
+
 Receive path
 ------------
 
 ``hl_rot`` is the admission point. ``s_rx_tready`` is computed from
 registered state and the presented beat: the two-cycle slot, the outstanding
 count against the class limit, the tree-to-linear gap and the bank rules.
-An admitted vector reads its Q group in the handshake cycle, is normalized
-and rotated by eight complex multipliers of three real products each over
-its two cycles, and reads its R group so that the record arrives together
-with y'.
+An admitted vector requests its Q group in the handshake cycle and gets it
+two cycles later, while its samples wait in a register stage. It is then
+normalized and rotated by eight complex multipliers of three real products
+each over its two cycles, and requests its R group so that the record
+arrives together with y'. The vector leaves ``hl_rot`` at cycle 9.
 
 ``hl_lin`` scales y' by 1/r_ii into a 33-bit yt that cannot overflow and
 runs the back-substitution from the last sorted stream, one pipeline section
@@ -115,7 +127,7 @@ are among the rank pairs with (i + 1)(j + 1) at most n, which are summed and
 sorted exactly. With preselection the allowed points are two such
 rectangles, and their sorted lists are merged.
 
-``hl_llr`` takes the final list at cycle 111. It removes the bias of the
+``hl_llr`` takes the final list at cycle 112. It removes the bias of the
 extended metric with one product per entry and stream, orders the entries
 pairwise, and finds for every label bit the best entry and the first entry
 with the other bit value. One product with the LLR gain per bit, rounding and
@@ -123,8 +135,8 @@ clipping follow, and the lanes are packed by the same packer as the linear
 modes. The linear datapath handles the I axes in the first cycle of the
 vector slot and the Q axes in the second.
 
-Both classes write the output buffer two cycles before their beat is due,
-linear vectors at cycle 42 and tree vectors at cycle 125. The class gap
+Both classes write the output buffer in the cycle before their beat is due,
+linear vectors at cycle 43 and tree vectors at cycle 126. The class gap
 keeps the two write streams apart.
 
 ``hl_out`` holds up to 64 vectors in a 1R1W memory. Its output timing comes
@@ -133,11 +145,20 @@ exactly the class latency after its handshake whatever the fill level, and
 the decoder stalls ``s_rx`` through the credit count instead of stretching
 latency.
 
-The LLR write is registered before the memory as well. A vector written two
-cycles before its beat is read in the cycle in which its write lands, and
-the memory then returns the old word, so the staged entry is presented
-instead. Writes are never in adjacent cycles, which keeps that entry in the
-stage until its beat. Neither latency changes.
+The LLR write is registered before the memory as well, and the beat comes
+from a head register, the first of three slots that act as the registered
+output of a FIFO. The read enable and address of the memory are flops or a
+decode of flops. A word is read while the next entry for the slots has a
+newer entry behind it and the slots can take the word even if no beat
+leaves, and it lands in the slots one cycle later. The newest entry is
+taken from the write stage instead, and an entry written while every older
+entry has been fetched and the slots have room (counting a word that lands
+in the same cycle) goes from the write port straight into them, so a vector
+written in the cycle before its beat still leaves on time and no entry can
+pass an older one. A word and a captured
+entry can land in the same cycle, which keeps the fetch from falling behind
+the writes. With three slots the buffer drains one beat per cycle after a
+stall, as the admission limits assume.
 
 Build sizes
 -----------
@@ -207,3 +228,43 @@ Memories
 The wrappers ``hl_ram_sp`` and ``hl_ram_1r1w`` tile the macros. The 256-tone
 layout build uses ``fakeram7_256x34``. Behavioural models of the three macros,
 written from their pin lists, are used in simulation only.
+
+Repeated code
+-------------
+
+The duplicates tool still reports repeated code. We have factored the
+saturation functions, the strobe, the repeated runs of ``hl_qrd_post_smat``,
+the RAM padding, the macro models, the repeated test blocks, and the port
+lists of the output checker and of the ``hl_rot`` port map. What it still
+reports pairs by shape and is kept:
+
+* In the RTL, ``hl_rot`` and ``hl_rot_admit`` share only the port
+  declarations that ``hl_rot`` passes through to its ``hl_rot_admit``
+  instance. The ``hl_strobe`` instances of three ``hl_qrd_post`` submodules,
+  the register hold chains of ``hl_qrd_post_smat`` and
+  ``hl_qrd_post_solve``, the two- and four-lane branches of
+  ``hl_qrd_post_solve`` and the parameter and port lists of parents and
+  children pair by shape.
+* The four column-step modules ``hl_qrd_step0`` to ``hl_qrd_step3`` repeat
+  the port list of ``hl_qrd_step``, which they wrap under a name per step
+  value so that each step can be a layout block. ``hl_qrd_core`` connects
+  each of them with the same port map, because Verilog-2005 cannot pick a
+  module name from a parameter.
+* In the testbench, the "set, load, wait for the bank, commit, packet"
+  pattern of ``hl_tests.sv``, the declaration blocks of tests that differ in
+  their stimulus, and the net declarations of ``hl_tbuf_props.sv`` and
+  ``tb_rot.sv``. The two edge tests of ``hl_tests_edges.sv`` repeat their
+  set-up block, and the BER and SINR tests repeat the declarations of their
+  stimulus readers.
+* The unit test lanes take their clock, done and error ports from
+  ``dv/unit/common/tb_lane_ports.svh`` (all but the ``hl_tbuf`` and
+  ``hl_recip`` lanes), and their parameter lists still pair by shape.
+* The merge proof repeats the network shape function of the RTL, and two
+  loops of ``hl_kbest_topk_check`` and the helper-check instances of the
+  property file and its SVA twin pair by shape.
+* The gate-level wrapper ``dv/gls/hl_mimo.v`` repeats the port list of
+  ``hl_mimo``, which it stands in for.
+* The slack and early-arrival loops of ``syn/sta.tcl``,
+  ``syn/sta_model.tcl`` and ``syn/sta_join.tcl`` pair by shape, because the
+  first runs in OpenROAD and the others in OpenSTA alone, with different
+  corner options.

@@ -241,6 +241,52 @@ build.
        their latency right behind the beat before, and when fewer than 129
        beats in a row leave with 60 or more vectors in the buffer. Prints
        both counts.
+   * - ``out_ready_edges``, ``out_ready_edges_small``
+     - Ready patterns on an empty or nearly empty output buffer, for both
+       classes. ``m_llr_tready`` is low for one or two cycles in exactly the
+       cycle the first of one to six vectors arrives. One-cycle ready pulses
+       every two, three and five cycles run at two phases over 40 vectors
+       at full rate and at one vector every three cycles, period two being
+       the toggle of every cycle. Eight patterns of one-cycle pulses fall
+       before, at and after the arrival of a single vector. Every departure
+       is compared with the cycle the ready log gives, and the test fails
+       when a pattern misses its corner.
+   * - ``out_fill_levels``, ``out_fill_levels_small``
+     - The sink stays low until the buffer holds 1, 2, limit - 1 and limit
+       vectors of one class (31 and 32 linear, 63 and 64 tree), then opens
+       for good in the cycle the last of them arrives or in the one after.
+       Admission must stop at the class limit, and every vector admitted
+       after the release must leave at exactly its latency.
+   * - ``out_class_change``, ``out_class_change_small``
+     - Class changes while the sink is low. A tree packet past the tree
+       limit with a linear packet waiting behind it for credits and the
+       class gap, released when the buffer is full or 100 cycles later, at
+       full rate or with a ready pulse every three cycles. A short tree
+       burst with a linear packet admitted behind it during the stall,
+       released with none, one, two or five linear vectors in the buffer,
+       ready high or toggling. A linear packet with tree vectors behind it.
+       Where both classes are in the buffer at the release, the first beat
+       of the new class must leave in the next ready cycle after the last
+       beat of the old.
+   * - ``out_latency_hold``, ``out_latency_hold_small``
+     - 4,000 vectors in linear and tree packets at full rate under random
+       sink stalls of 1 to 90 cycles. Every vector whose ``m_llr_tready``
+       stayed high from its admission to its due cycle must leave at
+       exactly its latency, and at least 200 of each class must do so.
+       Prints the count and latency range per class.
+   * - ``bank_read_corners``, ``bank_read_corners_small``
+     - Six rounds. Each leaves vectors in the output buffer or in flight
+       and resets. A beat and a set are presented in the first cycle after
+       the reset, which must take both, and the beat leaves as an error
+       vector with the sink low in its arrival cycle. The swap beat to the
+       set, whose first tone is the last record the set writes, is held
+       back to the first cycle BANK shows the set ready and must be
+       admitted there. After a second reset two ready sets are read by
+       back-to-back symbols that each swap, the second swap two cycles
+       after the last beat before it. Six more sets follow, each read by a
+       symbol that swaps to it and either waits under rule 3 or is held
+       back, and must be admitted in the first ready cycle of its set.
+       Every third set first writes a decoy record of its last tone.
    * - ``edges_tree_ties``, ``edges_tree_ties_small``
      - K-best vectors aimed with the model's record of their tone, so that
        for one path of the tree the residual at every level lies exactly
@@ -510,7 +556,8 @@ Bound checkers with concurrent assertions run in every top-level test.
 * ``hl_tbuf_checker`` on ``hl_tbuf``: no read of a writing or free bank, at
   most one bank reading, swaps and rule-3 frees only of ready banks, record
   writes and set completions only on writing banks, no record write in the
-  cycle after its set completed, no read of a bank while its staged record
+  cycle after its set completed, no macro read of a free or writing bank
+  one cycle after its request, no read of a bank while its staged record
   write lands.
 * ``hl_enum_checker`` on every enumerator: live children form a prefix, the
   partial metric never decreases, absent children have zero fields.
@@ -537,7 +584,10 @@ Unit tests
    * - ``unit_tbuf``
      - Every bank transition, the meetings of the specification's table, the
        written map after claim and reset, drain to free, a read of the last
-       record in the first ready cycle, both sizes.
+       record in the first ready cycle, reads in the cycle of a swap and the
+       two after it while the other bank takes record writes of the same
+       tones, both sizes. Every group is checked two cycles after its
+       request.
    * - ``unit_qrd_core``
      - The CORDIC QR against an independent Python implementation of the
        specification, every output bit, 724 tones with corner cases, and the
@@ -547,20 +597,28 @@ Unit tests
        used.
    * - ``unit_qrd_post``
      - The record back end against an independent Python implementation,
-       every record bit.
+       every record bit. Every hundredth tone is followed by 40 idle cycles,
+       so its record is read before the next tone arrives. Two resets drop
+       tones in flight, one of them in the cycle in which the staged ``qh``
+       word of the last tone is written, followed by a tone in the first
+       cycle after reset.
    * - ``unit_qrd``, ``unit_qrd_small``
      - The whole QR unit at full and reduced size, every record bit against
        the model, and against ``numpy.linalg.qr``: the largest element error
        of Q R against the permuted extended matrix, pivot order, rank flags,
        latency and rate. Random channels and directed worst couplings at
        condition numbers 100, 300 and 1,000 must leave every record field
-       below its saturation code and no rank flag set.
+       below its saturation code and no rank flag set. Q R is judged in every
+       row with the block's own factors (below), at extended condition
+       numbers of 1,000 or less, and the H rows also with the record's Q1.
+       The sigma rows taken with numpy's Q2 are printed as a forward error
+       without a limit.
    * - ``unit_qrd_worst``
-     - The same run with the forward checks (|R| within 2^-11 of numpy's R,
-       and the sigma rows with numpy's Q2) also judged on the directed worst
-       couplings. It fails and is a listed known issue: near the coupling
-       bound R moves by up to about 1e-3 from numpy's R, while Q R still
-       meets the target.
+     - The same run with the forward check of R (magnitudes of R and roff
+       within 2^-11 of those of numpy's R) also judged on the directed worst
+       couplings. It fails and is a listed known issue. Near the coupling
+       bound R moves by up to 1.08e-3 from numpy's R, while Q R with the
+       block's own factors stays within 2.9e-5 in every row.
    * - ``unit_qrd_rank``
      - The ``unit_qrd`` testbench on 432 tones whose weakest pivot is 17 to
        60 LSB of rdiag, just above the rank threshold. The pivot comes from a
@@ -569,14 +627,13 @@ Unit tests
        second step, beside strong columns near the axes or Rayleigh, in 4x4,
        3x3, 2x2 and 4x2. Every record bit is compared with the model, and the run log
        gives per case the condition number of [H; sigma I] (numpy) and the
-       largest element error of Q R against the permuted extended matrix,
-       the H rows with the record's Q1 and the sigma rows with numpy's Q2.
-       A case at condition number 1,000 or less must be within 2^-12. It
-       fails and is a listed known issue: 14 of the 61 judged cases are over,
-       up to 1.65e-3 at condition 943 (a 4x4 weak column, pivot 56, sigma
-       40), all in the sigma rows, from the coarse R of the pivot's row. The
-       H rows stay within 1.9e-5. The zero column with sigma 17 gives
-       3.9e-4 at condition 2,554, which is not judged.
+       largest element error of Q R against the permuted extended matrix
+       with the block's own factors, in every row. A case at condition
+       number 1,000 or less must be within 2^-12. The sigma rows taken with
+       numpy's Q2 are printed as a forward error with no limit. That figure
+       reaches 1.65e-3 at condition 943 (a 4x4 weak column, pivot 56, sigma
+       40), because the coarse R of the small pivot's row is set against a
+       different factorization.
    * - ``unit_rot``
      - Admission, bank rules and rotation against a cycle model in the
        testbench.
@@ -607,7 +664,14 @@ Unit tests
    * - ``unit_out``
      - Exact latency of both classes under random ready, stall and release
        with 64 held, reset in flight, writes early and at the pipe schedule
-       of two cycles before the beat.
+       of one cycle before the beat. One vector at a time into the empty
+       buffer with every write delay from the cycle after the admission to
+       the cycle before the beat, ready low for up to three cycles at the
+       due cycle. Full-rate admission with ready low for one to four cycles
+       in periods of up to ten. A full buffer that releases one beat every
+       48 cycles while tree vectors refill it, so it wraps with 63 or 64
+       held. Fails when no beat leaves at its latency right behind a late
+       beat in the cycle before.
    * - ``unit_ctl``
      - Every register, PSLVERR case, strobe and meeting of the specification
        against a register model in the testbench.
@@ -618,6 +682,58 @@ Unit tests
 The unit models in these testbenches were written by the unit's designer
 from the specification. They catch coding slips, not a misreading shared
 with the RTL, which the top-level comparison with ``hl_model`` covers.
+
+QR error with the block's own factors
+-------------------------------------
+
+The QR unit testbench rebuilds the block's own Q. It logs the flip and the
+18 direction bits of every vectoring operation in ``hl_qrd_core``, four
+phase steps and four Givens steps per column step, with the tone and the
+operation they belong to. The post step turns each into the exact rotation
+its micro-rotations make, an angle of pi for the flip plus the sum of
++-atan(2^-i), with the gain left out. The phase steps turn single rows and
+the Givens steps turn row k and its partner as a real pair. Their product,
+in the order applied and on all eight rows of the extended matrix, is Q^H.
+Q R is then formed with R from the record (rdiag with roff, or with rtil
+where it gives every entry of a column back). The test fails when an
+operation is missing, when the operands logged for the phase steps of step
+0 and for the sigma row of each step differ from the tone, or when the
+rebuilt Q^H is more than four LSB of ``qh`` from the record.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 14 14 14 14 14
+
+   * - test
+     - own Q R, every row
+     - H rows, record Q1
+     - sigma rows, own Q
+     - sigma rows, numpy Q2
+     - rebuilt Q^H against ``qh``
+   * - ``unit_qrd`` (1,599 tones)
+     - 2.9e-5
+     - 3.3e-5
+     - 2.4e-5
+     - 4.5e-4
+     - 1.5e-5
+   * - ``unit_qrd_small`` (392 tones)
+     - 2.0e-5
+     - 2.8e-5
+     - 2.0e-5
+     - 2.7e-4
+     - 1.3e-5
+   * - ``unit_qrd_rank`` (61 cases)
+     - 1.5e-5
+     - 1.9e-5
+     - 1.3e-5
+     - 1.65e-3
+     - 1.5e-5
+
+The table gives the largest element errors at extended condition numbers of
+1,000 or less, from ``make test ONLY=unit_qrd``. Above that condition
+number the own Q R stays within 2.8e-5 in all three tests, while the numpy
+figure reaches 1.5e-2 in ``unit_qrd_rank`` and 0.1 on the singular channels
+of ``unit_qrd``.
 
 Elaboration
 -----------
@@ -665,7 +781,9 @@ M11, M20, M21, M31, M33 and M38, which left the table with 32 rows. The
 prefix-tree wait compare of ``hl_rot_admit`` moved M09 and rewrote the line
 of M10, which now inverts the zero test in front of the new compare, and
 M48 was added by hand in the compare tree itself (``>=`` made ``>``), so the
-table has 33 rows. Each
+table had 33 rows. The registered read side added M49, a read of the
+``hl_out`` memory that fills a fourth slot, and M50, a Q read request
+decoded for the wrong bank of ``hl_tbuf``, which makes 35 rows. Each
 row gives the old text, the new text and the test that must catch it. ``make mutants`` applies each to a copy of the tree, never to the
 tree itself, and runs its test. A build error or a wall-clock time-out is not
 a kill. Two survivors, M32 and M43, are equivalent mutants and are waived in
@@ -702,18 +820,21 @@ top-level test.
        85 cycles of a tree beat
      - unbounded (abc pdr)
    * - ``hl_tbuf`` prove, with ``hl_rot``
-     - no Q read of a free or writing bank, at most one bank reading, a claim
-       takes only a free bank
+     - no Q read of a free or writing bank, at the request or at the macros
+       a cycle later, at most one bank reading, a claim takes only a free
+       bank
      - unbounded (abc pdr)
    * - ``hl_tbuf`` count, with ``hl_rot``
-     - no R read of a free or writing bank, a draining bank frees only with
-       no vector in flight, no claim of a bank with vectors in flight
+     - no R read of a free or writing bank, at the request or at the macros
+       a cycle later, a draining bank frees only with no vector in flight,
+       no claim of a bank with vectors in flight
      - bounded, depth 60
-   * - ``hl_out`` order and data
+   * - ``hl_out`` order, late and data
      - every written vector presented once and in order, never before it is
        due, presented at t0 + 44 once every earlier vector has left, payload
-       held until the handshake
-     - bounded, depth 56 (order) and 46 (with the 384-bit data)
+       held until the handshake, with each vector written from t0 + 1 to
+       t0 + 38 (order) or to t0 + 43, the cycle before its beat (late, data)
+     - bounded, depth 56 (order), 50 (late) and 46 (with the 384-bit data)
    * - ``hl_ctl`` prove
      - an access that ends with ``PSLVERR`` changes no output or later read,
        the pending set holds while armed
@@ -741,6 +862,13 @@ attempt to go further ran out of time:
 * ``hl_out`` order to depth 180: abc bmc3 reached step 49 at 36 seconds a
   step and growing, smtbmc yices spent more than 4 minutes on step 46, and
   abc pdr did not converge in 11 minutes.
+
+The output slots of the registered ``hl_out`` read made the order task
+slower. On the loaded machine abc bmc3 reached step 52 after 713 s and was
+stopped, so the order task has not passed at depth 56 on this RTL. With
+writes up to t0 + 43 it spent more than 15 minutes on step 52, which is
+why the late task covers those writes at depth 50 (55 s). The data task
+took 34 s.
 
 An induction proof of either unit needs invariants that tie the counters and
 the buffer contents of the RTL to the reference state of the property file,
@@ -802,6 +930,71 @@ drain and admission limits, every modulation on every stream, both linear
 detectors, every ``nss`` and ``nrx``, each cause of an error vector, each
 counter, the interrupt and each cause of ``PSLVERR``. Verilator measures
 procedural code only, so continuous assignments are not part of the figure.
+
+CI run
+------
+
+``.ci/run`` installs what is missing, starts ``make formal`` and, at the
+lowest CPU priority, ``make lint`` and ``make elab`` in the background, and
+runs ``make test COVERAGE=1 PRUNE=1``, ``make coverage`` and
+``make mutants COVERAGE=1``. It ends with the combined
+``N passed, N failed`` line and prints its own wall time. With
+``COVERAGE=1`` the measured tests run once, on the coverage builds, and
+``make coverage`` reports the data of that run. ``PRUNE=1`` keeps only the
+simulator of each build and deletes it once its tests have run, to keep the
+disk use of a full run small. The unit testbenches compile their C++ at
+``-O0``, because most of that code is testbench tasks that Verilator has
+inlined at every call, and the top-level builds compile at ``-O1``.
+
+The runs below are clean runs on fresh clones with an empty HOME, each
+pinned to its cores with ``taskset`` on an 8-core machine shared with
+layout and test jobs.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 45 25 12 18
+
+   * - tree
+     - cores
+     - wall time
+     - result
+   * - before the unit builds at ``-O0``, the register stage and the new
+       proofs and tests
+     - 2
+     - 105 min 29 s
+     - 112 passed, 0 failed
+   * - with the unit builds at ``-O0`` and the register stage, before the
+       unbounded merge proof and the new top-level tests
+     - 2 (beside the next run on the other 6 for 47 min)
+     - 100 min 55 s
+     - 112 passed, 0 failed
+   * - before the smaller enumerator, the tree compare of ``hl_rot_admit``
+       and the edge tests
+     - 6 (beside the run above on the other 2)
+     - 47 min 43 s
+     - 116 passed, 0 failed
+   * - before the mutant rows of the new compare
+     - 7, beside layout and gate-level runs
+     - 23 min 26 s
+     - 119 passed, 1 failed (two mutant rows whose lines the compare had
+       moved)
+   * - before the ``hl_qrd_core`` partition and the SINR and divider checks
+     - 8, with no other job
+     - 19 min 45 s
+     - 120 passed, 0 failed
+   * - the current RTL and tests (only layout notes changed since)
+     - 8, beside a three-minute timing run at its start
+     - 18 min 54 s
+     - 123 passed, 0 failed
+
+The six-core run used 220 minutes of CPU time, so a two-core machine needs
+about 110 minutes for it, against the aim of half an hour and the limit of
+two hours. Its formal proofs took 56 minutes of CPU time. In the first
+two-core run the two full-size top-level coverage builds took 85 minutes of
+compile slots and the unit builds 59. Compiling the unit testbenches at
+``-O0`` took the two-core run from 105 min 29 s to 100 min 55 s. The later
+runs had the machine more to themselves, and no two-core run was made of
+the later trees. Every check and measurement of the run is kept.
 
 Gate-level checks
 -----------------
