@@ -32,30 +32,47 @@ Constraints
 
 The SDC has the one clock ``clk``. It gives every port 30 % of the cycle on
 the neighbouring side, which is another unit inside the block or the modem
-outside it, and takes one clock-to-q as the shortest path there. Every input
-launch is also moved by the clock insertion delay of the unit that drives
-it. The current file uses two fixed figures for that delay, the smallest
-and the largest measured when it was written.
+outside it, and takes one clock-to-q as the shortest path there.
+
+The partitions are pieces of one block, whose clock tree would be built over
+the whole block and balanced. The register of a neighbouring unit that
+launches an input therefore sees the clock at about the insertion delay of
+this partition's own registers, within the spread of its tree. The SDC
+models that with the partition's own clock tree:
+
+* An input launches at the clock arrival at one register clock pin of the
+  partition (``set_input_delay -reference_pin``), 50 ps later for hold.
+  OpenSTA takes that arrival at each corner once the clock is propagated,
+  and as zero while the clock is ideal, so the same SDC serves placement,
+  clock tree synthesis and the routed layout.
+* For setup the input launches 30 % of the cycle later, plus the spread
+  from that pin to the latest clock pin of the partition.
+* An output is captured for setup at the earliest clock arrival of the
+  partition. OpenSTA takes no reference pin on an output, so this is a
+  fixed figure, the earliest arrival at either corner.
+* Hold across a boundary is checked at the receiving side, so an output has
+  no hold requirement of its own.
+
+The flow reads one SDC for both corners, which is why the launch follows a
+pin and not a figure per corner. The pin is the one closest to the earliest
+arrival at both corners.
 
 .. list-table::
    :header-rows: 1
-   :widths: 25 20 55
+   :widths: 25 30 45
 
    * - constraint
      - value
      - origin
    * - input delay, max
-     - 937.5 + 280 ps
-     - 30 % of the cycle, launched 280 ps late, the flops of ``hl_rot`` at
-       WC in its routed layout
+     - 937.5 ps + ``HL_CLOCK_SPREAD``, from ``HL_CLOCK_PIN``
+     - 30 % of the cycle, launched at the latest clock pin
    * - input delay, min
-     - 50 + 45 ps
-     - one clock-to-q, launched 45 ps late, the register-file clock pins of
-       ``hl_out`` at BC after clock tree synthesis, in a run before its
-       register stage
+     - 50 ps, from ``HL_CLOCK_PIN``
+     - one clock-to-q, launched at the earliest clock pin
    * - output delay, max
-     - 937.5 ps
-     - 30 % of the cycle
+     - 937.5 ps - ``HL_CLOCK_EARLY``
+     - 30 % of the cycle, captured at the earliest clock pin
    * - output delay, min
      - 0 ps
      - ideal capture edge, because hold across a boundary is checked at the
@@ -67,14 +84,30 @@ and the largest measured when it was written.
      - 2.0 fF
      -
 
-The hold launch of an input is therefore 95 ps. The partitions routed with
-this SDC show 59 to 139 ps at BC and 133 to 268 ps at WC at their own clock
-pins (``hl_ctl``, ``hl_csi``, ``hl_out`` and ``hl_lin``, read with
-``report_clock_latency`` on the routed layouts), inside the two figures. The
-routed ``hl_tbuf`` is not: its flops sit up to 311 ps and its macro clock
-pins up to 326 ps (345 ps on the falling edge) into its tree at WC, so the
-units that read its outputs are checked against a launch up to about 65 ps
-early.
+The three figures of each partition are kept in ``syn/config.mk``
+(``HL_CLOCK_PIN_<module>`` and so on, for units and blocks). They come from
+``make pnr-clock PNR_UNIT=<unit> [PNR_BLOCK=<block>]``, which takes the
+partition through clock tree synthesis without timing repair
+(``SKIP_CTS_REPAIR_TIMING``, flow variant ``clock``), reads the clock
+arrival at every register and macro clock pin with ``syn/clock_arrival.tcl``
+on the placement estimate, one corner at a time, and prints the figures. A
+layout run of a partition without figures stops in its SDC. Synthesis, the
+measurement run and the joined timing of ``make synth`` have no clock tree,
+so they launch and capture at the ideal edge (``HL_CLOCK_IDEAL``). A unit
+with blocks cannot be measured this way yet, because the flow looks for the
+block abstracts under the flow variant of the unit.
+
+``make pnr`` and ``make pnr-block`` read the clock tree of the routed layout
+with the same script, and ``make pnr-report`` prints for every partition how
+far the hold launch lies behind the earliest clock pin, the setup launch
+behind the latest and the output capture behind the earliest, at each
+corner. The final timing report (``hl_sta.log``) shows the worst input and
+output paths of each corner with their clock trees.
+
+Earlier runs used two fixed launch figures for every partition, 45 ps for
+hold and 280 ps for setup. The registers behind the inputs of the larger
+units sat 177 to 747 ps into their own trees, and their hold repair at the
+inputs needed thousands of buffers, see `Hold at unit and block ports`_.
 
 Two read paths start at ports with no register in between. The read pins
 of the ``hl_tbuf`` macros are driven from its ports ``q_rd_i``,
@@ -823,6 +856,13 @@ the three register files inside the block, which is the first block with
 macros of its own. We read these figures with ``syn/sta.tcl`` on the final
 database, and the block has no abstract.
 
+Blocks now get their grid from ``syn/pdn_block.tcl``, which connects the M4
+power pins of the macros to the M5 straps. ``make pnr-pdn PNR_UNIT=hl_qrd_core
+PNR_BLOCK=hl_qrd_step0`` builds the floorplan and grid of the block and runs
+``check_power_grid`` on ``VDD`` and ``VSS`` over its three register files
+and 1,980 tap cells, with the standard cells, which are not placed yet,
+left out. Both nets pass (PSM-0040). The block has not been laid out again.
+
 ``hl_qrd_step1`` stopped at the 35 % limit with 9,930 buffers and -100 ps
 left. The unit over its blocks has not run. Its 22 blocks have footprints of
 147,290 um2 against 4,205 um2 of glue cells, which gives a die of about
@@ -937,14 +977,23 @@ changed for every run are:
      - The figure counts the macro area too, and the core is square. A
        block has four routing layers instead of six.
    * - ``HOLD_SLACK_MARGIN``
-     - 10 ps
-     - With a margin of 0 the routed ``hl_out`` came out at -0.02 ps of BC
-       hold (``wr_ptr_reg`` to a register-file ``waddr_in``), because the
-       flow does not repair after detailed routing.
+     - 30 ps
+     - The flow repairs hold on estimated parasitics and not after detailed
+       routing. With a margin of 10 ps the extracted routing of ``hl_lin``
+       and ``hl_tbuf`` came out 10.6 and 25.6 ps below that margin at BC.
    * - ``CTS_ARGS`` of a unit with blocks
-     - ``-no_insertion_delay``
-     - Balancing the glue against the trees inside the blocks moved the glue
-       registers away from the input launch of the SDC (``hl_llr``).
+     - the flow's default
+     - The glue registers are balanced to the clock trees inside the blocks,
+       where the block input registers sit. Two runs of ``hl_llr`` with
+       ``-no_insertion_delay`` and the fixed launch of the earlier SDC both
+       stopped in the hold repair. No unit with blocks has run with the
+       default since.
+   * - ``PDN_TCL`` of a block
+     - ``syn/pdn_block.tcl``
+     - The grid of the platform's ``BLOCK_grid_strategy.tcl`` (M1 and M2
+       rails, M5 straps, M4 and M5 ring) with the M4 power pins of the
+       register files and RAMs inside a block connected to the M5 straps.
+       The platform grid left them open (PSM-0069 on ``hl_qrd_step0``).
 
 The settings of single units, as ``HL_<setting>_<unit>`` in
 ``syn/config.mk``, are:
