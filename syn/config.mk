@@ -99,6 +99,11 @@ HL_CLOCK_EARLY_hl_ctl  = 66
 HL_CLOCK_PIN_hl_csi    = slot_reg[434]$$_DFFE_PP_/CLK
 HL_CLOCK_SPREAD_hl_csi = 15
 HL_CLOCK_EARLY_hl_csi  = 87
+# hl_out (with the registered read side): 171.0 to 225.7 ps and 105.8 to
+# 162.6 ps
+HL_CLOCK_PIN_hl_out    = slot_reg[0][127]$$_DFFE_PP_/CLK
+HL_CLOCK_SPREAD_hl_out = 47
+HL_CLOCK_EARLY_hl_out  = 105
 # hl_rot: 224.0 to 298.7 ps and 146.4 to 213.8 ps
 HL_CLOCK_PIN_hl_rot    = sum_reg[73]$$_DFF_P_/CLK
 HL_CLOCK_SPREAD_hl_rot = 61
