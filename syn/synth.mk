@@ -244,7 +244,6 @@ PNR_CLOCK_ORFS = $(SYN_ORFS) NUM_CORES=$(PNR_CORES) FLOW_VARIANT=clock $(SYN_PAR
                  $(if $(PNR_BLOCK),DESIGN_CONFIG=$(CURDIR)/syn/block.mk) \
                  DESIGN_NAME=$(PNR_CLOCK_NAME) DESIGN_NICKNAME=$(PNR_CLOCK_NICK) \
                  SKIP_CTS_REPAIR_TIMING=1
-HL_CLOCK_STAGE ?= cts
 
 .PHONY: pnr-clock
 
@@ -255,9 +254,9 @@ pnr-clock:
 	@mkdir -p $(SYN_DIR)
 	$(PNR_CLOCK_ORFS) cts
 	@for corner in WC BC; do \
-	  echo $(PNR_CLOCK_ORFS) CORNERS=$$corner run HL_CLOCK_STAGE=$(HL_CLOCK_STAGE); \
+	  echo $(PNR_CLOCK_ORFS) CORNERS=$$corner run HL_CLOCK_STAGE=cts; \
 	  $(PNR_CLOCK_ORFS) CORNERS=$$corner run RUN_SCRIPT=$(CURDIR)/syn/clock_arrival.tcl \
-	    RUN_LOG_NAME_STEM=hl_clock_$$corner HL_CLOCK_STAGE=$(HL_CLOCK_STAGE) || exit 1; \
+	    RUN_LOG_NAME_STEM=hl_clock_$$corner HL_CLOCK_STAGE=cts || exit 1; \
 	done
 	$(SYN_REPORT) clock $(PNR_CLOCK_NAME) $(SYN_DIR)/results/asap7/$(PNR_CLOCK_NICK)/clock
 
