@@ -104,6 +104,11 @@ HL_CLOCK_EARLY_hl_csi  = 87
 HL_CLOCK_PIN_hl_out    = slot_reg[0][127]$$_DFFE_PP_/CLK
 HL_CLOCK_SPREAD_hl_out = 47
 HL_CLOCK_EARLY_hl_out  = 105
+# hl_tbuf (with the registered read side): 259.6 to 494.2 ps and 184.3 to
+# 399.3 ps. The earliest pin is the clock pin of a record macro.
+HL_CLOCK_PIN_hl_tbuf    = g_bank[1].u_rram.g_macro[0].g_small.u_ram/clk
+HL_CLOCK_SPREAD_hl_tbuf = 220
+HL_CLOCK_EARLY_hl_tbuf  = 184
 # hl_rot: 224.0 to 298.7 ps and 146.4 to 213.8 ps
 HL_CLOCK_PIN_hl_rot    = sum_reg[73]$$_DFF_P_/CLK
 HL_CLOCK_SPREAD_hl_rot = 61
