@@ -6,11 +6,14 @@ and got only the requirements and the plan. They worked concrete cases
 through it and recomputed its budgets. A second reading of the plan added the
 cases DR13 to DR16. The tree search specification got the same review before
 its RTL was written, which added DR17 to DR24. The build-size parameters and
-the wider record added DR25 to DR30, the synthesis runs of both sizes
-added DR31 to DR33, and the layout and closing checks added DR34 to DR37. Each row gives the failing case, its severity, the fix
-that went into the plan and the specification, and the test or run that
-covers it. Test names are those printed by ``make test``, and formal jobs
-are named by their proof file and task in ``make formal``.
+the wider record added DR25 to DR30, the synthesis runs of both sizes added
+DR31 to DR33, and the layout and closing checks added DR34 to DR37. The
+registered macro pins and the interface clock of the layout constraints
+added DR38 to DR40, and a review of both, from the requirements and the
+changed notes only, added DR41 to DR47. Each row gives the failing case, its
+severity, the fix that went into the plan and the specification, and the
+test or run that covers it. Test names are those printed by ``make test``,
+and formal jobs are named by their proof file and task in ``make formal``.
 
 .. list-table::
    :header-rows: 1
@@ -417,3 +420,116 @@ are named by their proof file and task in ``make formal``.
        to ``>=`` for every 16-bit pair by a SAT check in yosys.
      - ``unit_rot``, ``unit_rot_small``, ``top_age_window_small``,
        ``top_mode_race_small``, ``make pnr PARTS=hl_rot``
+   * - DR38
+     - Macro pins driven from unit ports through logic: the read enables,
+       bank and tone of ``hl_tbuf`` from ``hl_rot_admit``, the read enable
+       and address of the ``hl_out`` buffer from ``m_llr_tready``, and the
+       write side of the ``hl_qrd_post`` register file from its inputs
+       through the input rounding. Their setup and hold then rest on the port
+       budgets, and the layout needs hold buffers in front of the macros.
+     - medium
+     - Every pin of these macros comes from a flop of its unit. ``hl_tbuf``
+       registers the read request, so a group arrives two cycles after its
+       request, and ``hl_rot`` holds the samples a cycle longer. ``hl_out``
+       reads into three slots that act as the registered output of a FIFO,
+       taking the newest entry from its write stage or write port, which
+       replaces the staged-entry return of DR34. ``hl_qrd_post`` registers
+       the word, address and enable of its register-file write. Latencies
+       stay 44 and 127.
+     - ``top_out_ready_edges``, ``top_out_fill_levels``,
+       ``top_out_class_change``, ``top_out_latency_hold``,
+       ``top_bank_read_corners`` (both sizes), ``unit_out``, ``unit_tbuf``,
+       ``unit_rot``, ``unit_qrd_post``, ``make formal`` (``hl_tbuf`` prove,
+       ``hl_out`` late), mutants M49 and M50
+   * - DR39
+     - A block with macros of its own (``hl_qrd_step0``) stopped in its
+       final report on the power grid (PSM-0069). The block grid ends at M5
+       and does not reach the M4 power pins of its register files.
+     - medium
+     - The block grid connects every macro inside a block from M4 to M5.
+     - ``make pnr-block`` of ``hl_qrd_step0`` with the grid check of
+       ``syn/pdn_check.tcl``
+   * - DR40
+     - Hold was repaired to a 10 ps margin on estimated parasitics, and the
+       extracted routing of ``hl_lin``, ``hl_tbuf`` and ``hl_qrd_step0``
+       then missed BC hold by 0.6, 15.6 and 8.3 ps.
+     - medium
+     - The hold repair works to a 30 ps margin in every partition, above
+       the larger of the two differences between estimate and extraction
+       seen (10.6 ps in ``hl_lin``, 25.6 ps in ``hl_tbuf``).
+     - ``make pnr``
+   * - DR41
+     - The interface clock of DR35 places every input launch inside the
+       receiving partition's own clock window. A driver whose window is wider
+       (``hl_tbuf`` has macro clock pins up to 390 ps and flops near 150 ps
+       at BC, against a spread of about 30 ps in ``hl_rot``) cannot be
+       placed by any top-level delay so that both its setup and its hold
+       across the boundary are covered. The figures are up to about 105 ps
+       optimistic in each, or 210 ps in one.
+     - high
+     - None in the constraints, which keep the interface clock model of
+       DR35. The check that shows it is a joined timing run of routed
+       neighbours, which has not been built. Listed as a known issue.
+     - none yet
+   * - DR42
+     - The 30 % port budgets of the SDC let a driver spend 70 % of the
+       cycle from its flop to its output and the receiver 70 % from its
+       input to its flop, so a joined path can take 1.4 cycles and pass
+       in both partitions.
+     - medium
+     - None in the layout constraints, whose budgets stay as they are. The
+       joined timing of ``make synth-join`` times the unit-to-unit paths
+       of the full-size design against unit models (worst +1,139.7 ps
+       unit to unit). Listed as a known issue.
+     - ``make synth-join``
+   * - DR43
+     - The minimum input delay of 50 ps is above the fastest clock-to-output
+       of the library at BC (33 to 45 ps for DFFHQNx1 to DFFHQx4 at a 2 fF
+       load), so a boundary endpoint signed off with less than about 17 ps
+       of hold slack can fail when the partitions are joined.
+     - low
+     - None, the 50 ps stays as the constraints set it. Listed as a known
+       issue.
+     - none yet
+   * - DR44
+     - The clock figures of a partition come from its ``make pnr-clock``
+       run, and the sign-off run builds its own clock tree, so the
+       reference pin may no longer be the earliest and the spread may have
+       grown.
+     - low
+     - ``make pnr-report`` prints, per corner, the earliest and latest clock
+       arrival of the routed tree against the hold launch, setup launch and
+       output capture of the SDC, so that a figure that has become optimistic
+       shows as a negative offset. It reports and does not fail on one.
+     - ``make pnr-report``
+   * - DR45
+     - The notes on the ``hl_out`` slots said that an entry written while
+       the slots have room goes from the write port into them. Read that
+       way, an entry can pass an older one still in the memory after a
+       stall.
+     - low
+     - The notes state the condition of the RTL: every older entry has been
+       fetched and the slots have room counting a word that lands in the
+       same cycle.
+     - ``top_out_fill_levels``, ``top_out_latency_hold``, ``unit_out``,
+       ``make formal`` (``hl_out`` order and late)
+   * - DR46
+     - The specification gave no cycle in which an event of a vector in
+       flight (an error vector, a saturation) reaches its status bit and
+       counter, so a clear that meets it had no defined outcome. The
+       registered bank read moved the error-vector event a cycle later.
+     - low
+     - The specification makes the outcome free while the vector or tone
+       is in flight, and every event has landed once nothing is in flight
+       and no bank is writing.
+     - every top-level test compares the registers with the model when the
+       block is idle, and ``irq`` after quiet periods
+   * - DR47
+     - The specification did not say whether a reset ends the
+       tree-to-linear gap, and the testbench predictor kept it across the
+       reset.
+     - low
+     - Reset ends the gap, as the admission counter is cleared. The
+       predictor follows.
+     - ``top_bank_read_corners`` (both sizes), which resets inside the gap
+       and admits a linear beat in the first accepting cycle
