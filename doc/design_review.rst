@@ -461,11 +461,12 @@ and formal jobs are named by their proof file and task in ``make formal``.
    * - DR41
      - The interface clock of DR35 places every input launch inside the
        receiving partition's own clock window. A driver whose window is wider
-       (``hl_tbuf`` has macro clock pins up to 390 ps and flops near 150 ps
-       at BC, against a spread of about 30 ps in ``hl_rot``) cannot be
-       placed by any top-level delay so that both its setup and its hold
-       across the boundary are covered. The figures are up to about 105 ps
-       optimistic in each, or 210 ps in one.
+       (``hl_tbuf`` had macro clock pins up to 390 ps into its tree at BC on
+       the placement estimate and flops well before them, against a spread
+       of 61 ps in ``hl_rot``) cannot be placed by any top-level delay so
+       that both its setup and its hold across the boundary are covered.
+       Setup and hold together can be optimistic by the difference of the
+       two spreads.
      - high
      - None in the constraints, which keep the interface clock model of
        DR35. The check that shows it is a joined timing run of routed
