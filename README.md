@@ -133,22 +133,26 @@ Every synthesis and layout figure is in `doc/physical.rst`.
 - The routed block `hl_qrd_step0` misses BC hold by 8.3 ps and has its
   register files off the power grid (PSM-0069), because the block grid ends
   at M5 and the repair after global routing is skipped around GRT-0183.
-- The SDC launches every input 45 + 50 ps after the clock for hold, while the
-  registers behind the ports of a block or a hierarchical unit sit 177 to
-  747 ps into its tree, so the hold repair at those ports needs thousands of
-  buffers.
-- The SDC launches every input 280 ps late for setup, while the routed
-  `hl_tbuf` has clock pins up to 326 ps deep, so its readers are checked
-  against a launch up to about 65 ps early.
+- The layout constraints time each partition's ports against its own clock
+  tree (`syn/constraints.sdc`), so a boundary between two partitions whose
+  trees spread differently can be optimistic in setup and hold by the
+  difference of the spreads. A joined timing run of routed neighbours, the
+  check that would show it, is not built.
+- The 30 % port budgets let each side of a boundary spend 70 % of the cycle,
+  because each side assumes the other spends only 30 %. Joined paths are
+  timed only by `make synth-join`, against unit models.
+- The 50 ps minimum input delay is above the fastest clock-to-output of the
+  library at BC (33 to 45 ps), so a boundary endpoint signed off with less
+  than about 17 ps of hold slack can fail once the partitions are joined.
+- The clock figures of each partition come from its `make pnr-clock` run.
+  `make pnr-report` prints how the routed tree differs from them and does
+  not fail when a figure has become optimistic.
 - The block timing models leave out paths inside a block, slew, pin limits,
   crosstalk and tree variation, so the timing of a unit at its block pins
   is approximate.
 - `hl_out` has its own repair limit (80 %) and utilization (35 %), because
   the default limit stopped its hold repair and its register files do not
   fit the core at 45 %.
-- The `hl_tbuf` macro read pins and the `hl_out` buffer read enable and
-  address are driven from ports without a register, so their timing rests on the port
-  budgets of the SDC.
 - `unit_qrd_worst` fails (listed in `dv/known_failures.txt`), because near
   the coupling bound the block's R differs from the R of `numpy.linalg.qr`
   by up to 1.08e-3, above the 2^-11 limit of that forward check. Q R with
@@ -156,7 +160,9 @@ Every synthesis and layout figure is in `doc/physical.rst`.
 - LLRs of 4096-QAM come out low above about 42 dB, because the SINR field of
   the specification caps there. Only unitary channels and one seed have run.
 - The duplicates tool still reports repeated code, because what is left
-  pairs by shape (port lists, test set-up blocks, STA loops in two tools).
+  pairs by shape (port lists, test set-up blocks, STA loops in two tools,
+  the Q and R read-request registers of `hl_tbuf`, the global power
+  connections of the unit and block grid scripts).
 - `.ci/run` took about 110 minutes on two cores (220 minutes of CPU time, on
   an earlier tree), far above the aim of half an hour, because the two full-size coverage
   builds, the unit builds and the proofs take most of its CPU time.
