@@ -945,7 +945,14 @@ runs ``make test COVERAGE=1 PRUNE=1``, ``make coverage`` and
 simulator of each build and deletes it once its tests have run, to keep the
 disk use of a full run small. The unit testbenches compile their C++ at
 ``-O0``, because most of that code is testbench tasks that Verilator has
-inlined at every call, and the top-level builds compile at ``-O1``.
+inlined at every call. The top-level builds compile their fast code at
+``-Og`` and their slow code at ``-O0``. At ``-O1`` the RTL combiner of GCC 12
+took most of the time on the long functions that the bound checkers
+become (79 s for one such file, against 17.5 s at ``-Og``), and the
+full-size tests run about as fast at ``-Og`` as at ``-O1``. The runner
+records the CPU seconds of every build and run, orders the work by them
+(``scripts/durations.json``), and ``.ci/run`` prints the CPU time of each
+step with its wall time.
 
 The runs below are clean runs on fresh clones with an empty HOME, each
 pinned to its cores with ``taskset`` on an 8-core machine shared with
