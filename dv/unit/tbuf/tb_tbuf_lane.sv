@@ -385,6 +385,20 @@ module tb_tbuf_lane #(
     return -1;
   endfunction
 
+  // The macros read a cycle after the request, so a request never names a bank that
+  // this cycle's traffic frees. In the block a bank frees only after every vector
+  // admitted against it has left, well after its last read.
+  function automatic bit frees_next(int b);
+    int left;
+    left = m_count[b] + int'(adm && adm_bank == b) - int'(sent && sent_bank == b);
+    case (m_state[b])
+      READY: return !(swap && swap_bank == b) && (discard || free[b]);
+      READING: return swap && swap_bank != b && m_state[1-b] == READY && left == 0;
+      DRAINING: return left == 0;
+      default: return 0;
+    endcase
+  endfunction
+
   // random legal traffic for one cycle
   task automatic random_cycle();
     int b;
@@ -428,7 +442,7 @@ module tb_tbuf_lane #(
       sent_bank = 1'(b);
     end
     b = below(2);
-    if ((m_state[b] == READY || m_state[b] == READING || m_state[b] == DRAINING) && below(
+    if ((m_state[b] == READY || m_state[b] == READING || m_state[b] == DRAINING) && !frees_next(b) && below(
             2
         ) == 0) begin
       q_rd   = 1;
@@ -436,7 +450,7 @@ module tb_tbuf_lane #(
       q_tone = 11'(pick_tone());
     end
     b = below(2);
-    if ((m_state[b] == READY || m_state[b] == READING || m_state[b] == DRAINING) && below(
+    if ((m_state[b] == READY || m_state[b] == READING || m_state[b] == DRAINING) && !frees_next(b) && below(
             2
         ) == 0) begin
       r_rd   = 1;
