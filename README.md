@@ -98,7 +98,7 @@ reduced size, whole below 50,000 cells and otherwise as blocks and glue.
 | CI wall time | half an hour (aim) | 18 min 54 s on 8 cores | `.ci/run` |
 
 The accuracy points use one seed each and at least 200 bit errors of the
-exhaustive detector. The reduced build runs 29 top-level tests (`*_small`).
+exhaustive detector. The reduced build runs 35 top-level tests (`*_small`).
 Every synthesis and layout figure is in `doc/physical.rst`.
 
 ## Documents
