@@ -990,19 +990,38 @@ layout and test jobs.
      - 8, with no other job
      - 19 min 45 s
      - 120 passed, 0 failed
-   * - the current RTL and tests (only layout notes changed since)
+   * - before the registered read side of ``hl_out`` and ``hl_tbuf``
      - 8, beside a three-minute timing run at its start
      - 18 min 54 s
      - 123 passed, 0 failed
+   * - the top-level builds at ``-Og``, before the registered read side and
+       the corner tests
+     - 2, beside layout and test jobs on the other 6
+     - 58 min 30 s (6,970 s of CPU time)
+     - 123 passed, 0 failed
+   * - the registered read side and the corner tests, before the
+       ``unit_tbuf`` stimulus fix (three failures, stopped in
+       ``make mutants``)
+     - 2, beside layout jobs on the other 6
+     - stopped after 54 min, ``make test`` had taken 49 min
+     - 130 tests, ``unit_tbuf``, ``unit_tbuf_small`` and coverage failed
+   * - the registered read side, the corner tests and the ``unit_tbuf``
+       stimulus fix
+     - 8, beside two layout runs of 2 and 3 threads
+     - 25 min 22 s (8,064 s of CPU time)
+     - 134 passed, 0 failed
 
-The six-core run used 220 minutes of CPU time, so a two-core machine needs
-about 110 minutes for it, against the aim of half an hour and the limit of
-two hours. Its formal proofs took 56 minutes of CPU time. In the first
-two-core run the two full-size top-level coverage builds took 85 minutes of
-compile slots and the unit builds 59. Compiling the unit testbenches at
-``-O0`` took the two-core run from 105 min 29 s to 100 min 55 s. The later
-runs had the machine more to themselves, and no two-core run was made of
-the later trees. Every check and measurement of the run is kept.
+The six-core run used 220 minutes of CPU time, so a two-core machine
+needed about 110 minutes for it. Much of that came from a machine shared
+with many other jobs: the clean two-core run of the tree with the top-level
+builds at ``-Og`` took 58 min 30 s, while the compile levels alone saved
+only about 6 to 7 CPU minutes (``make test COVERAGE=1`` took 3,726 s of CPU
+before and about 3,350 s after, measured on the shared cores). Of the CPU
+time of a run, ``make test`` takes about half, ``make mutants`` about a
+third and ``make formal`` most of the rest. A mutant costs about 20 s of
+verilation even when the compiler cache serves its C++, because the unit
+testbenches expand into large C++ models (46 MB for ``hl_ctl``). Every
+check and measurement of the run is kept.
 
 Gate-level checks
 -----------------
