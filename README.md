@@ -89,13 +89,13 @@ reduced size, whole below 50,000 cells and otherwise as blocks and glue.
 | reduced build | as at full size | 44 and 127 cycles, 0.5 vectors per cycle | `make test` (`top_latency_small`, `top_latency_tree_small`) |
 | LLR scale of 4096-QAM above the SINR cap | none in the specification | MMSE at min(1, 16,384/SINR) of float max-log (0.652 at 44 dB, 0.259 at 48 dB, 0.017 at 60 dB), K-best 0.999 to 1.000 up to 44 dB, then 0.826 at 48 dB and 0.054 at 60 dB | `make test` (`top_sinr_cap`) |
 | divide and modulo cells in the receive path | none | none in 731 (full size) and 192 (reduced) module instances | `make test` (`unit_rx_divider`) |
-| line and branch coverage of `rtl/` | 90 % | 92.9 % and 91.9 %, every cover point hit | `make coverage` |
-| planted faults | every one caught or proved equivalent | 31 of 33 caught, 2 equivalent and waived | `make mutants` |
+| line and branch coverage of `rtl/` | 90 % | 93.0 % and 92.0 %, every cover point hit | `make coverage` |
+| planted faults | every one caught or proved equivalent | 33 of 35 caught, 2 equivalent and waived | `make mutants` |
 | synthesis at 320 MHz, full size | every path met | every unit met at WC (two of them unbuffered), the joined top +494.5 ps of setup and +2.4 ps of BC hold before clock tree synthesis, 4,068,378 cells | `make synth` |
 | layout at 320 MHz, reduced size | every net routed, no DRC violation, no negative slack | 6 of 10 units routed with DRC 0, of which 4 meet every slack, see the known issues | `make pnr` |
 | reduced netlist in a top-level test | matches | 1,897 cycles compared at every output port, 136 LLR beats, no mismatch | `make gls-top` |
 | reduced netlist started from X | every control output known after reset | 138 checked bits known for 300 cycles after a 1-cycle and an 8-cycle reset | `make gls-reset` |
-| CI wall time | half an hour (aim) | 18 min 54 s on 8 cores | `.ci/run` |
+| CI wall time | half an hour (aim), two hours at most | 25 min 22 s on 8 cores beside two layout runs; 58 min 30 s on 2 cores on the tree before the registered read side and the corner tests | `.ci/run` |
 
 The accuracy points use one seed each and at least 200 bit errors of the
 exhaustive detector. The reduced build runs 35 top-level tests (`*_small`).
@@ -163,9 +163,10 @@ Every synthesis and layout figure is in `doc/physical.rst`.
   pairs by shape (port lists, test set-up blocks, STA loops in two tools,
   the Q and R read-request registers of `hl_tbuf`, the global power
   connections of the unit and block grid scripts).
-- `.ci/run` took about 110 minutes on two cores (220 minutes of CPU time, on
-  an earlier tree), far above the aim of half an hour, because the two full-size coverage
-  builds, the unit builds and the proofs take most of its CPU time.
+- `.ci/run` takes about an hour on two cores (58 min 30 s on the tree
+  before the registered read side), twice the aim of half an hour, because
+  `make test` and `make mutants` need about two hours of CPU time. No clean
+  two-core run of the final tree has finished yet.
 - Coverage is measured on the full-size builds and the unit testbenches,
   so the tests of the reduced build add nothing to it.
 - BC hold is up to -2.3 ps before clock tree synthesis in `make synth`,
