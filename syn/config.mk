@@ -109,10 +109,12 @@ HL_CLOCK_EARLY_hl_out  = 105
 HL_CLOCK_PIN_hl_tbuf    = g_bank[1].u_rram.g_macro[0].g_small.u_ram/clk
 HL_CLOCK_SPREAD_hl_tbuf = 220
 HL_CLOCK_EARLY_hl_tbuf  = 184
-# hl_rot: 224.0 to 298.7 ps and 146.4 to 213.8 ps
-HL_CLOCK_PIN_hl_rot    = sum_reg[73]$$_DFF_P_/CLK
-HL_CLOCK_SPREAD_hl_rot = 61
-HL_CLOCK_EARLY_hl_rot  = 146
+# hl_rot (with the admission timing of the registered read side): 202.4 to
+# 294.3 ps and 133.0 to 215.4 ps. The unit was laid out on the RTL before,
+# with the figures of that RTL (sum_reg[73], 61 ps, 146 ps).
+HL_CLOCK_PIN_hl_rot    = sum_reg[27]$$_DFF_P_/CLK
+HL_CLOCK_SPREAD_hl_rot = 80
+HL_CLOCK_EARLY_hl_rot  = 132
 # hl_lin: 303.4 to 354.9 ps and 206.2 to 265.6 ps. The pin is the earliest at
 # BC and 9.1 ps behind the earliest at WC, the nearest of any pin.
 HL_CLOCK_PIN_hl_lin    = u_bsub.g_est[0].u_est.gmax_reg[44]$$_DFF_P_/CLK
