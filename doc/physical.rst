@@ -447,10 +447,16 @@ the layout runs where the table says so.
 Layout results
 --------------
 
-``make pnr-report`` prints one row per partition from the reports of the
-last runs. Instances after layout include buffers and tap cells. Every
-listed run has every net routed and no router DRC violation. A partition
-that has not finished has no row, see `Unit notes`_.
+``make pnr-report`` prints one row per partition and per block from the
+reports of the last runs, and a line on its interface clock. A partition
+or block whose report or report section is missing is listed as missing,
+and the report fails. Instances after layout include buffers, tap and fill
+cells. Every run below is laid out with the interface clock of the current
+SDC and a hold margin of 30 ps, and has every net routed, no router DRC
+violation, and positive setup and hold slack at both corners. The run
+times are those of the layout run alone, on 2 or 3 threads beside other
+jobs. The measurement runs of ``make pnr-clock`` took 2 to 23 minutes and
+under 1 GB each.
 
 .. list-table::
    :header-rows: 1
@@ -465,59 +471,141 @@ that has not finished has no row, see `Unit notes`_.
      - run time
      - layout
    * - ``hl_ctl``
-     - 5,053
-     - +252.0 ps
-     - +16.7 ps
-     - +648.5 ps
-     - +51.2 ps
+     - 5,087
+     - +489.7 ps
+     - +80.2 ps
+     - +938.6 ps
+     - +53.6 ps
      - 0
-     - 69 min
+     - 22 min
      - flat
    * - ``hl_csi``
-     - 19,160
-     - +129.3 ps
-     - +34.4 ps
-     - +590.0 ps
-     - +30.9 ps
+     - 18,832
+     - +349.5 ps
+     - +33.3 ps
+     - +875.9 ps
+     - +30.6 ps
      - 0
-     - 98 min
+     - 41 min
      - flat
    * - ``hl_out``
-     - 11,905
-     - +521.2 ps
-     - +26.7 ps
-     - +705.9 ps
-     - +8.3 ps
+     - 21,252
+     - +575.9 ps
+     - +50.4 ps
+     - +933.6 ps
+     - +16.4 ps
      - 0
-     - 70 min
-     - flat
-   * - ``hl_lin``
-     - 92,775
-     - +36.9 ps
-     - +55.6 ps
-     - +1,075.8 ps
-     - -0.6 ps
-     - 0
-     - 164 min
-     - flat
-   * - ``hl_tbuf``
-     - 58,590
-     - +1,042.3 ps
-     - +16.5 ps
-     - +1,562.4 ps
-     - -15.6 ps
-     - 0
-     - 89 min
+     - 21 min
      - flat
    * - ``hl_rot``
-     - 66,733
-     - +148.7 ps
-     - +49.5 ps
-     - +584.4 ps
-     - +16.9 ps
+     - 63,767
+     - +237.4 ps
+     - +46.5 ps
+     - +803.9 ps
+     - +30.8 ps
      - 0
-     - 32 min
+     - 48 min
      - flat
+   * - ``hl_lin``
+     - 90,900
+     - +192.6 ps
+     - +42.5 ps
+     - +1,242.0 ps
+     - +27.9 ps
+     - 0
+     - 53 min
+     - flat
+
+``hl_ctl``, ``hl_csi``, ``hl_out`` and ``hl_lin`` are of the current RTL.
+``hl_rot`` was laid out on the RTL before the registered read side, whose
+admission timing is one cycle shorter, with the figures measured on that
+RTL. The figures of the current
+``hl_rot`` are in ``syn/config.mk`` and have not been laid out. The hold
+repair after clock tree synthesis found few endpoints with the new launch:
+
+.. list-table::
+   :header-rows: 1
+
+   * - partition
+     - hold endpoints below 30 ps
+     - worst hold slack before repair
+     - hold buffers
+   * - ``hl_ctl``
+     - 0
+     -
+     - 0
+   * - ``hl_csi``
+     - 18
+     - +26.8 ps
+     - 18
+   * - ``hl_out``
+     - 260
+     - -40.5 ps
+     - 863
+   * - ``hl_rot``
+     - 593
+     - -13.1 ps
+     - 1,085
+   * - ``hl_lin``
+     - 219 (and 21 after global routing)
+     - -49.5 ps
+     - 549 (and 21)
+
+With the fixed launch of the earlier SDC the repair of ``hl_rot`` stopped
+at its limit after 4,683 buffers, and ``hl_tbuf`` needed 9,209. With the margin of 30 ps the routed
+partitions keep 16.4 to 53.6 ps of BC hold slack on the extracted routing.
+
+The interface clock line of the report compares the figures of the SDC
+with the routed clock tree of each partition:
+
+.. list-table::
+   :header-rows: 1
+
+   * - partition
+     - clock tree after CTS, WC / BC
+     - routed clock tree, WC / BC
+     - hold launch behind the earliest pin, WC / BC
+     - output capture behind the earliest pin, WC / BC
+   * - ``hl_ctl``
+     - 123.1-138.5 / 66.5-77.2 ps
+     - 117.1-131.4 / 62.4-71.4 ps
+     - 0.0 / 0.0 ps
+     - -51.1 / +3.6 ps
+   * - ``hl_csi``
+     - 143.8-173.0 / 87.4-110.6 ps
+     - 122.0-148.9 / 71.6-89.5 ps
+     - 1.1 / 1.1 ps
+     - -35.0 / +15.4 ps
+   * - ``hl_out``
+     - 171.0-225.7 / 105.8-162.6 ps
+     - 142.8-184.2 / 85.1-115.7 ps
+     - 10.9 / 6.0 ps
+     - -37.8 / +19.9 ps
+   * - ``hl_rot``
+     - 224.0-298.7 / 146.4-213.8 ps
+     - 166.9-214.6 / 102.5-140.4 ps
+     - 3.6 / 2.1 ps
+     - -20.9 / +43.5 ps
+   * - ``hl_lin``
+     - 303.4-354.9 / 206.2-265.6 ps
+     - 224.7-272.5 / 147.0-183.1 ps
+     - 17.7 / 2.8 ps
+     - -18.7 / +59.0 ps
+
+The routed trees are 5 to 29 % shorter than the placement estimate after
+clock tree synthesis. The launch follows the reference pin, so it moves
+with the tree, and the setup launch stays 2 to 33 ps behind the latest pin.
+Two parts of the model are off on the routed layout:
+
+* The reference pin is not always the earliest pin of the routed tree. The
+  hold launch lies up to 17.7 ps (WC) and 6.0 ps (BC) behind the earliest
+  pin, which is optimistic for hold at the registers clocked earliest. The
+  30 ps margin of the repair is larger, but it is there for the extraction.
+* The output capture is a fixed figure from the placement estimate, so on
+  the routed tree it lies up to 59.0 ps behind the earliest pin at BC,
+  which is optimistic for setup at BC, where every partition has more than
+  800 ps of slack. At WC it lies 18.7 to 51.1 ps ahead of the earliest
+  pin, which is pessimistic.
 
 The blocks of the hierarchical units are laid out alone
 (``make pnr-block PNR_UNIT=<unit> PNR_BLOCK=<block>``). Every block below
@@ -616,10 +704,9 @@ steps of the finished run.
      - 0
      - 95 min
 
-The flow repairs hold to a margin of 10 ps after clock tree synthesis and
-after global routing, on estimated parasitics, and not after detailed
-routing. The two BC hold misses of the partition table are at data pins of
-macros on the extracted routing, below that margin.
+These blocks were laid out with the fixed launch of the earlier SDC and a
+hold margin of 10 ps, and have no figures of their own yet, except
+``hl_llr_bias`` and ``hl_llr_axis`` (``syn/config.mk``).
 
 Unit notes
 ----------
