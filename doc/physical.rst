@@ -714,20 +714,31 @@ Unit notes
 ``hl_rot``
 ~~~~~~~~~~
 
-We laid out ``hl_rot`` twice with the current SDC. The first run, on the
+We laid out ``hl_rot`` twice with the fixed launch of the earlier SDC. The
+first run, on the
 RTL before the prefix-tree wait compare of ``hl_rot_admit``, routed with DRC
 0 and missed WC setup by 19.0 ps (66,725 instances, WC hold +36.4 ps, BC
 setup +500.5 ps, BC hold +19.5 ps, 92 min). The failing path was the ripple
 chain of the compare from ``swap_wait_i`` to ``swap_o`` and five other
-admission outputs, timed with the budgets of the SDC at both ends. The row
-of the table is the second run, with the tree compare.
+admission outputs, timed with the budgets of the SDC at both ends. The
+second run, with the tree compare, routed clean.
+
+The row of the table is a third run, with the interface clock of the
+current SDC, on the RTL before the registered read side. Its hold repair
+inserted 1,085 buffers, where the repair against the fixed launch had
+stopped at the default limit of 20 % after 4,683.
 
 ``hl_lin``
 ~~~~~~~~~~
 
-``hl_lin`` misses BC hold by 0.6 ps at one endpoint, a data pin of a
-register file in ``hl_lin_rdelay``, on the extracted routing. The two runs
-before it gave no result.
+With the earlier SDC and a hold margin of 10 ps, ``hl_lin`` missed BC hold
+by 0.6 ps at one endpoint, a data pin of a register file in
+``hl_lin_rdelay``, on the extracted routing, and took 164 minutes. With the
+interface clock and a margin of 30 ps it keeps +27.9 ps of BC hold, and its
+worst hold endpoint before repair is again a register-file write address
+(``u_bsub.u_level1_rdelay``, -49.5 ps). Its reference pin is the earliest at
+BC after clock tree synthesis and 9.1 ps behind the earliest at WC, the
+nearest of any pin.
 
 ``hl_tbuf``
 ~~~~~~~~~~~
@@ -1001,12 +1012,13 @@ buffer limit at -587 ps (RSZ-0060).
 Hold at unit and block ports
 ----------------------------
 
-Every partition, block or unit, is timed with the one SDC, whose inputs
-launch at 45 + 50 ps for hold, while the registers behind its ports sit 177
-to 747 ps into its own clock tree. A hierarchical unit balances its glue to
-the clock pins of its blocks, whose own trees are 113 to 300 ps deep at WC,
+The runs of the hierarchical units and their blocks described in
+`Unit notes`_ were timed with the earlier SDC, whose inputs launched at
+45 + 50 ps for hold, while the registers behind their ports sat 177 to
+747 ps into their own clock trees. Those units balanced their glue to the
+clock pins of their blocks, whose own trees are 113 to 300 ps deep at WC,
 and a block registers its inputs behind a tree of its own. The hold repair
-at the ports then needs thousands of buffers:
+at the ports then needed thousands of buffers:
 
 * in ``hl_llr`` it stopped at the limit or could not be placed, in both
   runs,
@@ -1018,9 +1030,12 @@ at the ports then needs thousands of buffers:
 * in ``hl_kbest`` it stopped at the limit with -256 ps left and the clock
   pin at the middle of an edge.
 
-We see two next steps, and neither has been tried in the flow. A register
-stage in front of the ``hl_qrd_post`` register files, as ``hl_out`` and
-``hl_tbuf`` have, and a clock pin placed by the centre of the unit.
+The SDC now launches the inputs of every partition at its own clock tree
+(see `Constraints`_), and a unit with blocks balances its glue to the trees
+inside the blocks again. None of these units has run with both yet. A
+unit with blocks also has no figures yet, because ``make pnr-clock``
+cannot measure it (its blocks must be laid out first, and the flow finds
+their abstracts only under the flow variant of the unit).
 
 Block models
 ------------
