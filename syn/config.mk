@@ -124,6 +124,11 @@ HL_CLOCK_EARLY_hl_lin  = 206
 HL_CLOCK_PIN_hl_llr_bias    = pp_lo_reg[219]$$_DFF_P_/CLK
 HL_CLOCK_SPREAD_hl_llr_bias = 24
 HL_CLOCK_EARLY_hl_llr_bias  = 121
+# hl_qrd_step0 (block of hl_qrd_core): 303.5 to 414.4 ps and 212.6 to
+# 297.7 ps. The pin is the read clock of a register file.
+HL_CLOCK_PIN_hl_qrd_step0    = u_step.u_cols.g_ram.u_ram.g_macro[0].u_rf/rclk
+HL_CLOCK_SPREAD_hl_qrd_step0 = 101
+HL_CLOCK_EARLY_hl_qrd_step0  = 212
 # hl_llr_axis (block of hl_llr): 241.2 to 287.4 ps and 162.6 to 202.9 ps
 HL_CLOCK_PIN_hl_llr_axis    = dl_s2_reg[46]$$_DFF_P_/CLK
 HL_CLOCK_SPREAD_hl_llr_axis = 31
@@ -266,6 +271,10 @@ export SKIP_INCREMENTAL_REPAIR = $(or $(HL_SKIP_INCREMENTAL_REPAIR_$(DESIGN_NAME
 # LEGALIZATION
 # hl_tbuf: clock tree synthesis puts leaf buffers beside macro clock pins deep
 # in a macro row, up to 35 um from a free site, beyond the legalizer's default
-# window of 100 rows (DPL-0036). The same hook widens it to 60 um.
-HL_DPL_MAX_DISPLACEMENT_hl_tbuf = 60
+# window of 100 rows (DPL-0036). The same hook widened it to 60 um. With the
+# registered read side and a hold margin of 30 ps, the hold repair after CTS
+# put 4,744 buffers on the staged write data of the macros (worst -142.6 ps at
+# a wd_in pin before repair), and 132 of them found no site within 60 um
+# (DPL-0036), so the window is 150 um.
+HL_DPL_MAX_DISPLACEMENT_hl_tbuf = 150
 export HL_DPL_MAX_DISPLACEMENT = $(HL_DPL_MAX_DISPLACEMENT_$(DESIGN_NAME))
