@@ -515,8 +515,18 @@ under 1 GB each.
      - 0
      - 53 min
      - flat
+   * - ``hl_tbuf``
+     - 55,374
+     - +1,156.0 ps
+     - +25.1 ps
+     - +1,622.3 ps
+     - +12.7 ps
+     - 0
+     - 41 min
+     - flat
 
-``hl_ctl``, ``hl_csi``, ``hl_out`` and ``hl_lin`` are of the current RTL.
+``hl_ctl``, ``hl_csi``, ``hl_out``, ``hl_tbuf`` and ``hl_lin`` are of the
+current RTL.
 ``hl_rot`` was laid out on the RTL before the registered read side, whose
 admission timing is one cycle shorter, with the figures measured on that
 RTL. The figures of the current
@@ -550,10 +560,18 @@ repair after clock tree synthesis found few endpoints with the new launch:
      - 219 (and 21 after global routing)
      - -49.5 ps
      - 549 (and 21)
+   * - ``hl_tbuf``
+     - 1,112 (and 48 after global routing)
+     - -142.6 ps
+     - 4,744 (and 48)
 
 With the fixed launch of the earlier SDC the repair of ``hl_rot`` stopped
-at its limit after 4,683 buffers, and ``hl_tbuf`` needed 9,209. With the margin of 30 ps the routed
-partitions keep 16.4 to 53.6 ps of BC hold slack on the extracted routing.
+at its limit after 4,683 buffers, and ``hl_tbuf`` needed 9,209. Most hold
+endpoints of ``hl_tbuf`` are inside the unit, from the staged flops to the
+write pins of its macros, whose clock pins sit up to 165 ps (WC) later in
+the tree than the flops, and the new launch does not change them. With the
+margin of 30 ps the routed partitions keep 12.7 to 53.6 ps of BC hold slack
+on the extracted routing.
 
 The interface clock line of the report compares the figures of the SDC
 with the routed clock tree of each partition:
@@ -591,10 +609,20 @@ with the routed clock tree of each partition:
      - 224.7-272.5 / 147.0-183.1 ps
      - 17.7 / 2.8 ps
      - -18.7 / +59.0 ps
+   * - ``hl_tbuf``
+     - 259.6-494.2 / 184.3-399.3 ps
+     - 180.5-345.1 / 118.5-270.5 ps
+     - 0.0 / 0.0 ps
+     - +3.5 / +65.5 ps
+   * - ``hl_llr_bias`` (block)
+     - 192.1-228.1 / 121.0-152.0 ps
+     - 149.4-171.4 / 89.7-104.2 ps
+     - 7.3 / 3.3 ps
+     - -28.4 / +31.3 ps
 
-The routed trees are 5 to 29 % shorter than the placement estimate after
+The routed trees are 5 to 36 % shorter than the placement estimate after
 clock tree synthesis. The launch follows the reference pin, so it moves
-with the tree, and the setup launch stays 2 to 33 ps behind the latest pin.
+with the tree, and the setup launch stays 2 to 75 ps behind the latest pin.
 Two parts of the model are off on the routed layout:
 
 * The reference pin is not always the earliest pin of the routed tree. The
@@ -602,10 +630,10 @@ Two parts of the model are off on the routed layout:
   pin, which is optimistic for hold at the registers clocked earliest. The
   30 ps margin of the repair is larger, but it is there for the extraction.
 * The output capture is a fixed figure from the placement estimate, so on
-  the routed tree it lies up to 59.0 ps behind the earliest pin at BC,
+  the routed tree it lies up to 65.5 ps behind the earliest pin at BC,
   which is optimistic for setup at BC, where every partition has more than
-  800 ps of slack. At WC it lies 18.7 to 51.1 ps ahead of the earliest
-  pin, which is pessimistic.
+  800 ps of slack. At WC it lies up to 51.1 ps ahead of the earliest pin,
+  except in ``hl_tbuf``, where it lies 3.5 ps behind.
 
 The blocks of the hierarchical units are laid out alone
 (``make pnr-block PNR_UNIT=<unit> PNR_BLOCK=<block>``). Every block below
@@ -705,8 +733,13 @@ steps of the finished run.
      - 95 min
 
 These blocks were laid out with the fixed launch of the earlier SDC and a
-hold margin of 10 ps, and have no figures of their own yet, except
-``hl_llr_bias`` and ``hl_llr_axis`` (``syn/config.mk``).
+hold margin of 10 ps. Of the blocks, ``hl_llr_bias``, ``hl_llr_axis`` and
+``hl_qrd_step0`` have figures of their own in ``syn/config.mk``.
+``hl_llr_bias`` has been laid out with them: 49,009 instances, WC setup
++502.6 ps and hold +45.7 ps, BC setup +1,405.5 ps and hold +29.7 ps, every
+net routed, no DRC violation, 38 minutes and 6.0 GB, with 13 hold buffers
+after clock tree synthesis and 6 after global routing. We stopped its first
+detailed routing for memory, beside ``hl_lin``.
 
 Unit notes
 ----------
@@ -800,14 +833,23 @@ drives four clock pins of 25 fF up to 84 um apart. A run that left hold to
 the repair after global routing (``SKIP_CTS_REPAIR_TIMING``) ended that
 repair at -74.6 ps of BC hold slack (RSZ-0064), and we stopped it.
 
-With these settings the unit routes every net with no DRC violation and
-meets setup at both corners and hold at WC. It misses BC hold by 15.6 ps
-(hold TNS -25.0 ps) from the staged flops to the macro write pins
-(``wr_r_reg[295]`` to ``wd_in[23]`` of a bank 0 record macro) on the
-extracted routing. Of its 58,590 instances, 37,610 are fill cells and 9,209
-are hold buffers. On the routed layout (``report_clock_latency``, one corner
-loaded at a time) its flops sit 155 to 202 ps and its macro clock pins 129
+With these settings and the earlier SDC the unit routed every net with no
+DRC violation and met setup at both corners and hold at WC. It missed BC
+hold by 15.6 ps (hold TNS -25.0 ps) from the staged flops to the macro write
+pins (``wr_r_reg[295]`` to ``wd_in[23]`` of a bank 0 record macro) on the
+extracted routing. Of its 58,590 instances, 37,610 were fill cells and 9,209
+hold buffers. On the routed layout (``report_clock_latency``, one corner
+loaded at a time) its flops sat 155 to 202 ps and its macro clock pins 129
 to 255 ps into the tree at BC, and 250 to 311 ps and 197 to 326 ps at WC.
+
+The row of the table is of the RTL with the registered read side, the
+interface clock and the hold margin of 30 ps. Its reference pin is the
+clock pin of a record macro. The first run stopped in clock tree synthesis
+after the hold repair: 132 of its 4,744 buffers, on the staged write data
+of the macros, found no site within the 60 um window of the legalizer
+(DPL-0036). The second run, with a window of 150 um, routed clean and keeps
++12.7 ps of BC hold, again from a staged flop (``wr_r_reg[167]``) to a
+record macro.
 
 ``hl_qrd_post``
 ~~~~~~~~~~~~~~~
@@ -1131,7 +1173,7 @@ The settings of single units, as ``HL_<setting>_<unit>`` in
        200 ps (BC) of insertion delay. The default limit stopped the repair
        at 4,683 buffers with 19.5 ns of its 110.6 ns hold TNS left.
    * - ``hl_tbuf``
-     - clock pin left, limit 100 %, legalizer window 60 um
+     - clock pin left, limit 100 %, legalizer window 150 um
      - See `hl_tbuf`_. The unit registers its write ports in 588 flops that
        each feed a macro of both banks.
    * - ``hl_llr``
