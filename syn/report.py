@@ -141,7 +141,8 @@ class Run:
 
 # The interface clock of the SDC against the routed tree: the hold launch
 # sits at the reference pin, which should be the earliest clock pin, and the
-# setup launch at least at the latest.
+# setup launch at least at the latest. A part of the model that comes out
+# optimistic on the routed tree is named on the line, and does not fail it.
 def interface_clock(results, synth_log, logs):
     m = find(r"^HL interface clock pin (\S+) spread (\S+) early (\S+)$", synth_log,
              logs / "1_synth.log")
@@ -155,8 +156,13 @@ def interface_clock(results, synth_log, logs):
         first = min(e for e, _ in arrivals.values())
         last = max(l for _, l in arrivals.values())
         at, at_late = arrivals[pin]
-        parts.append(f"{corner} clock {first:.1f} to {last:.1f} ps, hold launch +{at - first:.1f}, "
-                     f"setup launch {at_late + spread - last:+.1f}, output capture {early - first:+.1f}")
+        hold, setup, capture = at - first, at_late + spread - last, early - first
+        optimistic = [name for name, late in [("hold launch", hold > 0.05),
+                                               ("setup launch", setup < -0.05),
+                                               ("output capture", capture > 0.05)] if late]
+        parts.append(f"{corner} clock {first:.1f} to {last:.1f} ps, hold launch +{hold:.1f}, "
+                     f"setup launch {setup:+.1f}, output capture {capture:+.1f}"
+                     + (f" (optimistic: {', '.join(optimistic)})" if optimistic else ""))
     return "; ".join(parts)
 
 
