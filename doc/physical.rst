@@ -101,8 +101,9 @@ block abstracts under the flow variant of the unit.
 with the same script, and ``make pnr-report`` prints for every partition how
 far the hold launch lies behind the earliest clock pin, the setup launch
 behind the latest and the output capture behind the earliest, at each
-corner. The final timing report (``hl_sta.log``) shows the worst input and
-output paths of each corner with their clock trees.
+corner, and names those that come out optimistic on the routed tree,
+without failing on them. The final timing report (``hl_sta.log``) shows the
+worst input and output paths of each corner with their clock trees.
 
 Earlier runs used two fixed launch figures for every partition, 45 ps for
 hold and 280 ps for setup. The registers behind the inputs of the larger
