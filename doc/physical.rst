@@ -101,8 +101,9 @@ block abstracts under the flow variant of the unit.
 with the same script, and ``make pnr-report`` prints for every partition how
 far the hold launch lies behind the earliest clock pin, the setup launch
 behind the latest and the output capture behind the earliest, at each
-corner. The final timing report (``hl_sta.log``) shows the worst input and
-output paths of each corner with their clock trees.
+corner, and names those that come out optimistic on the routed tree,
+without failing on them. The final timing report (``hl_sta.log``) shows the
+worst input and output paths of each corner with their clock trees.
 
 Earlier runs used two fixed launch figures for every partition, 45 ps for
 hold and 280 ps for setup. The registers behind the inputs of the larger
@@ -447,10 +448,16 @@ the layout runs where the table says so.
 Layout results
 --------------
 
-``make pnr-report`` prints one row per partition from the reports of the
-last runs. Instances after layout include buffers and tap cells. Every
-listed run has every net routed and no router DRC violation. A partition
-that has not finished has no row, see `Unit notes`_.
+``make pnr-report`` prints one row per partition and per block from the
+reports of the last runs, and a line on its interface clock. A partition
+or block whose report or report section is missing is listed as missing,
+and the report fails. Instances after layout include buffers, tap and fill
+cells. Every run below is laid out with the interface clock of the current
+SDC and a hold margin of 30 ps, and has every net routed, no router DRC
+violation, and positive setup and hold slack at both corners. The run
+times are those of the layout run alone, on 2 or 3 threads beside other
+jobs. The measurement runs of ``make pnr-clock`` took 2 to 23 minutes and
+under 1 GB each.
 
 .. list-table::
    :header-rows: 1
@@ -465,59 +472,169 @@ that has not finished has no row, see `Unit notes`_.
      - run time
      - layout
    * - ``hl_ctl``
-     - 5,053
-     - +252.0 ps
-     - +16.7 ps
-     - +648.5 ps
-     - +51.2 ps
+     - 5,087
+     - +489.7 ps
+     - +80.2 ps
+     - +938.6 ps
+     - +53.6 ps
      - 0
-     - 69 min
+     - 22 min
      - flat
    * - ``hl_csi``
-     - 19,160
-     - +129.3 ps
-     - +34.4 ps
-     - +590.0 ps
-     - +30.9 ps
+     - 18,832
+     - +349.5 ps
+     - +33.3 ps
+     - +875.9 ps
+     - +30.6 ps
      - 0
-     - 98 min
+     - 41 min
      - flat
    * - ``hl_out``
-     - 11,905
-     - +521.2 ps
-     - +26.7 ps
-     - +705.9 ps
-     - +8.3 ps
+     - 21,252
+     - +575.9 ps
+     - +50.4 ps
+     - +933.6 ps
+     - +16.4 ps
      - 0
-     - 70 min
-     - flat
-   * - ``hl_lin``
-     - 92,775
-     - +36.9 ps
-     - +55.6 ps
-     - +1,075.8 ps
-     - -0.6 ps
-     - 0
-     - 164 min
-     - flat
-   * - ``hl_tbuf``
-     - 58,590
-     - +1,042.3 ps
-     - +16.5 ps
-     - +1,562.4 ps
-     - -15.6 ps
-     - 0
-     - 89 min
+     - 21 min
      - flat
    * - ``hl_rot``
-     - 66,733
-     - +148.7 ps
-     - +49.5 ps
-     - +584.4 ps
-     - +16.9 ps
+     - 63,767
+     - +237.4 ps
+     - +46.5 ps
+     - +803.9 ps
+     - +30.8 ps
      - 0
-     - 32 min
+     - 48 min
      - flat
+   * - ``hl_lin``
+     - 90,900
+     - +192.6 ps
+     - +42.5 ps
+     - +1,242.0 ps
+     - +27.9 ps
+     - 0
+     - 53 min
+     - flat
+   * - ``hl_tbuf``
+     - 55,374
+     - +1,156.0 ps
+     - +25.1 ps
+     - +1,622.3 ps
+     - +12.7 ps
+     - 0
+     - 41 min
+     - flat
+
+``hl_ctl``, ``hl_csi``, ``hl_out``, ``hl_tbuf`` and ``hl_lin`` are of the
+current RTL.
+``hl_rot`` was laid out on the RTL before the registered read side, whose
+admission timing is one cycle shorter, with the figures measured on that
+RTL. The figures of the current
+``hl_rot`` are in ``syn/config.mk`` and have not been laid out. The hold
+repair after clock tree synthesis found few endpoints with the new launch:
+
+.. list-table::
+   :header-rows: 1
+
+   * - partition
+     - hold endpoints below 30 ps
+     - worst hold slack before repair
+     - hold buffers
+   * - ``hl_ctl``
+     - 0
+     -
+     - 0
+   * - ``hl_csi``
+     - 18
+     - +26.8 ps
+     - 18
+   * - ``hl_out``
+     - 260
+     - -40.5 ps
+     - 863
+   * - ``hl_rot``
+     - 593
+     - -13.1 ps
+     - 1,085
+   * - ``hl_lin``
+     - 219 (and 21 after global routing)
+     - -49.5 ps
+     - 549 (and 21)
+   * - ``hl_tbuf``
+     - 1,112 (and 48 after global routing)
+     - -142.6 ps
+     - 4,744 (and 48)
+
+With the fixed launch of the earlier SDC the repair of ``hl_rot`` stopped
+at its limit after 4,683 buffers, and ``hl_tbuf`` needed 9,209. Most hold
+endpoints of ``hl_tbuf`` are inside the unit, from the staged flops to the
+write pins of its macros, whose clock pins sit up to 165 ps (WC) later in
+the tree than the flops, and the new launch does not change them. With the
+margin of 30 ps the routed partitions keep 12.7 to 53.6 ps of BC hold slack
+on the extracted routing.
+
+The interface clock line of the report compares the figures of the SDC
+with the routed clock tree of each partition:
+
+.. list-table::
+   :header-rows: 1
+
+   * - partition
+     - clock tree after CTS, WC / BC
+     - routed clock tree, WC / BC
+     - hold launch behind the earliest pin, WC / BC
+     - output capture behind the earliest pin, WC / BC
+   * - ``hl_ctl``
+     - 123.1-138.5 / 66.5-77.2 ps
+     - 117.1-131.4 / 62.4-71.4 ps
+     - 0.0 / 0.0 ps
+     - -51.1 / +3.6 ps
+   * - ``hl_csi``
+     - 143.8-173.0 / 87.4-110.6 ps
+     - 122.0-148.9 / 71.6-89.5 ps
+     - 1.1 / 1.1 ps
+     - -35.0 / +15.4 ps
+   * - ``hl_out``
+     - 171.0-225.7 / 105.8-162.6 ps
+     - 142.8-184.2 / 85.1-115.7 ps
+     - 10.9 / 6.0 ps
+     - -37.8 / +19.9 ps
+   * - ``hl_rot``
+     - 224.0-298.7 / 146.4-213.8 ps
+     - 166.9-214.6 / 102.5-140.4 ps
+     - 3.6 / 2.1 ps
+     - -20.9 / +43.5 ps
+   * - ``hl_lin``
+     - 303.4-354.9 / 206.2-265.6 ps
+     - 224.7-272.5 / 147.0-183.1 ps
+     - 17.7 / 2.8 ps
+     - -18.7 / +59.0 ps
+   * - ``hl_tbuf``
+     - 259.6-494.2 / 184.3-399.3 ps
+     - 180.5-345.1 / 118.5-270.5 ps
+     - 0.0 / 0.0 ps
+     - +3.5 / +65.5 ps
+   * - ``hl_llr_bias`` (block)
+     - 192.1-228.1 / 121.0-152.0 ps
+     - 149.4-171.4 / 89.7-104.2 ps
+     - 7.3 / 3.3 ps
+     - -28.4 / +31.3 ps
+
+The routed trees are 5 to 36 % shorter than the placement estimate after
+clock tree synthesis. The launch follows the reference pin, so it moves
+with the tree, and the setup launch stays 2 to 75 ps behind the latest pin.
+Two parts of the model are off on the routed layout:
+
+* The reference pin is not always the earliest pin of the routed tree. The
+  hold launch lies up to 17.7 ps (WC) and 6.0 ps (BC) behind the earliest
+  pin, which is optimistic for hold at the registers clocked earliest. The
+  30 ps margin of the repair is larger, but it is there for the extraction.
+* The output capture is a fixed figure from the placement estimate, so on
+  the routed tree it lies up to 65.5 ps behind the earliest pin at BC,
+  which is optimistic for setup at BC, where every partition has more than
+  800 ps of slack. At WC it lies up to 51.1 ps ahead of the earliest pin,
+  except in ``hl_tbuf``, where it lies 3.5 ps behind.
 
 The blocks of the hierarchical units are laid out alone
 (``make pnr-block PNR_UNIT=<unit> PNR_BLOCK=<block>``). Every block below
@@ -616,10 +733,14 @@ steps of the finished run.
      - 0
      - 95 min
 
-The flow repairs hold to a margin of 10 ps after clock tree synthesis and
-after global routing, on estimated parasitics, and not after detailed
-routing. The two BC hold misses of the partition table are at data pins of
-macros on the extracted routing, below that margin.
+These blocks were laid out with the fixed launch of the earlier SDC and a
+hold margin of 10 ps. Of the blocks, ``hl_llr_bias``, ``hl_llr_axis`` and
+``hl_qrd_step0`` have figures of their own in ``syn/config.mk``.
+``hl_llr_bias`` has been laid out with them: 49,009 instances, WC setup
++502.6 ps and hold +45.7 ps, BC setup +1,405.5 ps and hold +29.7 ps, every
+net routed, no DRC violation, 38 minutes and 6.0 GB, with 13 hold buffers
+after clock tree synthesis and 6 after global routing. We stopped its first
+detailed routing for memory, beside ``hl_lin``.
 
 Unit notes
 ----------
@@ -627,20 +748,31 @@ Unit notes
 ``hl_rot``
 ~~~~~~~~~~
 
-We laid out ``hl_rot`` twice with the current SDC. The first run, on the
+We laid out ``hl_rot`` twice with the fixed launch of the earlier SDC. The
+first run, on the
 RTL before the prefix-tree wait compare of ``hl_rot_admit``, routed with DRC
 0 and missed WC setup by 19.0 ps (66,725 instances, WC hold +36.4 ps, BC
 setup +500.5 ps, BC hold +19.5 ps, 92 min). The failing path was the ripple
 chain of the compare from ``swap_wait_i`` to ``swap_o`` and five other
-admission outputs, timed with the budgets of the SDC at both ends. The row
-of the table is the second run, with the tree compare.
+admission outputs, timed with the budgets of the SDC at both ends. The
+second run, with the tree compare, routed clean.
+
+The row of the table is a third run, with the interface clock of the
+current SDC, on the RTL before the registered read side. Its hold repair
+inserted 1,085 buffers, where the repair against the fixed launch had
+stopped at the default limit of 20 % after 4,683.
 
 ``hl_lin``
 ~~~~~~~~~~
 
-``hl_lin`` misses BC hold by 0.6 ps at one endpoint, a data pin of a
-register file in ``hl_lin_rdelay``, on the extracted routing. The two runs
-before it gave no result.
+With the earlier SDC and a hold margin of 10 ps, ``hl_lin`` missed BC hold
+by 0.6 ps at one endpoint, a data pin of a register file in
+``hl_lin_rdelay``, on the extracted routing, and took 164 minutes. With the
+interface clock and a margin of 30 ps it keeps +27.9 ps of BC hold, and its
+worst hold endpoint before repair is again a register-file write address
+(``u_bsub.u_level1_rdelay``, -49.5 ps). Its reference pin is the earliest at
+BC after clock tree synthesis and 9.1 ps behind the earliest at WC, the
+nearest of any pin.
 
 ``hl_tbuf``
 ~~~~~~~~~~~
@@ -702,14 +834,23 @@ drives four clock pins of 25 fF up to 84 um apart. A run that left hold to
 the repair after global routing (``SKIP_CTS_REPAIR_TIMING``) ended that
 repair at -74.6 ps of BC hold slack (RSZ-0064), and we stopped it.
 
-With these settings the unit routes every net with no DRC violation and
-meets setup at both corners and hold at WC. It misses BC hold by 15.6 ps
-(hold TNS -25.0 ps) from the staged flops to the macro write pins
-(``wr_r_reg[295]`` to ``wd_in[23]`` of a bank 0 record macro) on the
-extracted routing. Of its 58,590 instances, 37,610 are fill cells and 9,209
-are hold buffers. On the routed layout (``report_clock_latency``, one corner
-loaded at a time) its flops sit 155 to 202 ps and its macro clock pins 129
+With these settings and the earlier SDC the unit routed every net with no
+DRC violation and met setup at both corners and hold at WC. It missed BC
+hold by 15.6 ps (hold TNS -25.0 ps) from the staged flops to the macro write
+pins (``wr_r_reg[295]`` to ``wd_in[23]`` of a bank 0 record macro) on the
+extracted routing. Of its 58,590 instances, 37,610 were fill cells and 9,209
+hold buffers. On the routed layout (``report_clock_latency``, one corner
+loaded at a time) its flops sat 155 to 202 ps and its macro clock pins 129
 to 255 ps into the tree at BC, and 250 to 311 ps and 197 to 326 ps at WC.
+
+The row of the table is of the RTL with the registered read side, the
+interface clock and the hold margin of 30 ps. Its reference pin is the
+clock pin of a record macro. The first run stopped in clock tree synthesis
+after the hold repair: 132 of its 4,744 buffers, on the staged write data
+of the macros, found no site within the 60 um window of the legalizer
+(DPL-0036). The second run, with a window of 150 um, routed clean and keeps
++12.7 ps of BC hold, again from a staged flop (``wr_r_reg[167]``) to a
+record macro.
 
 ``hl_qrd_post``
 ~~~~~~~~~~~~~~~
@@ -914,12 +1055,13 @@ buffer limit at -587 ps (RSZ-0060).
 Hold at unit and block ports
 ----------------------------
 
-Every partition, block or unit, is timed with the one SDC, whose inputs
-launch at 45 + 50 ps for hold, while the registers behind its ports sit 177
-to 747 ps into its own clock tree. A hierarchical unit balances its glue to
-the clock pins of its blocks, whose own trees are 113 to 300 ps deep at WC,
+The runs of the hierarchical units and their blocks described in
+`Unit notes`_ were timed with the earlier SDC, whose inputs launched at
+45 + 50 ps for hold, while the registers behind their ports sat 177 to
+747 ps into their own clock trees. Those units balanced their glue to the
+clock pins of their blocks, whose own trees are 113 to 300 ps deep at WC,
 and a block registers its inputs behind a tree of its own. The hold repair
-at the ports then needs thousands of buffers:
+at the ports then needed thousands of buffers:
 
 * in ``hl_llr`` it stopped at the limit or could not be placed, in both
   runs,
@@ -931,9 +1073,12 @@ at the ports then needs thousands of buffers:
 * in ``hl_kbest`` it stopped at the limit with -256 ps left and the clock
   pin at the middle of an edge.
 
-We see two next steps, and neither has been tried in the flow. A register
-stage in front of the ``hl_qrd_post`` register files, as ``hl_out`` and
-``hl_tbuf`` have, and a clock pin placed by the centre of the unit.
+The SDC now launches the inputs of every partition at its own clock tree
+(see `Constraints`_), and a unit with blocks balances its glue to the trees
+inside the blocks again. None of these units has run with both yet. A
+unit with blocks also has no figures yet, because ``make pnr-clock``
+cannot measure it (its blocks must be laid out first, and the flow finds
+their abstracts only under the flow variant of the unit).
 
 Block models
 ------------
@@ -1029,7 +1174,7 @@ The settings of single units, as ``HL_<setting>_<unit>`` in
        200 ps (BC) of insertion delay. The default limit stopped the repair
        at 4,683 buffers with 19.5 ns of its 110.6 ns hold TNS left.
    * - ``hl_tbuf``
-     - clock pin left, limit 100 %, legalizer window 60 um
+     - clock pin left, limit 100 %, legalizer window 150 um
      - See `hl_tbuf`_. The unit registers its write ports in 588 flops that
        each feed a macro of both banks.
    * - ``hl_llr``
