@@ -499,13 +499,13 @@ under 1 GB each.
      - 21 min
      - flat
    * - ``hl_rot``
-     - 63,767
-     - +237.4 ps
-     - +46.5 ps
-     - +803.9 ps
-     - +30.8 ps
+     - 65,216
+     - +212.0 ps
+     - +52.0 ps
+     - +776.9 ps
+     - +28.6 ps
      - 0
-     - 48 min
+     - 33 min
      - flat
    * - ``hl_lin``
      - 90,900
@@ -526,12 +526,10 @@ under 1 GB each.
      - 41 min
      - flat
 
-``hl_ctl``, ``hl_csi``, ``hl_out``, ``hl_tbuf`` and ``hl_lin`` are of the
-current RTL.
-``hl_rot`` was laid out on the RTL before the registered read side, whose
-admission timing is one cycle shorter, with the figures measured on that
-RTL. The figures of the current
-``hl_rot`` are in ``syn/config.mk`` and have not been laid out. The hold
+Every row is of the current RTL. ``hl_rot`` was also laid out on the RTL
+before the registered read side, whose admission timing is one cycle
+shorter, with the figures of that RTL: 63,767 instances, WC setup +237.4 ps
+and hold +46.5 ps, BC setup +803.9 ps and hold +30.8 ps, DRC 0, 48 minutes. The hold
 repair after clock tree synthesis found few endpoints with the new launch:
 
 .. list-table::
@@ -554,9 +552,9 @@ repair after clock tree synthesis found few endpoints with the new launch:
      - -40.5 ps
      - 863
    * - ``hl_rot``
-     - 593
-     - -13.1 ps
-     - 1,085
+     - 492 (and 1 after global routing)
+     - -12.4 ps
+     - 678 (and 1)
    * - ``hl_lin``
      - 219 (and 21 after global routing)
      - -49.5 ps
@@ -601,10 +599,10 @@ with the routed clock tree of each partition:
      - 10.9 / 6.0 ps
      - -37.8 / +19.9 ps
    * - ``hl_rot``
-     - 224.0-298.7 / 146.4-213.8 ps
-     - 166.9-214.6 / 102.5-140.4 ps
-     - 3.6 / 2.1 ps
-     - -20.9 / +43.5 ps
+     - 202.4-294.3 / 133.0-215.4 ps
+     - 160.8-204.6 / 99.3-137.1 ps
+     - 3.9 / 3.4 ps
+     - -28.8 / +32.7 ps
    * - ``hl_lin``
      - 303.4-354.9 / 206.2-265.6 ps
      - 224.7-272.5 / 147.0-183.1 ps
@@ -757,9 +755,9 @@ chain of the compare from ``swap_wait_i`` to ``swap_o`` and five other
 admission outputs, timed with the budgets of the SDC at both ends. The
 second run, with the tree compare, routed clean.
 
-The row of the table is a third run, with the interface clock of the
-current SDC, on the RTL before the registered read side. Its hold repair
-inserted 1,085 buffers, where the repair against the fixed launch had
+With the interface clock of the current SDC the hold repair inserted 1,085
+buffers on the RTL before the registered read side and 678 on the current
+RTL (the row of the table), where the repair against the fixed launch had
 stopped at the default limit of 20 % after 4,683.
 
 ``hl_lin``

@@ -110,8 +110,8 @@ HL_CLOCK_PIN_hl_tbuf    = g_bank[1].u_rram.g_macro[0].g_small.u_ram/clk
 HL_CLOCK_SPREAD_hl_tbuf = 220
 HL_CLOCK_EARLY_hl_tbuf  = 184
 # hl_rot (with the admission timing of the registered read side): 202.4 to
-# 294.3 ps and 133.0 to 215.4 ps. The unit was laid out on the RTL before,
-# with the figures of that RTL (sum_reg[73], 61 ps, 146 ps).
+# 294.3 ps and 133.0 to 215.4 ps. An earlier layout on the RTL before took
+# the figures of that RTL (sum_reg[73], 61 ps, 146 ps).
 HL_CLOCK_PIN_hl_rot    = sum_reg[27]$$_DFF_P_/CLK
 HL_CLOCK_SPREAD_hl_rot = 80
 HL_CLOCK_EARLY_hl_rot  = 132
