@@ -214,7 +214,7 @@ buffering of ``hl_kbest`` at 6.0 GB.
 `Joined timing at full size`_.
 
 Every measured path meets 320 MHz at WC. Note that both runs were made
-before three later RTL changes:
+before four later RTL changes:
 
 * ``hl_enum`` now squares only the entries it keeps. With four children and
   preselection that took it from 55,417 to 40,750 cells, and without
@@ -231,6 +231,11 @@ before three later RTL changes:
   hierarchy changed and the function did not (the outputs of ``unit_qrd``
   and its sibling tests are the same to the bit). The unit has not been
   synthesized whole since.
+* ``hl_tbuf`` registers its read requests, ``hl_out`` reads its buffer
+  into three output slots, ``hl_rot`` holds the samples a cycle longer, and
+  ``hl_qrd_post`` registers the write side of its register file. These
+  units have been laid out on the new RTL (see `Layout results`_), and
+  ``make synth`` has not run on it.
 
 The reduced run also joins the unit netlists under the top and times the
 whole block. Its worst setup path is the APB read from ``s_apb_paddr`` to

@@ -91,10 +91,10 @@ reduced size, whole below 50,000 cells and otherwise as blocks and glue.
 | divide and modulo cells in the receive path | none | none in 731 (full size) and 192 (reduced) module instances | `make test` (`unit_rx_divider`) |
 | line and branch coverage of `rtl/` | 90 % | 93.0 % and 92.0 %, every cover point hit | `make coverage` |
 | planted faults | every one caught or proved equivalent | 33 of 35 caught, 2 equivalent and waived | `make mutants` |
-| synthesis at 320 MHz, full size | every path met | every unit met at WC (two of them unbuffered), the joined top +494.5 ps of setup and +2.4 ps of BC hold before clock tree synthesis, 4,068,378 cells | `make synth` |
-| layout at 320 MHz, reduced size | every net routed, no DRC violation, no negative slack | 6 of 10 units routed with DRC 0, of which 4 meet every slack, see the known issues | `make pnr` |
-| reduced netlist in a top-level test | matches | 1,897 cycles compared at every output port, 136 LLR beats, no mismatch | `make gls-top` |
-| reduced netlist started from X | every control output known after reset | 138 checked bits known for 300 cycles after a 1-cycle and an 8-cycle reset | `make gls-reset` |
+| synthesis at 320 MHz, full size | every path met | every unit met at WC (two of them unbuffered), the joined top +494.5 ps of setup and +2.4 ps of BC hold before clock tree synthesis, 4,068,378 cells, on earlier RTL (`doc/physical.rst` lists the changes since) | `make synth` |
+| layout at 320 MHz, reduced size | every net routed, no DRC violation, no negative slack | the six flat units (`hl_ctl`, `hl_csi`, `hl_out`, `hl_tbuf`, `hl_rot`, `hl_lin`) routed with DRC 0 and positive setup and hold slack at WC and BC, BC hold +12.7 ps at the least; the four hierarchical units not laid out with the current constraints | `make pnr`, `make pnr-report` |
+| reduced netlist in a top-level test | matches | 1,897 cycles compared at every output port, 136 LLR beats, no mismatch, on the RTL before the registered read side | `make gls-top` |
+| reduced netlist started from X | every control output known after reset | 138 checked bits known for 300 cycles after a 1-cycle and an 8-cycle reset, on the RTL before the registered read side | `make gls-reset` |
 | CI wall time | half an hour (aim), two hours at most | 25 min 22 s on 8 cores beside two layout runs; 58 min 30 s on 2 cores on the tree before the registered read side and the corner tests | `.ci/run` |
 
 The accuracy points use one seed each and at least 200 bit errors of the
@@ -124,15 +124,17 @@ Every synthesis and layout figure is in `doc/physical.rst`.
   comparators. A cut needs an architectural change.
 - `hl_qrd_core` keeps 73 rotation units at full size. Merging Givens steps m
   and m + 2 would save three (about 3 %), and is not built.
-- `hl_lin` and `hl_tbuf` miss BC hold after routing by 0.6 ps and 15.6 ps at
-  macro data pins, because the flow repairs hold before routing only.
-- `hl_llr`, `hl_qrd_post`, `hl_kbest` and `hl_qrd_core` have not finished
-  layout, because the hold repair at their inputs runs out of buffers,
-  routing space or memory. Of `hl_qrd_core` only `hl_cordic_rot`,
-  `hl_cordic_vec` and `hl_qrd_step0` are routed.
-- The routed block `hl_qrd_step0` misses BC hold by 8.3 ps and has its
-  register files off the power grid (PSM-0069), because the block grid ends
-  at M5 and the repair after global routing is skipped around GRT-0183.
+- `hl_llr`, `hl_qrd_post`, `hl_kbest` and `hl_qrd_core` have no layout
+  with the current constraints, so `make pnr-report` fails on their rows.
+  Their units stopped on hold at their inputs under the earlier fixed
+  launch, and of their blocks only `hl_llr_bias` has been laid out again
+  (clean). `make pnr-clock` cannot yet measure a unit with blocks, because
+  the flow looks for the block abstracts under the unit's own run.
+- The block `hl_qrd_step0` was routed only under the earlier constraints,
+  where it missed BC hold by 8.3 ps with the repair after global routing
+  skipped around a router fault (GRT-0183). Its grid now reaches the M4
+  pins of its register files (`check_power_grid` passes), but the block has
+  not been laid out again.
 - The layout constraints time each partition's ports against its own clock
   tree (`syn/constraints.sdc`), so a boundary between two partitions whose
   trees spread differently can be optimistic in setup and hold by the
@@ -144,15 +146,19 @@ Every synthesis and layout figure is in `doc/physical.rst`.
 - The 50 ps minimum input delay is above the fastest clock-to-output of the
   library at BC (33 to 45 ps), so a boundary endpoint signed off with less
   than about 17 ps of hold slack can fail once the partitions are joined.
-- The clock figures of each partition come from its `make pnr-clock` run.
-  `make pnr-report` prints how the routed tree differs from them and does
-  not fail when a figure has become optimistic.
+- The clock figures of each partition come from its `make pnr-clock` run
+  on the placement estimate, and the routed trees are 5 to 36 % shorter.
+  The reference pin then lies up to 17.7 ps behind the earliest routed
+  clock pin (hold) and the output capture up to 65.5 ps behind it at BC
+  (setup). `make pnr-report` names such a part and does not fail on it.
 - The block timing models leave out paths inside a block, slew, pin limits,
   crosstalk and tree variation, so the timing of a unit at its block pins
   is approximate.
-- `hl_out` has its own repair limit (80 %) and utilization (35 %), because
-  the default limit stopped its hold repair and its register files do not
-  fit the core at 45 %.
+- `hl_out`, `hl_rot` and `hl_tbuf` have layout settings of their own
+  (repair limits of 80, 35 and 100 %, utilizations of 35 and 30 %, a
+  150 um legalizer window), because the default limits stopped their hold
+  repair, the pins or macros did not fit the default core, or hold buffers
+  found no site (`syn/config.mk`).
 - `unit_qrd_worst` fails (listed in `dv/known_failures.txt`), because near
   the coupling bound the block's R differs from the R of `numpy.linalg.qr`
   by up to 1.08e-3, above the 2^-11 limit of that forward check. Q R with
@@ -181,4 +187,5 @@ Every synthesis and layout figure is in `doc/physical.rst`.
   `K_MAX` 8 and 16 are checked in simulation only.
 - The gate-level checks run with zero delays on the reduced synthesis
   netlist and one short test, so they check function and reset and not
-  timing or the layout netlists. `make gls` of both steps at once has not run.
+  timing or the layout netlists. `make gls` of both steps at once has not
+  run, and neither step has run on the RTL with the registered read side.
