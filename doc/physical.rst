@@ -233,9 +233,10 @@ before four later RTL changes:
   synthesized whole since.
 * ``hl_tbuf`` registers its read requests, ``hl_out`` reads its buffer
   into three output slots, ``hl_rot`` holds the samples a cycle longer, and
-  ``hl_qrd_post`` registers the write side of its register file. These
-  units have been laid out on the new RTL (see `Layout results`_), and
-  ``make synth`` has not run on it.
+  ``hl_qrd_post`` registers the write side of its register file.
+  ``hl_tbuf``, ``hl_out`` and ``hl_rot`` have been laid out on the new RTL
+  (see `Layout results`_), ``hl_qrd_post`` has not, and ``make synth`` has
+  not run on it.
 
 The reduced run also joins the unit netlists under the top and times the
 whole block. Its worst setup path is the APB read from ``s_apb_paddr`` to
