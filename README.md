@@ -68,11 +68,14 @@ and ends with an `N passed, N failed` line. `.ci/run` runs the CI set
 | `make synth-unit UNIT=<module>` | one module through synthesis and timing at full size |
 | `make synth-join` | the top level timed against the timing models of the unit runs |
 | `make pnr`, `make pnr-block`, `make pnr-report` | layout of the units at the reduced size, of one block, and the table of results |
+| `make pnr-clock PNR_UNIT=<unit>` | a partition through clock tree synthesis, and the clock figures of its interface for `syn/config.mk` |
 | `make gls`, `make gls-top`, `make gls-reset` | the reduced netlist under Icarus Verilog, replaying a top-level test and starting from X |
 
 The synthesis, layout and gate-level targets need the OpenROAD flow scripts
 (`FLOW_HOME`) and are not part of CI. `make pnr` lays out every unit at the
 reduced size, whole below 50,000 cells and otherwise as blocks and glue.
+Each partition times its ports against its own clock tree, from the figures
+that `make pnr-clock` measured (`doc/physical.rst`).
 
 ## Measured results
 
