@@ -1007,7 +1007,7 @@ layout and test jobs.
      - 130 tests, ``unit_tbuf``, ``unit_tbuf_small`` and coverage failed
    * - the registered read side, the corner tests and the ``unit_tbuf``
        stimulus fix
-     - 8, beside two layout runs of 2 and 3 threads
+     - 8, beside layout runs of 2 and 3 threads
      - 25 min 22 s (8,064 s of CPU time)
      - 134 passed, 0 failed
 
