@@ -1010,6 +1010,10 @@ layout and test jobs.
      - 8, beside layout runs of 2 and 3 threads
      - 25 min 22 s (8,064 s of CPU time)
      - 134 passed, 0 failed
+   * - the same RTL and tests, with the CPU time of each step printed
+     - 2, with the other 6 idle
+     - 59 min 40 s (7,128 s of CPU time in the steps)
+     - 134 passed, 0 failed
 
 The six-core run used 220 minutes of CPU time, so a two-core machine
 needed about 110 minutes for it. Much of that came from a machine shared

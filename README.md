@@ -98,7 +98,7 @@ that `make pnr-clock` measured (`doc/physical.rst`).
 | layout at 320 MHz, reduced size | every net routed, no DRC violation, no negative slack | the six flat units (`hl_ctl`, `hl_csi`, `hl_out`, `hl_tbuf`, `hl_rot`, `hl_lin`) routed with DRC 0 and positive setup and hold slack at WC and BC, BC hold +12.7 ps at the least; the four hierarchical units not laid out with the current constraints | `make pnr`, `make pnr-report` |
 | reduced netlist in a top-level test | matches | 1,897 cycles compared at every output port, 136 LLR beats, no mismatch, on the RTL before the registered read side | `make gls-top` |
 | reduced netlist started from X | every control output known after reset | 138 checked bits known for 300 cycles after a 1-cycle and an 8-cycle reset, on the RTL before the registered read side | `make gls-reset` |
-| CI wall time | half an hour (aim), two hours at most | 25 min 22 s on 8 cores beside layout runs; 58 min 30 s on 2 cores on the tree before the registered read side and the corner tests | `.ci/run` |
+| CI wall time | half an hour (aim), two hours at most | 59 min 40 s on 2 cores and 25 min 22 s on 8 cores beside layout runs, the same RTL and tests | `.ci/run` |
 
 The accuracy points use one seed each and at least 200 bit errors of the
 exhaustive detector. The reduced build runs 35 top-level tests (`*_small`).
@@ -172,10 +172,8 @@ Every synthesis and layout figure is in `doc/physical.rst`.
   pairs by shape (port lists, test set-up blocks, STA loops in two tools,
   the Q and R read-request registers of `hl_tbuf`, the global power
   connections of the unit and block grid scripts).
-- `.ci/run` takes about an hour on two cores (58 min 30 s on the tree
-  before the registered read side), twice the aim of half an hour, because
-  `make test` and `make mutants` need about two hours of CPU time. No clean
-  two-core run of the final tree has finished yet.
+- `.ci/run` takes 59 min 40 s on two cores, twice the aim of half an hour,
+  because `make test` and `make mutants` need about two hours of CPU time.
 - Coverage is measured on the full-size builds and the unit testbenches,
   so the tests of the reduced build add nothing to it.
 - BC hold is up to -2.3 ps before clock tree synthesis in `make synth`,
