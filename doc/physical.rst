@@ -94,8 +94,13 @@ on the placement estimate, one corner at a time, and prints the figures. A
 layout run of a partition without figures stops in its SDC. Synthesis, the
 measurement run and the joined timing of ``make synth`` have no clock tree,
 so they launch and capture at the ideal edge (``HL_CLOCK_IDEAL``). A unit
-with blocks cannot be measured this way yet, because the flow looks for the
-block abstracts under the flow variant of the unit.
+with blocks is measured with the abstracts of its block layouts, which must
+exist (``make pnr-block``): the flow looks for them under the flow variant
+of the unit, so the target links the ``clock`` variant of each block to its
+``pnr`` variant, and synthesizes the unit with its blocks as black boxes as
+its layout run does. That path has not run on a unit yet. The arrival it
+reads at a block is the one at the block's clock pin, not at the registers
+behind the block's own tree.
 
 ``make pnr`` and ``make pnr-block`` read the clock tree of the routed layout
 with the same script, and ``make pnr-report`` prints for every partition how
@@ -1080,9 +1085,11 @@ at the ports then needed thousands of buffers:
 The SDC now launches the inputs of every partition at its own clock tree
 (see `Constraints`_), and a unit with blocks balances its glue to the trees
 inside the blocks again. None of these units has run with both yet. A
-unit with blocks also has no figures yet, because ``make pnr-clock``
-cannot measure it (its blocks must be laid out first, and the flow finds
-their abstracts only under the flow variant of the unit).
+unit with blocks also has no figures yet: ``make pnr-clock`` measures it
+only after its blocks are laid out. The three blocks of ``hl_qrd_post``
+have clock figures (``make pnr-clock`` with ``PNR_BLOCK``, 5 to 6 minutes
+each on two threads); their layouts had not finished when this was
+written.
 
 Block models
 ------------

@@ -64,9 +64,9 @@ HL_BLOCKS_hl_qrd_core = hl_cordic_rot hl_cordic_vec hl_qrd_step0 hl_qrd_step1
 # other parameters and stay in that block.
 HL_BLOCKS_hl_kbest = hl_enum_child hl_kbest_const hl_enum_window hl_kbest_merge \
                      hl_kbest_resid
-# Only the layout runs (FLOW_VARIANT pnr) use blocks; synthesis and timing of
-# the unit stay flat.
-export BLOCKS ?= $(if $(filter pnr,$(FLOW_VARIANT)),$(HL_BLOCKS_$(DESIGN_NAME)))
+# Only the layout runs (FLOW_VARIANT pnr) and the clock measurement of a unit
+# (FLOW_VARIANT clock) use blocks; synthesis and timing of the unit stay flat.
+export BLOCKS ?= $(if $(filter pnr clock,$(FLOW_VARIANT)),$(HL_BLOCKS_$(DESIGN_NAME)))
 
 # A block has a timing model per corner, <block>_WC.lib and <block>_BC.lib,
 # which the corner lists below read in place of the <block>_typ.lib that the
@@ -133,6 +133,22 @@ HL_CLOCK_EARLY_hl_qrd_step0  = 212
 HL_CLOCK_PIN_hl_llr_axis    = dl_s2_reg[46]$$_DFF_P_/CLK
 HL_CLOCK_SPREAD_hl_llr_axis = 31
 HL_CLOCK_EARLY_hl_llr_axis  = 162
+
+# hl_qrd_post_solve (block of hl_qrd_post): 210.9 to 262.9 ps and 137.1 to
+# 179.9 ps. The pin is 0.9 ps behind the earliest at BC.
+HL_CLOCK_PIN_hl_qrd_post_solve    = rinv_reg[23]$$_DFFE_PP_/CLK
+HL_CLOCK_SPREAD_hl_qrd_post_solve = 40
+HL_CLOCK_EARLY_hl_qrd_post_solve  = 137
+# hl_qrd_post_smat (block of hl_qrd_post): 120.1 to 143.5 ps and 72.9 to
+# 91.2 ps
+HL_CLOCK_PIN_hl_qrd_post_smat    = square_reg[49]$$_DFF_P_/CLK
+HL_CLOCK_SPREAD_hl_qrd_post_smat = 12
+HL_CLOCK_EARLY_hl_qrd_post_smat  = 72
+# hl_qrd_post_snr (block of hl_qrd_post): 213.4 to 262.1 ps and 141.2 to
+# 179.1 ps
+HL_CLOCK_PIN_hl_qrd_post_snr    = u_sinr_s.m3_reg[7]$$_DFF_P_/CLK
+HL_CLOCK_SPREAD_hl_qrd_post_snr = 36
+HL_CLOCK_EARLY_hl_qrd_post_snr  = 141
 
 export HL_CLOCK_PIN    = $(if $(filter pnr,$(FLOW_VARIANT)),$(HL_CLOCK_PIN_$(DESIGN_NAME)))
 export HL_CLOCK_SPREAD = $(HL_CLOCK_SPREAD_$(DESIGN_NAME))

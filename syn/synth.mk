@@ -168,24 +168,29 @@ pnr: $(addprefix pnr-,$(PARTS))
 # netlist reader of OpenROAD rejects, so they are stripped; the block layouts
 # are at those values already. The netlist is only rewritten when it changes,
 # so that the later steps are not run again.
-PNR_SYNTH = $(call PNR_RESULTS,$(1))/1_1_yosys_canonicalize.rtlil
+PNR_SYNTH = $(SYN_DIR)/results/asap7/$(1)/$(2)/1_1_yosys_canonicalize.rtlil
 PNR_TYP_LIBS = $(foreach b,$(call PNR_BLOCKS_OF,$(1)),$(call PNR_RESULTS,$(1)_$(b))/$(b)_typ.lib)
+
+# $(call PNR_UNIT_SYNTH,<unit>,<variant>,<flow call>)
+define PNR_UNIT_SYNTH
+@for lib in $(call PNR_TYP_LIBS,$(1)); do \
+	  if [ $$lib -nt $(call PNR_SYNTH,$(1),$(2)) ]; then rm -f $(call PNR_SYNTH,$(1),$(2)); fi; \
+	done
+	$(3) DESIGN_NAME=$(1) $(if $(call PNR_BLOCKS_OF,$(1)),BLOCKS= \
+	  SYNTH_BLACKBOXES="$(call PNR_BLOCKS_OF,$(1))") results/asap7/$(1)/$(2)/1_2_yosys.v
+	$(if $(call PNR_BLOCKS_OF,$(1)),python3 syn/strip_params.py $(SYN_DIR)/results/asap7/$(1)/$(2)/1_2_yosys.v \
+	  $(SYN_DIR)/results/asap7/$(1)/$(2)/1_2_yosys.v.strip $(call PNR_BLOCKS_OF,$(1)) && \
+	  { cmp -s $(SYN_DIR)/results/asap7/$(1)/$(2)/1_2_yosys.v.strip $(SYN_DIR)/results/asap7/$(1)/$(2)/1_2_yosys.v && \
+	    rm $(SYN_DIR)/results/asap7/$(1)/$(2)/1_2_yosys.v.strip || \
+	    mv $(SYN_DIR)/results/asap7/$(1)/$(2)/1_2_yosys.v.strip $(SYN_DIR)/results/asap7/$(1)/$(2)/1_2_yosys.v; })
+endef
 
 $(addprefix pnr-,$(PARTS)): pnr-%:
 	@mkdir -p $(SYN_DIR)
 	@for block in $(call PNR_BLOCKS_OF,$*); do \
 	  $(MAKE) --no-print-directory pnr-block PNR_UNIT=$* PNR_BLOCK=$$block || exit 1; \
 	done
-	@for lib in $(call PNR_TYP_LIBS,$*); do \
-	  if [ $$lib -nt $(call PNR_SYNTH,$*) ]; then rm -f $(call PNR_SYNTH,$*); fi; \
-	done
-	$(PNR_ORFS) DESIGN_NAME=$* $(if $(call PNR_BLOCKS_OF,$*),BLOCKS= \
-	  SYNTH_BLACKBOXES="$(call PNR_BLOCKS_OF,$*)") results/asap7/$*/pnr/1_2_yosys.v
-	$(if $(call PNR_BLOCKS_OF,$*),python3 syn/strip_params.py $(call PNR_RESULTS,$*)/1_2_yosys.v \
-	  $(call PNR_RESULTS,$*)/1_2_yosys.v.strip $(call PNR_BLOCKS_OF,$*) && \
-	  { cmp -s $(call PNR_RESULTS,$*)/1_2_yosys.v.strip $(call PNR_RESULTS,$*)/1_2_yosys.v && \
-	    rm $(call PNR_RESULTS,$*)/1_2_yosys.v.strip || \
-	    mv $(call PNR_RESULTS,$*)/1_2_yosys.v.strip $(call PNR_RESULTS,$*)/1_2_yosys.v; })
+	$(call PNR_UNIT_SYNTH,$*,pnr,$(PNR_ORFS))
 	$(PNR_ORFS) DESIGN_NAME=$* finish
 	$(PNR_ORFS) DESIGN_NAME=$* $(SYN_STA) HL_STAGE=final
 	$(call PNR_CLOCK_FINAL,$(PNR_ORFS) DESIGN_NAME=$*)
@@ -236,22 +241,36 @@ pnr-block:
 # clock tree synthesis without timing repair (FLOW_VARIANT clock), against the
 # ideal interface clock of the SDC, reads the clock arrival at every register
 # and macro clock pin, one corner at a time, and prints the HL_CLOCK figures
-# of syn/config.mk. A unit with blocks is not measured this way yet, because
-# the flow finds the block abstracts under the variant of the unit.
+# of syn/config.mk. A unit with blocks is measured with the abstracts of its
+# block layouts (make pnr-block, FLOW_VARIANT pnr), which must exist: the
+# flow looks for them under the variant of the unit, so the clock variant of
+# each block is a link to its pnr variant. The unit is synthesized with its
+# blocks as black boxes, as in its layout run.
 PNR_CLOCK_NAME = $(or $(PNR_BLOCK),$(PNR_UNIT))
 PNR_CLOCK_NICK = $(if $(PNR_BLOCK),$(PNR_UNIT)_$(PNR_BLOCK),$(PNR_UNIT))
-PNR_CLOCK_ORFS = $(SYN_ORFS) NUM_CORES=$(PNR_CORES) FLOW_VARIANT=clock $(SYN_PARAMS_reduced) \
+PNR_CLOCK_FLOW = $(SYN_ORFS) NUM_CORES=$(PNR_CORES) FLOW_VARIANT=clock $(SYN_PARAMS_reduced) \
                  $(if $(PNR_BLOCK),DESIGN_CONFIG=$(CURDIR)/syn/block.mk) \
-                 DESIGN_NAME=$(PNR_CLOCK_NAME) DESIGN_NICKNAME=$(PNR_CLOCK_NICK) \
                  SKIP_CTS_REPAIR_TIMING=1
+PNR_CLOCK_ORFS = $(PNR_CLOCK_FLOW) DESIGN_NAME=$(PNR_CLOCK_NAME) DESIGN_NICKNAME=$(PNR_CLOCK_NICK)
+PNR_CLOCK_BLOCKS = $(if $(PNR_BLOCK),,$(call PNR_BLOCKS_OF,$(PNR_UNIT)))
 
 .PHONY: pnr-clock
 
 pnr-clock:
 	@test -n "$(PNR_UNIT)" || { echo "pnr-clock: PNR_UNIT is not set"; exit 1; }
-	@test -n "$(PNR_BLOCK)" -o -z "$(call PNR_BLOCKS_OF,$(PNR_UNIT))" || \
-	  { echo "pnr-clock: $(PNR_UNIT) is laid out in blocks, measure a block"; exit 1; }
 	@mkdir -p $(SYN_DIR)
+	@for block in $(PNR_CLOCK_BLOCKS); do \
+	  dir=$(SYN_DIR)/results/asap7/$(PNR_UNIT)_$$block; \
+	  for f in $$block.lef $${block}_WC.lib $${block}_BC.lib $${block}_typ.lib; do \
+	    test -f $$dir/pnr/$$f || { echo "pnr-clock: $$dir/pnr/$$f is missing, run make pnr-block"; exit 1; }; \
+	  done; \
+	  for kind in results logs; do \
+	    link=$(SYN_DIR)/$$kind/asap7/$(PNR_UNIT)_$$block/clock; \
+	    test -L $$link || { test ! -e $$link && ln -s pnr $$link; } || \
+	      { echo "pnr-clock: $$link is not a link to pnr"; exit 1; }; \
+	  done; \
+	done
+	$(if $(PNR_CLOCK_BLOCKS),$(call PNR_UNIT_SYNTH,$(PNR_UNIT),clock,$(PNR_CLOCK_FLOW)))
 	$(PNR_CLOCK_ORFS) cts
 	@for corner in WC BC; do \
 	  echo $(PNR_CLOCK_ORFS) CORNERS=$$corner run HL_CLOCK_STAGE=cts; \

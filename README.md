@@ -131,8 +131,9 @@ Every synthesis and layout figure is in `doc/physical.rst`.
   with the current constraints, so `make pnr-report` fails on their rows.
   Their units stopped on hold at their inputs under the earlier fixed
   launch, and of their blocks only `hl_llr_bias` has been laid out again
-  (clean). `make pnr-clock` cannot yet measure a unit with blocks, because
-  the flow looks for the block abstracts under the unit's own run.
+  (clean). `make pnr-clock` measures a unit with blocks once its blocks are
+  laid out, but has not run on one; the blocks of `hl_qrd_post` have clock
+  figures and no finished layout.
 - The block `hl_qrd_step0` was routed only under the earlier constraints,
   where it missed BC hold by 8.3 ps with the repair after global routing
   skipped around a router fault (GRT-0183). Its grid now reaches the M4
