@@ -38,6 +38,51 @@ if {[llength $pins] == 0} {
   error "HL clock: no register or macro clock pin in [current_design]"
 }
 
+# BLOCKS OF A HIERARCHICAL UNIT
+# The registers of a block sit behind the block's own clock tree, so the
+# arrival at its clock pin stands for them only with the earliest and latest
+# arrival inside the block added, as its routed layout gives them at this
+# corner (clock_final_<corner>.txt of the block run). Such a pin is marked
+# "block": it is not a reference pin of the SDC, whose launch follows the
+# pin's own arrival.
+set inner [dict create]
+set blocks [expr {[info exists ::env(BLOCKS)] ? $::env(BLOCKS) : ""}]
+foreach inst [find_macros] {
+  set master [[$inst getMaster] getName]
+  if {$master ni $blocks} {
+    continue
+  }
+  set file [file join [file dirname [file dirname $::env(RESULTS_DIR)]] \
+    $::env(DESIGN_NICKNAME)_$master $::env(FLOW_VARIANT) clock_final_$corner.txt]
+  if {![file exists $file]} {
+    error "HL clock: no routed clock tree of block $master ($file)"
+  }
+  set first ""
+  set last ""
+  set f [open $file r]
+  while {[gets $f line] >= 0} {
+    if {[llength $line] < 3 || ![string is double -strict [lindex $line 1]]
+        || ![string is double -strict [lindex $line 2]]} {
+      close $f
+      error "HL clock: unparsed line '$line' in $file"
+    }
+    if {$first eq "" || [lindex $line 1] < $first} {
+      set first [lindex $line 1]
+    }
+    if {$last eq "" || [lindex $line 2] > $last} {
+      set last [lindex $line 2]
+    }
+  }
+  close $f
+  if {$first eq ""} {
+    error "HL clock: no clock pin in $file"
+  }
+  foreach pin [get_pins -quiet -of_objects [get_cells [$inst getName]] -filter "is_register_clock"] {
+    dict set inner [get_full_name $pin] [list $first $last]
+  }
+  puts "HL clock block [$inst getName] $master inside $first to $last ps"
+}
+
 # ARRIVALS
 set out_file $::env(RESULTS_DIR)/clock_${stage}_$corner.txt
 set out [open $out_file w]
@@ -53,7 +98,14 @@ foreach name $pins {
     file delete $out_file
     error "HL clock: no clock arrival at $name ($min, $max)"
   }
-  puts $out "$name $min $max"
+  if {[dict exists $inner $name]} {
+    lassign [dict get $inner $name] first last
+    set min [expr {$min + $first}]
+    set max [expr {$max + $last}]
+    puts $out "$name $min $max block"
+  } else {
+    puts $out "$name $min $max"
+  }
   if {$early eq "" || $min < [lindex $early 0]} {
     set early [list $min $name]
   }

@@ -153,9 +153,11 @@ def interface_clock(results, synth_log, logs):
         arrivals = clock_arrivals(path)
         if pin not in arrivals:
             fail(f"reference pin {pin} missing from {path}")
-        first = min(e for e, _ in arrivals.values())
-        last = max(l for _, l in arrivals.values())
-        at, at_late = arrivals[pin]
+        first = min(a[0] for a in arrivals.values())
+        last = max(a[1] for a in arrivals.values())
+        at, at_late, inside = arrivals[pin]
+        if inside:
+            fail(f"reference pin {pin} is the clock pin of a block in {path}")
         hold, setup, capture = at - first, at_late + spread - last, early - first
         optimistic = [name for name, late in [("hold launch", hold > 0.05),
                                                ("setup launch", setup < -0.05),
@@ -238,18 +240,23 @@ def layout(work, parts):
 # INTERFACE CLOCK
 # One pin stands for the launch at both corners, so it is the pin closest to
 # the earliest arrival at its worse corner. The spread then reaches the latest
-# arrival from that pin at either corner.
+# arrival from that pin at either corner. The clock pin of a block of a
+# hierarchical unit is listed with the registers behind the block's own tree
+# (syn/clock_arrival.tcl, marked "block"): it counts for the earliest and
+# latest arrival and is no reference pin.
 def clock_arrivals(path):
     pins = {}
     for line in read(path).splitlines():
         fields = line.split()
         try:
             name, early, late = fields[0], float(fields[1]), float(fields[2])
+            if fields[3:] not in ([], ["block"]):
+                raise ValueError
         except (IndexError, ValueError):
             fail(f"unparsed line '{line}' in {path}")
         if not (math.isfinite(early) and math.isfinite(late)):
             fail(f"no arrival in '{line}' in {path}")
-        pins[name] = (early, late)
+        pins[name] = (early, late, fields[3:] == ["block"])
     if not pins:
         fail(f"no clock pin in {path}")
     return pins
@@ -259,9 +266,12 @@ def clock(name, results):
     arrivals = {c: clock_arrivals(results / f"clock_cts_{c}.txt") for c in CORNERS}
     if set(arrivals["WC"]) != set(arrivals["BC"]):
         fail(f"the clock pins of {name} differ between the corners")
-    earliest = {c: min(e for e, _ in arrivals[c].values()) for c in CORNERS}
-    latest = {c: max(l for _, l in arrivals[c].values()) for c in CORNERS}
-    pin = min(arrivals["WC"], key=lambda p: (max(arrivals[c][p][0] - earliest[c] for c in CORNERS), p))
+    earliest = {c: min(a[0] for a in arrivals[c].values()) for c in CORNERS}
+    latest = {c: max(a[1] for a in arrivals[c].values()) for c in CORNERS}
+    candidates = [p for p, a in arrivals["WC"].items() if not a[2]]
+    if not candidates:
+        fail(f"{name} has no register or macro clock pin outside its blocks")
+    pin = min(candidates, key=lambda p: (max(arrivals[c][p][0] - earliest[c] for c in CORNERS), p))
     offset = {c: arrivals[c][pin][0] - earliest[c] for c in CORNERS}
     spread = max(latest[c] - arrivals[c][pin][1] for c in CORNERS)
     early = min(earliest.values())
