@@ -150,6 +150,11 @@ HL_CLOCK_PIN_hl_qrd_post_snr    = u_sinr_s.m3_reg[7]$$_DFF_P_/CLK
 HL_CLOCK_SPREAD_hl_qrd_post_snr = 36
 HL_CLOCK_EARLY_hl_qrd_post_snr  = 141
 
+# hl_enum_window (block of hl_kbest): 137.7 to 166.7 ps and 73.0 to 96.1 ps
+HL_CLOCK_PIN_hl_enum_window    = bound_o[19]$$_DFF_P_/CLK
+HL_CLOCK_SPREAD_hl_enum_window = 19
+HL_CLOCK_EARLY_hl_enum_window  = 72
+
 export HL_CLOCK_PIN    = $(if $(filter pnr,$(FLOW_VARIANT)),$(HL_CLOCK_PIN_$(DESIGN_NAME)))
 export HL_CLOCK_SPREAD = $(HL_CLOCK_SPREAD_$(DESIGN_NAME))
 export HL_CLOCK_EARLY  = $(HL_CLOCK_EARLY_$(DESIGN_NAME))
@@ -188,10 +193,13 @@ export ADDER_MAP_FILE =
 # 4,205 um2 of glue cells, which gives a die of about 500 um at 60%. The
 # figure follows hl_llr, whose glue was spread thin at 45%. The unit has not
 # been laid out yet.
+# hl_qrd_post: at 45% the die was 258 um wide and its standard cells filled 6%
+# of the core, and the glue flops sat 291 to 526 ps into the clock tree at BC.
 HL_CORE_UTILIZATION_hl_out = 35
 HL_CORE_UTILIZATION_hl_rot = 30
 HL_CORE_UTILIZATION_hl_llr = 60
 HL_CORE_UTILIZATION_hl_qrd_core = 60
+HL_CORE_UTILIZATION_hl_qrd_post = 60
 export CORE_UTILIZATION ?= $(or $(HL_CORE_UTILIZATION_$(DESIGN_NAME)),45)
 export CORE_ASPECT_RATIO ?= 1
 export CORE_MARGIN      ?= 2
@@ -221,8 +229,11 @@ export TNS_END_PERCENT  = 100
 # in hl_tbuf, that wire takes 117 ps and the block clock pins sit 380 to
 # 559 ps into the tree at BC, but the repair stopped at the limit again,
 # after 9,915 buffers at -256 ps (hold TNS from -239 ns to -66 ns).
+# hl_qrd_post: the pin placer put clk near a corner, 163 ps of wire at BC from
+# the root of the tree.
 HL_IO_CONSTRAINTS_hl_tbuf = $(HL_ROOT)/syn/io_clk_left.tcl
 HL_IO_CONSTRAINTS_hl_kbest = $(HL_ROOT)/syn/io_clk_left.tcl
+HL_IO_CONSTRAINTS_hl_qrd_post = $(HL_ROOT)/syn/io_clk_left.tcl
 export IO_CONSTRAINTS = $(HL_IO_CONSTRAINTS_$(DESIGN_NAME))
 
 # HOLD REPAIR
