@@ -120,6 +120,9 @@ class Run:
                     fail(f"{path} is older than {layout}")
                 if view.endswith(".lib"):
                     find(rf"\Alibrary \({re.escape(view[:-4])}\) {{$", view_text, path)
+            for path in [sta_log] + [self.results / f"clock_final_{c}.txt" for c in CORNERS]:
+                if path.is_file() and path.stat().st_mtime < layout.stat().st_mtime:
+                    fail(f"{path} is older than {layout}")
         for model in models:
             for corner in CORNERS:
                 find(rf"^read_liberty -corner {corner} \S*/{re.escape(model)}_{corner}\.lib$",
@@ -146,7 +149,10 @@ class Run:
 def interface_clock(results, synth_log, logs):
     m = find(r"^HL interface clock pin (\S+) spread (\S+) early (\S+)$", synth_log,
              logs / "1_synth.log")
-    pin, spread, early = m.group(1), float(m.group(2)), float(m.group(3))
+    try:
+        pin, spread, early = m.group(1), float(m.group(2)), float(m.group(3))
+    except ValueError:
+        fail(f"unparsed interface clock line '{m.group(0)}' in {logs / '1_synth.log'}")
     parts = []
     for corner in CORNERS:
         path = results / f"clock_final_{corner}.txt"
@@ -166,6 +172,19 @@ def interface_clock(results, synth_log, logs):
                      f"setup launch {setup:+.1f}, output capture {capture:+.1f}"
                      + (f" (optimistic: {', '.join(optimistic)})" if optimistic else ""))
     return "; ".join(parts)
+
+
+# A unit is laid out against the models of its blocks as they were then.
+def stale_unit(top, blocks):
+    if not blocks:
+        return
+    layout = top.results / "6_final.odb"
+    if not layout.is_file():
+        fail(f"missing layout {layout}")
+    for run in blocks:
+        model = run.results / f"{run.name}_WC.lib"
+        if model.stat().st_mtime > layout.stat().st_mtime:
+            fail(f"{layout} is older than the block model {model}")
 
 
 def macro_count(netlist, master):
@@ -207,6 +226,13 @@ def layout(work, parts):
             continue
         top = found[unit]
         runs = [top]
+        try:
+            stale_unit(top, [found[block] for block in blocks])
+        except Missing as e:
+            print(f"{unit}: {unit:<14} MISSING {e}")
+            rows.append(f"| `{unit}` | missing | | | | | | | |")
+            ok = False
+            continue
         cells = top.cells
         split = []
         macros = 0
@@ -264,7 +290,7 @@ def clock_arrivals(path):
 
 def clock(name, results):
     arrivals = {c: clock_arrivals(results / f"clock_cts_{c}.txt") for c in CORNERS}
-    if set(arrivals["WC"]) != set(arrivals["BC"]):
+    if {p: a[2] for p, a in arrivals["WC"].items()} != {p: a[2] for p, a in arrivals["BC"].items()}:
         fail(f"the clock pins of {name} differ between the corners")
     earliest = {c: min(a[0] for a in arrivals[c].values()) for c in CORNERS}
     latest = {c: max(a[1] for a in arrivals[c].values()) for c in CORNERS}

@@ -1,6 +1,3 @@
-# Self-test of syn/report.py, the layout and clock modes, on synthetic run
-# folders: a clean run passes, and every bad figure, missing report or stale
-# view gives exit 1 with a message. Run: make syn-selftest
 import os
 import re
 import subprocess
@@ -48,6 +45,7 @@ def hier_files(unit="u", blocks={"a": (300, 2), "b": (200, 1)}):
     files = run_files(unit, unit, models=list(blocks))
     for b, (cells, _) in blocks.items():
         files.update(run_files(f"{unit}_{b}", b, block=True, cells=cells))
+    files[f"results/asap7/{unit}/pnr/6_final.odb"] = ""
     files[f"results/asap7/{unit}/pnr/6_final.v"] = "module u (clk);\n" + "".join(
         f"  {b} \\u_{b}[{i}] (.clk(clk));\n" for b, (_, n) in blocks.items() for i in range(n))
     return files
@@ -67,8 +65,10 @@ class Report(unittest.TestCase):
             path = self.work / rel
             path.parent.mkdir(parents=True, exist_ok=True)
             path.write_text(text)
+            # a block layout before its views, a unit layout after them
             if rel.endswith("6_final.odb"):
-                os.utime(path, (old, old))
+                stamp = old if "_" in rel.split("/")[2] else time.time() + 100
+                os.utime(path, (stamp, stamp))
 
     def report(self, *args):
         p = subprocess.run([sys.executable, str(SCRIPT), "--work", str(self.work), *args],
@@ -180,6 +180,23 @@ class Report(unittest.TestCase):
                 old = time.time() - 200
                 os.utime(self.work / res / view, (old, old))
                 self.fails(["layout", "u=a,b"], f"MISSING .*{view} is older than")
+        for view in ["logs/asap7/u_a/pnr/hl_sta.log", "results/asap7/u_a/pnr/clock_final_BC.txt"]:
+            with self.subTest(f"{view} older than the layout"), tempfile.TemporaryDirectory() as tmp:
+                self.work = Path(tmp)
+                self.write(hier_files())
+                old = time.time() - 200
+                os.utime(self.work / view, (old, old))
+                self.fails(["layout", "u=a,b"], "MISSING .*is older than")
+        with self.subTest("unit laid out before a block model"), tempfile.TemporaryDirectory() as tmp:
+            self.work = Path(tmp)
+            self.write(hier_files())
+            later = time.time() + 200
+            os.utime(self.work / res / "a_WC.lib", (later, later))
+            self.fails(["layout", "u=a,b"], "MISSING .*is older than the block model .*a_WC.lib")
+        with self.subTest("no unit layout"), tempfile.TemporaryDirectory() as tmp:
+            self.work = Path(tmp)
+            self.write({**hier_files(), "results/asap7/u/pnr/6_final.odb": None})
+            self.fails(["layout", "u=a,b"], "MISSING missing layout .*/u/pnr/6_final.odb")
 
     # LAYOUT: INTERFACE CLOCK
     def test_interface_clock_optimistic(self):
@@ -208,14 +225,11 @@ class Report(unittest.TestCase):
             with self.subTest(text):
                 self.layout_case({**run_files("u", "u"), wc: text}, ["u"], "MISSING .*" + message)
 
-    # report.py fault: the figures of the interface clock line are read with
-    # float() outside its checks, so a spread that the SDC accepts ("0x7",
-    # Tcl's string is double) ends the script with a ValueError traceback.
-    @unittest.expectedFailure
+    # Tcl takes "0x7" as a figure, Python does not
     def test_interface_clock_bad_figure(self):
         files = run_files("u", "u")
         files["logs/asap7/u/pnr/1_synth.log"] = "HL interface clock pin r0/CLK spread 0x7 early 100\n"
-        self.layout_case(files, ["u"], "spread")
+        self.layout_case(files, ["u"], "unparsed interface clock line")
 
     # CLOCK MODE
     def clock(self, wc, bc):
@@ -257,11 +271,9 @@ class Report(unittest.TestCase):
         with self.subTest("missing file"):
             self.fails(["clock", "x", str(self.work / "none")], "missing report .*clock_cts_WC")
 
-    # report.py fault: only the WC file decides whether a pin is a block pin,
-    # so a pin marked "block" at BC alone is taken as the reference pin.
-    @unittest.expectedFailure
     def test_clock_block_pin_at_one_corner(self):
-        self.fails(self.clock("a 10.0 12.0\nb 11.0 13.0\n", "a 5.0 6.0 block\nb 6.0 7.0\n"), "block")
+        self.fails(self.clock("a 10.0 12.0\nb 11.0 13.0\n", "a 5.0 6.0 block\nb 6.0 7.0\n"),
+                   "differ between the corners")
 
 
 if __name__ == "__main__":
