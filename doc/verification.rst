@@ -937,8 +937,11 @@ CI run
 
 ``.ci/run`` installs what is missing, starts ``make formal`` and, at the
 lowest CPU priority, ``make lint`` and ``make elab`` in the background, and
-runs ``make test COVERAGE=1 PRUNE=1``, ``make coverage`` and
-``make mutants COVERAGE=1``. It ends with the combined
+runs ``make test COVERAGE=1 PRUNE=1``, ``make coverage``,
+``make mutants COVERAGE=1`` and ``make syn-selftest``. The last is a test
+of the layout report script (``syn/test_report.py``) on made-up run
+folders, which checks that a clean run passes and that every bad figure,
+missing report or section, unparsed line and stale view fails. It ends with the combined
 ``N passed, N failed`` line and prints its own wall time. With
 ``COVERAGE=1`` the measured tests run once, on the coverage builds, and
 ``make coverage`` reports the data of that run. ``PRUNE=1`` keeps only the

@@ -51,9 +51,9 @@ make lint test elab
 `make test` builds every testbench with Verilator 5.052 from random initial
 state with assertions on, runs `dv/tests.txt`, prints every measured figure
 and ends with an `N passed, N failed` line. `.ci/run` runs the CI set
-(`make test`, `make coverage` and `make mutants`, with `make formal`,
-`make lint` and `make elab` beside them) and ends with the combined
-`N passed, N failed` line.
+(`make test`, `make coverage`, `make mutants` and `make syn-selftest`,
+with `make formal`, `make lint` and `make elab` beside them) and ends with
+the combined `N passed, N failed` line.
 
 | target | what it does |
 |---|---|
@@ -68,6 +68,7 @@ and ends with an `N passed, N failed` line. `.ci/run` runs the CI set
 | `make synth-unit UNIT=<module>` | one module through synthesis and timing at full size |
 | `make synth-join` | the top level timed against the timing models of the unit runs |
 | `make pnr`, `make pnr-block`, `make pnr-report` | layout of the units at the reduced size, of one block, and the table of results |
+| `make syn-selftest` | the layout report script on made-up run folders, clean and faulty |
 | `make pnr-clock PNR_UNIT=<unit>` | a partition through clock tree synthesis, and the clock figures of its interface for `syn/config.mk` |
 | `make gls`, `make gls-top`, `make gls-reset` | the reduced netlist under Icarus Verilog, replaying a top-level test and starting from X |
 
