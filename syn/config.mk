@@ -155,6 +155,16 @@ HL_CLOCK_PIN_hl_enum_window    = bound_o[19]$$_DFF_P_/CLK
 HL_CLOCK_SPREAD_hl_enum_window = 19
 HL_CLOCK_EARLY_hl_enum_window  = 72
 
+# hl_kbest_resid (block of hl_kbest): 126.1 to 162.5 ps and 78.9 to 107.5 ps
+HL_CLOCK_PIN_hl_kbest_resid    = prod_c1_reg[25]$$_DFF_P_/CLK
+HL_CLOCK_SPREAD_hl_kbest_resid = 21
+HL_CLOCK_EARLY_hl_kbest_resid  = 78
+# hl_kbest_merge (block of hl_kbest): 147.7 to 179.2 ps and 93.0 to 120.4 ps.
+# The pin is 0.1 ps behind the earliest at BC.
+HL_CLOCK_PIN_hl_kbest_merge    = hold_reg[113]$$_DFFE_PP_/CLK
+HL_CLOCK_SPREAD_hl_kbest_merge = 19
+HL_CLOCK_EARLY_hl_kbest_merge  = 93
+
 export HL_CLOCK_PIN    = $(if $(filter pnr,$(FLOW_VARIANT)),$(HL_CLOCK_PIN_$(DESIGN_NAME)))
 export HL_CLOCK_SPREAD = $(HL_CLOCK_SPREAD_$(DESIGN_NAME))
 export HL_CLOCK_EARLY  = $(HL_CLOCK_EARLY_$(DESIGN_NAME))
