@@ -98,9 +98,12 @@ with blocks is measured with the abstracts of its block layouts, which must
 exist (``make pnr-block``): the flow looks for them under the flow variant
 of the unit, so the target links the ``clock`` variant of each block to its
 ``pnr`` variant, and synthesizes the unit with its blocks as black boxes as
-its layout run does. That path has not run on a unit yet. The arrival it
-reads at a block is the one at the block's clock pin, not at the registers
-behind the block's own tree.
+its layout run does. The registers of a block sit behind the block's own
+clock tree, so the script adds to the arrival at a block's clock pin the
+earliest and latest arrival inside the block, from the routed layout of the
+block at that corner (its ``clock_final_<corner>.txt``). Such a pin counts
+for the earliest and latest arrival of the unit and is never the reference
+pin, because the SDC launch follows the arrival at the pin itself.
 
 ``make pnr`` and ``make pnr-block`` read the clock tree of the routed layout
 with the same script, and ``make pnr-report`` prints for every partition how

@@ -165,6 +165,18 @@ HL_CLOCK_PIN_hl_kbest_merge    = hold_reg[113]$$_DFFE_PP_/CLK
 HL_CLOCK_SPREAD_hl_kbest_merge = 19
 HL_CLOCK_EARLY_hl_kbest_merge  = 93
 
+# hl_cordic_vec (block of hl_qrd_core): 159.3 to 190.9 ps and 103.5 to
+# 130.6 ps. The pin is 0.1 ps behind the earliest at BC.
+HL_CLOCK_PIN_hl_cordic_vec    = x_reg[2][9]$$_DFF_P_/CLK
+HL_CLOCK_SPREAD_hl_cordic_vec = 20
+HL_CLOCK_EARLY_hl_cordic_vec  = 103
+
+# hl_cordic_rot (block of hl_qrd_core): 163.2 to 210.0 ps and 105.2 to
+# 143.9 ps
+HL_CLOCK_PIN_hl_cordic_rot    = u_reg[1][11]$$_DFF_P_/CLK
+HL_CLOCK_SPREAD_hl_cordic_rot = 34
+HL_CLOCK_EARLY_hl_cordic_rot  = 105
+
 export HL_CLOCK_PIN    = $(if $(filter pnr,$(FLOW_VARIANT)),$(HL_CLOCK_PIN_$(DESIGN_NAME)))
 export HL_CLOCK_SPREAD = $(HL_CLOCK_SPREAD_$(DESIGN_NAME))
 export HL_CLOCK_EARLY  = $(HL_CLOCK_EARLY_$(DESIGN_NAME))
