@@ -177,6 +177,11 @@ HL_CLOCK_PIN_hl_cordic_rot    = u_reg[1][11]$$_DFF_P_/CLK
 HL_CLOCK_SPREAD_hl_cordic_rot = 34
 HL_CLOCK_EARLY_hl_cordic_rot  = 105
 
+# hl_enum_child (block of hl_kbest): 198.6 to 232.7 ps and 129.1 to 155.5 ps
+HL_CLOCK_PIN_hl_enum_child    = u_enum.u_axis_q.u_window.dcap_o[104]$$_SDFF_PN0_/CLK
+HL_CLOCK_SPREAD_hl_enum_child = 22
+HL_CLOCK_EARLY_hl_enum_child  = 129
+
 export HL_CLOCK_PIN    = $(if $(filter pnr,$(FLOW_VARIANT)),$(HL_CLOCK_PIN_$(DESIGN_NAME)))
 export HL_CLOCK_SPREAD = $(HL_CLOCK_SPREAD_$(DESIGN_NAME))
 export HL_CLOCK_EARLY  = $(HL_CLOCK_EARLY_$(DESIGN_NAME))
