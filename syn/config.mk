@@ -182,6 +182,16 @@ HL_CLOCK_PIN_hl_enum_child    = u_enum.u_axis_q.u_window.dcap_o[104]$$_SDFF_PN0_
 HL_CLOCK_SPREAD_hl_enum_child = 22
 HL_CLOCK_EARLY_hl_enum_child  = 129
 
+# hl_qrd_step1 (block of hl_qrd_core): 282.9 to 364.5 ps and 179.1 to
+# 251.9 ps. The pin is the read clock of a register file.
+HL_CLOCK_PIN_hl_qrd_step1    = u_step.u_cols.g_ram.u_ram.g_macro[0].u_rf/rclk
+HL_CLOCK_SPREAD_hl_qrd_step1 = 76
+HL_CLOCK_EARLY_hl_qrd_step1  = 179
+# hl_kbest_const (block of hl_kbest): 249.2 to 318.9 ps and 167.8 to 230.3 ps
+HL_CLOCK_PIN_hl_kbest_const    = rdiag_c1_reg[3]$$_DFF_P_/CLK
+HL_CLOCK_SPREAD_hl_kbest_const = 55
+HL_CLOCK_EARLY_hl_kbest_const  = 167
+
 export HL_CLOCK_PIN    = $(if $(filter pnr,$(FLOW_VARIANT)),$(HL_CLOCK_PIN_$(DESIGN_NAME)))
 export HL_CLOCK_SPREAD = $(HL_CLOCK_SPREAD_$(DESIGN_NAME))
 export HL_CLOCK_EARLY  = $(HL_CLOCK_EARLY_$(DESIGN_NAME))
