@@ -322,6 +322,17 @@ export HL_MAX_BUFFER_PERCENT = $(HL_MAX_BUFFER_PERCENT_$(DESIGN_NAME))
 export PRE_CTS_TCL          = $(HL_ROOT)/syn/repair_limit.tcl
 export PRE_GLOBAL_ROUTE_TCL = $(HL_ROOT)/syn/repair_limit.tcl
 
+# CLOCK WIRES
+# hl_qrd_post: clock tree synthesis left the six clock pins of its three
+# register files on one unbuffered net of about 150 um from a branch buffer,
+# and they sat 884 to 990 ps into the tree against 311 to 612 ps for the
+# glue flops (make pnr-clock, both corners). Repaired again to 80 um after
+# the tree is built, by hand on the same placement, the register files sat
+# at 312 to 559 ps and no flop later than 604 ps; at 50 um the register
+# files came out at 329 to 616 ps.
+HL_CLOCK_MAX_WIRE_hl_qrd_post = 80
+export HL_CLOCK_MAX_WIRE = $(HL_CLOCK_MAX_WIRE_$(DESIGN_NAME))
+
 # hl_qrd_step0: the hold repair after global route put a buffer on the read
 # address of a register file (17 endpoints, worst -15.2 ps), and the
 # incremental global route then stopped on that net with GRT-0183 (heap

@@ -23,3 +23,20 @@ if {[info exists ::env(HL_DPL_MAX_DISPLACEMENT)] && $::env(HL_DPL_MAX_DISPLACEME
     orfs_detailed_placement -max_displacement $::env(HL_DPL_MAX_DISPLACEMENT) {*}$args
   }
 }
+
+# CLOCK WIRES
+# clock_tree_synthesis repairs long clock wires with the limit that rsz
+# derives from the slow corner, which left the six register-file clock pins
+# of hl_qrd_post on one unbuffered 150 um net (1.8 ns of slew, 760 ps of
+# wire at BC). A unit named in HL_CLOCK_MAX_WIRE (syn/config.mk) has its
+# clock nets repaired again to that length, in microns, right after the tree
+# is built and before the tree is timed and legalized.
+if {[info exists ::env(HL_CLOCK_MAX_WIRE)] && $::env(HL_CLOCK_MAX_WIRE) ne ""
+    && [info commands orfs_clock_tree_synthesis] eq ""} {
+  puts "HL repair_clock_nets -max_wire_length $::env(HL_CLOCK_MAX_WIRE)"
+  rename clock_tree_synthesis orfs_clock_tree_synthesis
+  proc clock_tree_synthesis { args } {
+    orfs_clock_tree_synthesis {*}$args
+    repair_clock_nets -max_wire_length $::env(HL_CLOCK_MAX_WIRE)
+  }
+}
