@@ -43,8 +43,7 @@ if {[llength $pins] == 0} {
 # arrival at its clock pin stands for them only with the earliest and latest
 # arrival inside the block added, as its routed layout gives them at this
 # corner (clock_final_<corner>.txt of the block run). Such a pin is marked
-# "block": it is not a reference pin of the SDC, whose launch follows the
-# pin's own arrival.
+# "block", followed by the two figures inside the block.
 set inner [dict create]
 set blocks [expr {[info exists ::env(BLOCKS)] ? $::env(BLOCKS) : ""}]
 foreach inst [find_macros] {
@@ -102,7 +101,7 @@ foreach name $pins {
     lassign [dict get $inner $name] first last
     set min [expr {$min + $first}]
     set max [expr {$max + $last}]
-    puts $out "$name $min $max block"
+    puts $out "$name $min $max block $first $last"
   } else {
     puts $out "$name $min $max"
   }

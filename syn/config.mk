@@ -192,9 +192,20 @@ HL_CLOCK_PIN_hl_kbest_const    = rdiag_c1_reg[3]$$_DFF_P_/CLK
 HL_CLOCK_SPREAD_hl_kbest_const = 55
 HL_CLOCK_EARLY_hl_kbest_const  = 167
 
+# hl_qrd_post: 365.2 to 604.2 ps and 243.5 to 395.5 ps, with the clock pin of
+# a block counted at the registers behind it. The pin is the clock pin of
+# hl_qrd_post_smat, whose earliest register sits 61.2 ps (BC) and 103.9 ps
+# (WC) behind it, so the hold launch is 61 ps after the pin, 0.2 ps (BC) and
+# 42.9 ps (WC) ahead of the earliest register.
+HL_CLOCK_PIN_hl_qrd_post    = u_smat/clk
+HL_CLOCK_SPREAD_hl_qrd_post = 330
+HL_CLOCK_EARLY_hl_qrd_post  = 243
+HL_CLOCK_OFFSET_hl_qrd_post = 61
+
 export HL_CLOCK_PIN    = $(if $(filter pnr,$(FLOW_VARIANT)),$(HL_CLOCK_PIN_$(DESIGN_NAME)))
 export HL_CLOCK_SPREAD = $(HL_CLOCK_SPREAD_$(DESIGN_NAME))
 export HL_CLOCK_EARLY  = $(HL_CLOCK_EARLY_$(DESIGN_NAME))
+export HL_CLOCK_OFFSET = $(HL_CLOCK_OFFSET_$(DESIGN_NAME))
 export HL_CLOCK_IDEAL  = $(if $(filter pnr,$(FLOW_VARIANT)),,1)
 
 # CORNERS

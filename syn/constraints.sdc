@@ -19,6 +19,9 @@ set data_in [all_inputs -no_clocks]
 # partition (HL_CLOCK_PIN, the earliest in its pnr-clock run), which OpenSTA
 # takes per corner once the clock is propagated and as zero while it is ideal.
 # HL_CLOCK_SPREAD moves the setup launch from that pin to the latest clock pin.
+# The clock pin of a block stands for the registers behind the block's own
+# tree, so with such a pin the hold launch is HL_CLOCK_OFFSET later, the
+# earliest arrival inside the block at either corner.
 # OpenSTA ignores a reference pin on an output, so the setup capture of an
 # output is moved by a fixed HL_CLOCK_EARLY, the earliest arrival at either
 # corner. Hold across a boundary is checked at the receiving unit.
@@ -36,16 +39,22 @@ set clock_pin [hl_env HL_CLOCK_PIN]
 if {$clock_pin ne ""} {
   set spread [hl_env HL_CLOCK_SPREAD]
   set early [hl_env HL_CLOCK_EARLY]
-  if {![string is double -strict $spread] || ![string is double -strict $early]} {
-    error "HL_CLOCK_SPREAD '$spread' or HL_CLOCK_EARLY '$early' is not a figure"
+  set offset [hl_env HL_CLOCK_OFFSET]
+  if {$offset eq ""} {
+    set offset 0
+  }
+  foreach figure {spread early offset} {
+    if {![string is double -strict [set $figure]]} {
+      error "HL_CLOCK_[string toupper $figure] '[set $figure]' is not a figure"
+    }
   }
   set reference [get_pins -quiet $clock_pin]
   if {[llength $reference] != 1} {
     error "HL_CLOCK_PIN '$clock_pin' is not a pin of [current_design]"
   }
-  puts "HL interface clock pin $clock_pin spread $spread early $early"
+  puts "HL interface clock pin $clock_pin spread $spread early $early offset $offset"
   set_input_delay -clock clk -max [expr {$io_max + $spread}] -reference_pin $reference $data_in
-  set_input_delay -clock clk -min $in_min -reference_pin $reference $data_in
+  set_input_delay -clock clk -min [expr {$in_min + $offset}] -reference_pin $reference $data_in
   set_output_delay -clock clk -max [expr {$io_max - $early}] [all_outputs]
 } elseif {[hl_env HL_CLOCK_IDEAL] ne ""} {
   puts "HL interface clock ideal"

@@ -147,10 +147,12 @@ class Run:
 # setup launch at least at the latest. A part of the model that comes out
 # optimistic on the routed tree is named on the line, and does not fail it.
 def interface_clock(results, synth_log, logs):
-    m = find(r"^HL interface clock pin (\S+) spread (\S+) early (\S+)$", synth_log,
+    # runs before the offset have none
+    m = find(r"^HL interface clock pin (\S+) spread (\S+) early (\S+)(?: offset (\S+))?$", synth_log,
              logs / "1_synth.log")
     try:
         pin, spread, early = m.group(1), float(m.group(2)), float(m.group(3))
+        offset = float(m.group(4) or 0)
     except ValueError:
         fail(f"unparsed interface clock line '{m.group(0)}' in {logs / '1_synth.log'}")
     parts = []
@@ -161,10 +163,8 @@ def interface_clock(results, synth_log, logs):
             fail(f"reference pin {pin} missing from {path}")
         first = min(a[0] for a in arrivals.values())
         last = max(a[1] for a in arrivals.values())
-        at, at_late, inside = arrivals[pin]
-        if inside:
-            fail(f"reference pin {pin} is the clock pin of a block in {path}")
-        hold, setup, capture = at - first, at_late + spread - last, early - first
+        at, at_late = pin_arrival(arrivals[pin])
+        hold, setup, capture = at + offset - first, at_late + spread - last, early - first
         optimistic = [name for name, late in [("hold launch", hold > 0.05),
                                                ("setup launch", setup < -0.05),
                                                ("output capture", capture > 0.05)] if late]
@@ -268,46 +268,65 @@ def layout(work, parts):
 # the earliest arrival at its worse corner. The spread then reaches the latest
 # arrival from that pin at either corner. The clock pin of a block of a
 # hierarchical unit is listed with the registers behind the block's own tree
-# (syn/clock_arrival.tcl, marked "block"): it counts for the earliest and
-# latest arrival and is no reference pin.
+# (syn/clock_arrival.tcl, marked "block" and followed by the earliest and
+# latest arrival inside the block). Taken as the reference pin, it launches
+# HL_CLOCK_OFFSET later than its own arrival, the earliest inside the block at
+# either corner.
 def clock_arrivals(path):
     pins = {}
     for line in read(path).splitlines():
         fields = line.split()
         try:
             name, early, late = fields[0], float(fields[1]), float(fields[2])
-            if fields[3:] not in ([], ["block"]):
+            if len(fields) == 3:
+                inside = None
+            elif len(fields) == 6 and fields[3] == "block":
+                inside = (float(fields[4]), float(fields[5]))
+            else:
                 raise ValueError
         except (IndexError, ValueError):
             fail(f"unparsed line '{line}' in {path}")
-        if not (math.isfinite(early) and math.isfinite(late)):
+        if not all(math.isfinite(x) for x in (early, late) + (inside or ())):
             fail(f"no arrival in '{line}' in {path}")
-        pins[name] = (early, late, fields[3:] == ["block"])
+        pins[name] = (early, late, inside)
     if not pins:
         fail(f"no clock pin in {path}")
     return pins
 
 
+def pin_arrival(arrival):
+    early, late, inside = arrival
+    return (early - inside[0], late - inside[1]) if inside else (early, late)
+
+
 def clock(name, results):
     arrivals = {c: clock_arrivals(results / f"clock_cts_{c}.txt") for c in CORNERS}
-    if {p: a[2] for p, a in arrivals["WC"].items()} != {p: a[2] for p, a in arrivals["BC"].items()}:
+    if ({p: a[2] is None for p, a in arrivals["WC"].items()}
+            != {p: a[2] is None for p, a in arrivals["BC"].items()}):
         fail(f"the clock pins of {name} differ between the corners")
     earliest = {c: min(a[0] for a in arrivals[c].values()) for c in CORNERS}
     latest = {c: max(a[1] for a in arrivals[c].values()) for c in CORNERS}
-    candidates = [p for p, a in arrivals["WC"].items() if not a[2]]
-    if not candidates:
-        fail(f"{name} has no register or macro clock pin outside its blocks")
-    pin = min(candidates, key=lambda p: (max(arrivals[c][p][0] - earliest[c] for c in CORNERS), p))
-    offset = {c: arrivals[c][pin][0] - earliest[c] for c in CORNERS}
-    spread = max(latest[c] - arrivals[c][pin][1] for c in CORNERS)
+
+    def offset_of(p):
+        inside = [arrivals[c][p][2] for c in CORNERS]
+        return math.floor(min(i[0] for i in inside)) if inside[0] else 0
+
+    def launch(p, c):
+        return pin_arrival(arrivals[c][p])[0] + offset_of(p) - earliest[c]
+
+    # least optimistic first, then nearest
+    pin = min(arrivals["WC"], key=lambda p: (max(max(launch(p, c), 0.0) for c in CORNERS),
+                                             max(abs(launch(p, c)) for c in CORNERS), p))
+    spread = max(latest[c] - pin_arrival(arrivals[c][pin])[1] for c in CORNERS)
     early = min(earliest.values())
     for c in CORNERS:
         print(f"{name}: {c} clock pins {len(arrivals[c])} earliest {earliest[c]:.1f} ps "
-              f"latest {latest[c]:.1f} ps, {pin} at {arrivals[c][pin][0]:.1f} ps "
-              f"(+{offset[c]:.1f} ps)")
+              f"latest {latest[c]:.1f} ps, {pin} launches at {launch(pin, c) + earliest[c]:.1f} ps "
+              f"({launch(pin, c):+.1f} ps)")
     print(f"HL_CLOCK_PIN_{name} = {pin.replace('$', '$$')}")
     print(f"HL_CLOCK_SPREAD_{name} = {math.ceil(spread)}")
     print(f"HL_CLOCK_EARLY_{name} = {math.floor(early)}")
+    print(f"HL_CLOCK_OFFSET_{name} = {offset_of(pin)}")
     return 0
 
 
