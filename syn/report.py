@@ -168,7 +168,7 @@ def interface_clock(results, synth_log, logs):
         optimistic = [name for name, late in [("hold launch", hold > 0.05),
                                                ("setup launch", setup < -0.05),
                                                ("output capture", capture > 0.05)] if late]
-        parts.append(f"{corner} clock {first:.1f} to {last:.1f} ps, hold launch +{hold:.1f}, "
+        parts.append(f"{corner} clock {first:.1f} to {last:.1f} ps, hold launch {hold:+.1f}, "
                      f"setup launch {setup:+.1f}, output capture {capture:+.1f}"
                      + (f" (optimistic: {', '.join(optimistic)})" if optimistic else ""))
     return "; ".join(parts)

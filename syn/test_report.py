@@ -219,11 +219,22 @@ class Report(unittest.TestCase):
     def test_interface_clock_reference_fails(self):
         wc = "results/asap7/u/pnr/clock_final_WC.txt"
         for text, message in [("r1/CLK 100.0 105.0\n", "reference pin r0/CLK missing from .*clock_final_WC"),
-                              ("r0/CLK 100.0 101.0 block\nr1/CLK 100.2 105.0\n",
-                               "reference pin r0/CLK is the clock pin of a block"),
+                              ("r0/CLK 100.0 101.0 block\nr1/CLK 100.2 105.0\n", "unparsed line"),
                               ("r0/CLK 100.0 101.0 macro\n", "unparsed line"), ("", "no clock pin")]:
             with self.subTest(text):
                 self.layout_case({**run_files("u", "u"), wc: text}, ["u"], "MISSING .*" + message)
+
+    def test_interface_clock_block_reference(self):
+        res = "results/asap7/u/pnr/"
+        self.write({**run_files("u", "u"),
+                    "logs/asap7/u/pnr/1_synth.log": "HL interface clock pin b/clk spread 45 early 60 offset 20\n",
+                    res + "clock_final_WC.txt": "b/clk 100.0 101.0 block 30.0 40.0\nr1/CLK 100.2 105.0\n",
+                    res + "clock_final_BC.txt": "b/clk 60.0 61.0 block 25.0 30.0\nr1/CLK 60.5 63.0\n"})
+        out = self.passes("layout", "u")
+        # WC launch 100 - 30 + 20, setup from 101 - 40 + 45; BC launch 60 - 25 + 20
+        self.assertIn("u: u              WC clock 100.0 to 105.0 ps, hold launch -10.0, setup launch +1.0, "
+                      "output capture -40.0; BC clock 60.0 to 63.0 ps, hold launch -5.0, "
+                      "setup launch +13.0, output capture +0.0\n", out)
 
     # Tcl takes "0x7" as a figure, Python does not
     def test_interface_clock_bad_figure(self):
@@ -237,16 +248,31 @@ class Report(unittest.TestCase):
         return ["clock", "x", str(self.work / "r")]
 
     def test_clock_reference_pin(self):
-        # r1 is nearest the earliest arrival at WC only; r2 at both corners;
-        # the block pin is the earliest at both and is no reference.
+        # r1 is nearest the earliest arrival at WC only, r2 at both corners
         out = self.passes(*self.clock(
-            "blk/clk 90.0 140.3 block\nr1/CLK 100.0 110.0\nr2$_DFF_P_/CLK 100.5 112.0\nr3/CLK 120 130\n",
-            "blk/clk 50.2 80 block\nr1/CLK 62.3 64.0\nr2$_DFF_P_/CLK 55.1 58.0\nr3/CLK 70 75\n"))
+            "r0/CLK 130.0 140.3\nr1/CLK 100.0 110.0\nr2$_DFF_P_/CLK 100.5 112.0\nr3/CLK 120 130\n",
+            "r0/CLK 50.2 80\nr1/CLK 62.3 64.0\nr2$_DFF_P_/CLK 55.1 58.0\nr3/CLK 70 75\n"))
         self.assertIn("HL_CLOCK_PIN_x = r2$$_DFF_P_/CLK\n", out)
         self.assertIn("HL_CLOCK_SPREAD_x = 29\n", out)   # ceil of 140.3 - 112.0
         self.assertIn("HL_CLOCK_EARLY_x = 50\n", out)    # floor of 50.2
-        self.assertIn("x: WC clock pins 4 earliest 90.0 ps latest 140.3 ps, "
-                      "r2$_DFF_P_/CLK at 100.5 ps (+10.5 ps)", out)
+        self.assertIn("HL_CLOCK_OFFSET_x = 0\n", out)
+        self.assertIn("x: WC clock pins 4 earliest 100.0 ps latest 140.3 ps, "
+                      "r2$_DFF_P_/CLK launches at 100.5 ps (+0.5 ps)", out)
+
+    def test_clock_block_reference(self):
+        # the block pin launches at its own arrival plus 20 ps, the earliest
+        # inside it at either corner, -20.0 ps (WC) and -0.5 ps (BC) from the
+        # earliest, where r2 launches 10.5 and 4.9 ps late
+        out = self.passes(*self.clock(
+            "blk/clk 90.0 140.3 block 40.0 60.0\nr2/CLK 100.5 112.0\n",
+            "blk/clk 50.2 80 block 20.5 30.0\nr2/CLK 55.1 58.0\n"))
+        self.assertIn("HL_CLOCK_PIN_x = blk/clk\nHL_CLOCK_SPREAD_x = 60\nHL_CLOCK_EARLY_x = 50\n"
+                      "HL_CLOCK_OFFSET_x = 20\n", out)
+        with self.subTest("a flop rather than an optimistic block pin"):
+            out = self.passes(*self.clock(
+                "blk/clk 100.0 140.3 block 40.0 60.0\nr0/CLK 90.0 112.0\n",
+                "blk/clk 60.0 80 block 5.0 30.0\nr0/CLK 52.0 58.0\n"))
+            self.assertIn("HL_CLOCK_PIN_x = r0/CLK\n", out)
         with self.subTest("tie goes to the first name"):
             out = self.passes(*self.clock("b 1.0 2.0\na 1.0 2.5\n", "b 0.5 1.0\na 0.5 1.0\n"))
             self.assertIn("HL_CLOCK_PIN_x = a\nHL_CLOCK_SPREAD_x = 0\nHL_CLOCK_EARLY_x = 0\n", out)
@@ -263,7 +289,10 @@ class Report(unittest.TestCase):
                 (good, "r1/CLK nan 61.0\nr2/CLK 60.0 61.0\n", "no arrival"),
                 (good + "\n", good, "unparsed line ''"),
                 ("", good, "no clock pin"),
-                ("b/clk 1 2 block\n", "b/clk 1 2 block\n", "no register or macro clock pin")]:
+                ("b/clk 1 2 block\n", "b/clk 1 2 block\n", "unparsed line"),
+                ("b/clk 1 2 block 0.5\n", "b/clk 1 2 block 0.5\n", "unparsed line"),
+                ("b/clk 1 2 block 0.5 x\n", "b/clk 1 2 block 0.5 1\n", "unparsed line"),
+                ("b/clk 1 2 block 0.5 nan\n", "b/clk 1 2 block 0.5 1\n", "no arrival")]:
             with self.subTest(wc=wc, bc=bc), tempfile.TemporaryDirectory() as tmp:
                 self.work = Path(tmp)
                 out = self.fails(self.clock(wc, bc), "report: .*" + message)
@@ -272,7 +301,7 @@ class Report(unittest.TestCase):
             self.fails(["clock", "x", str(self.work / "none")], "missing report .*clock_cts_WC")
 
     def test_clock_block_pin_at_one_corner(self):
-        self.fails(self.clock("a 10.0 12.0\nb 11.0 13.0\n", "a 5.0 6.0 block\nb 6.0 7.0\n"),
+        self.fails(self.clock("a 10.0 12.0\nb 11.0 13.0\n", "a 5.0 6.0 block 1.0 2.0\nb 6.0 7.0\n"),
                    "differ between the corners")
 
 
