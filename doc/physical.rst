@@ -68,7 +68,7 @@ arrival at both corners.
      - 937.5 ps + ``HL_CLOCK_SPREAD``, from ``HL_CLOCK_PIN``
      - 30 % of the cycle, launched at the latest clock pin
    * - input delay, min
-     - 50 ps, from ``HL_CLOCK_PIN``
+     - 50 ps + ``HL_CLOCK_OFFSET``, from ``HL_CLOCK_PIN``
      - one clock-to-q, launched at the earliest clock pin
    * - output delay, max
      - 937.5 ps - ``HL_CLOCK_EARLY``
@@ -102,8 +102,13 @@ its layout run does. The registers of a block sit behind the block's own
 clock tree, so the script adds to the arrival at a block's clock pin the
 earliest and latest arrival inside the block, from the routed layout of the
 block at that corner (its ``clock_final_<corner>.txt``). Such a pin counts
-for the earliest and latest arrival of the unit and is never the reference
-pin, because the SDC launch follows the arrival at the pin itself.
+for the earliest and latest arrival of the unit. It can also be the
+reference pin. The launch then follows the arrival at the pin itself, so the
+hold launch is moved by ``HL_CLOCK_OFFSET``, the earliest arrival inside the
+block at either corner (rounded down), and the spread is taken from the
+pin's own latest arrival. The pin is chosen so that the hold launch is
+optimistic at neither corner if any pin allows that, and nearest the
+earliest arrival otherwise. A flat partition or a block has no offset.
 
 ``make pnr`` and ``make pnr-block`` read the clock tree of the routed layout
 with the same script, and ``make pnr-report`` prints for every partition how
