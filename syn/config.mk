@@ -85,7 +85,10 @@ endif
 # without timing repair and prints the three figures of a partition:
 # HL_CLOCK_PIN, the pin nearest the earliest arrival at both corners,
 # HL_CLOCK_SPREAD, from that pin to the latest arrival at either corner, and
-# HL_CLOCK_EARLY, the earliest arrival at either corner. A layout run
+# HL_CLOCK_EARLY, the earliest arrival at either corner. In a unit with
+# blocks a block clock pin counts with the registers behind it, and as the
+# reference pin it has HL_CLOCK_OFFSET, the earliest arrival inside the block
+# at either corner, added to the hold launch. A layout run
 # (FLOW_VARIANT pnr) of a partition without them stops in its SDC. Synthesis
 # and the measurement time the ports against the ideal clock edge.
 # The figures below come from make pnr-clock on the RTL of each partition as
