@@ -347,6 +347,16 @@ export PRE_GLOBAL_ROUTE_TCL = $(HL_ROOT)/syn/repair_limit.tcl
 HL_CLOCK_MAX_WIRE_hl_qrd_post = 80
 export HL_CLOCK_MAX_WIRE = $(HL_CLOCK_MAX_WIRE_$(DESIGN_NAME))
 
+# MACRO CLOCK TREE
+# hl_llr: clock tree synthesis of the unit did not finish in 15 minutes at the
+# first level of the H-tree of its 11 macro clock pins, after the automatic
+# clustering chose groups of 4 with a diameter of 224 um (the bisection that
+# the OpenROAD project has since fixed for a sink count of one). Groups of at
+# most 2 within 50 um build the tree in seconds on the same placement.
+HL_CTS_ARGS_hl_llr = -sink_clustering_enable -repair_clock_nets \
+                     -macro_clustering_size 2 -macro_clustering_max_diameter 50
+export CTS_ARGS = $(HL_CTS_ARGS_$(DESIGN_NAME))
+
 # hl_qrd_step0: the hold repair after global route put a buffer on the read
 # address of a register file (17 endpoints, worst -15.2 ps), and the
 # incremental global route then stopped on that net with GRT-0183 (heap
