@@ -205,6 +205,12 @@ HL_CLOCK_SPREAD_hl_qrd_post = 330
 HL_CLOCK_EARLY_hl_qrd_post  = 243
 HL_CLOCK_OFFSET_hl_qrd_post = 61
 
+# hl_llr: 523.8 to 774.8 ps and 367.8 to 584.0 ps, with the clock pin of a
+# block counted at the registers behind it
+HL_CLOCK_PIN_hl_llr    = on_q_reg[5]$$_DFFE_PP_/CLK
+HL_CLOCK_SPREAD_hl_llr = 221
+HL_CLOCK_EARLY_hl_llr  = 367
+
 export HL_CLOCK_PIN    = $(if $(filter pnr,$(FLOW_VARIANT)),$(HL_CLOCK_PIN_$(DESIGN_NAME)))
 export HL_CLOCK_SPREAD = $(HL_CLOCK_SPREAD_$(DESIGN_NAME))
 export HL_CLOCK_EARLY  = $(HL_CLOCK_EARLY_$(DESIGN_NAME))
