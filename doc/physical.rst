@@ -632,11 +632,6 @@ with the routed clock tree of each partition:
      - 180.5-345.1 / 118.5-270.5 ps
      - 0.0 / 0.0 ps
      - +3.5 / +65.5 ps
-   * - ``hl_llr_bias`` (block)
-     - 192.1-228.1 / 121.0-152.0 ps
-     - 149.4-171.4 / 89.7-104.2 ps
-     - 7.3 / 3.3 ps
-     - -28.4 / +31.3 ps
 
 The routed trees are 5 to 36 % shorter than the placement estimate after
 clock tree synthesis. The launch follows the reference pin, so it moves
@@ -654,9 +649,11 @@ Two parts of the model are off on the routed layout:
   except in ``hl_tbuf``, where it lies 3.5 ps behind.
 
 The blocks of the hierarchical units are laid out alone
-(``make pnr-block PNR_UNIT=<unit> PNR_BLOCK=<block>``). Every block below
-has every net routed and no DRC violation. The run times are those of the
-steps of the finished run.
+(``make pnr-block PNR_UNIT=<unit> PNR_BLOCK=<block>``), with the interface
+clock of the current SDC and the hold margin of 30 ps. Every block below
+has every net routed and no DRC violation. The run times and memory peaks
+are those of the steps of the finished run, two threads each, beside two or
+three other layout runs.
 
 .. list-table::
    :header-rows: 1
@@ -669,95 +666,175 @@ steps of the finished run.
      - BC hold
      - DRC
      - run time
+     - peak
    * - ``hl_qrd_post_smat``
-     - 36,756
-     - +340.6 ps
-     - +29.9 ps
-     - +1,183.5 ps
-     - +41.0 ps
+     - 36,748
+     - +423.5 ps
+     - +81.5 ps
+     - +1,362.9 ps
+     - +44.1 ps
      - 0
-     - 44 min
+     - 22 min
+     - 4.5 GB
    * - ``hl_qrd_post_solve``
-     - 65,370
-     - +388.8 ps
-     - +61.9 ps
-     - +1,236.7 ps
-     - +30.7 ps
+     - 64,902
+     - +406.1 ps
+     - +63.0 ps
+     - +1,357.8 ps
+     - +31.3 ps
      - 0
-     - 41 min
+     - 39 min
+     - 7.7 GB
    * - ``hl_qrd_post_snr``
-     - 71,786
-     - +1,294.1 ps
-     - +50.9 ps
-     - +1,656.1 ps
-     - +22.9 ps
+     - 71,735
+     - +1,359.5 ps
+     - +65.2 ps
+     - +1,796.2 ps
+     - +31.0 ps
      - 0
-     - 46 min
-   * - ``hl_cordic_rot``
-     - 39,048
-     - +432.3 ps
-     - +59.1 ps
-     - +1,249.4 ps
-     - +42.4 ps
+     - 42 min
+     - 8.4 GB
+   * - ``hl_llr_axis``
+     - 85,164
+     - +735.7 ps
+     - +34.8 ps
+     - +1,514.4 ps
+     - +31.9 ps
      - 0
-     - 32 min
-   * - ``hl_cordic_vec``
-     - 37,352
-     - +122.8 ps
-     - +56.6 ps
-     - +585.0 ps
-     - +46.9 ps
+     - 50 min
+     - 9.8 GB
+   * - ``hl_llr_bias``
+     - 49,009
+     - +502.6 ps
+     - +45.7 ps
+     - +1,405.5 ps
+     - +29.7 ps
      - 0
-     - 21 min
+     - 31 min
+     - 5.8 GB
    * - ``hl_enum_window``
-     - 10,191
-     - +716.4 ps
-     - +23.3 ps
-     - +1,373.4 ps
-     - +51.0 ps
+     - 10,212
+     - +838.5 ps
+     - +39.5 ps
+     - +1,561.0 ps
+     - +44.7 ps
      - 0
      - 8 min
+     - 1.9 GB
    * - ``hl_kbest_resid``
-     - 13,112
-     - +617.6 ps
-     - +25.0 ps
-     - +1,325.5 ps
-     - +55.2 ps
+     - 12,936
+     - +743.5 ps
+     - +31.8 ps
+     - +1,518.3 ps
+     - +36.8 ps
      - 0
-     - 11 min
+     - 10 min
+     - 3.5 GB
    * - ``hl_kbest_merge``
-     - 24,946
-     - +630.0 ps
-     - +41.8 ps
-     - +1,320.8 ps
-     - +27.3 ps
+     - 25,070
+     - +784.4 ps
+     - +50.8 ps
+     - +1,501.6 ps
+     - +29.3 ps
+     - 0
+     - 18 min
+     - 3.6 GB
+   * - ``hl_enum_child``
+     - 52,385
+     - +1,434.9 ps
+     - +38.7 ps
+     - +2,140.3 ps
+     - +30.8 ps
+     - 0
+     - 37 min
+     - 6.3 GB
+   * - ``hl_cordic_rot``
+     - 39,006
+     - +555.9 ps
+     - +36.5 ps
+     - +1,419.0 ps
+     - +39.7 ps
+     - 0
+     - 24 min
+     - 4.7 GB
+   * - ``hl_cordic_vec``
+     - 37,216
+     - +204.9 ps
+     - +95.9 ps
+     - +816.9 ps
+     - +46.2 ps
      - 0
      - 23 min
-   * - ``hl_enum_child``
-     - 52,615
-     - +1,440.7 ps
-     - +57.2 ps
-     - +1,913.0 ps
-     - +28.7 ps
-     - 0
-     - 34 min
-   * - ``hl_kbest_const``
-     - 97,558
-     - +937.3 ps
-     - +58.2 ps
-     - +1,459.2 ps
-     - +28.3 ps
-     - 0
-     - 95 min
+     - 4.6 GB
 
-These blocks were laid out with the fixed launch of the earlier SDC and a
-hold margin of 10 ps. Of the blocks, ``hl_llr_bias``, ``hl_llr_axis`` and
-``hl_qrd_step0`` have figures of their own in ``syn/config.mk``.
-``hl_llr_bias`` has been laid out with them: 49,009 instances, WC setup
-+502.6 ps and hold +45.7 ps, BC setup +1,405.5 ps and hold +29.7 ps, every
-net routed, no DRC violation, 38 minutes and 6.0 GB, with 13 hold buffers
-after clock tree synthesis and 6 after global routing. We stopped its first
-detailed routing for memory, beside ``hl_lin``.
+BLOCK_PENDING
+
+The interface clock line of the blocks, as in the table of the flat units
+above:
+
+.. list-table::
+   :header-rows: 1
+
+   * - block
+     - clock tree after CTS, WC / BC
+     - routed clock tree, WC / BC
+     - hold launch behind the earliest pin, WC / BC
+     - output capture behind the earliest pin, WC / BC
+   * - ``hl_qrd_post_smat`` (block)
+     - 120.1-143.5 / 72.9-91.2 ps
+     - 103.9-123.5 / 61.2-73.9 ps
+     - 5.1 / 2.7 ps
+     - -31.9 / +10.8 ps
+   * - ``hl_qrd_post_solve`` (block)
+     - 210.9-262.9 / 137.1-179.9 ps
+     - 160.0-196.7 / 97.0-124.7 ps
+     - 0.9 / 0.3 ps
+     - -23.0 / +40.0 ps
+   * - ``hl_qrd_post_snr`` (block)
+     - 213.4-262.1 / 141.2-179.1 ps
+     - 160.4-194.3 / 98.5-122.8 ps
+     - 1.7 / 1.8 ps
+     - -19.4 / +42.5 ps
+   * - ``hl_llr_axis`` (block)
+     - 241.2-287.4 / 162.6-202.9 ps
+     - 169.7-202.2 / 106.0-130.1 ps
+     - 0.6 / 0.7 ps
+     - -7.7 / +56.0 ps
+   * - ``hl_llr_bias`` (block)
+     - 192.1-228.1 / 121.0-152.0 ps
+     - 149.4-171.4 / 89.7-104.2 ps
+     - 7.3 / 3.3 ps
+     - -28.4 / +31.3 ps
+   * - ``hl_enum_window`` (block)
+     - 137.7-166.7 / 73.0-96.1 ps
+     - 129.0-149.6 / 68.5-80.9 ps
+     - 0.1 / 0.1 ps
+     - -57.0 / +3.5 ps
+   * - ``hl_kbest_resid`` (block)
+     - 126.1-162.5 / 78.9-107.5 ps
+     - 108.2-132.4 / 59.2-77.1 ps
+     - 0.1 / 0.0 ps
+     - -30.2 / +18.8 ps
+   * - ``hl_kbest_merge`` (block)
+     - 147.7-179.2 / 93.0-120.4 ps
+     - 123.0-152.6 / 72.8-96.8 ps
+     - 0.8 / 1.0 ps
+     - -30.0 / +20.2 ps
+   * - ``hl_enum_child`` (block)
+     - 198.6-232.7 / 129.1-155.5 ps
+     - 159.0-180.9 / 96.6-113.7 ps
+     - 0.2 / 0.2 ps
+     - -30.0 / +32.4 ps
+   * - ``hl_cordic_rot`` (block)
+     - 163.2-210.0 / 105.2-143.9 ps
+     - 126.3-157.1 / 76.3-98.9 ps
+     - 0.2 / 0.4 ps
+     - -21.3 / +28.7 ps
+   * - ``hl_cordic_vec`` (block)
+     - 159.3-190.9 / 103.5-130.6 ps
+     - 120.0-139.4 / 72.7-87.4 ps
+     - 2.3 / 2.1 ps
+     - -17.0 / +30.3 ps
 
 Unit notes
 ----------
