@@ -1227,8 +1227,8 @@ changed for every run are:
      - The glue registers are balanced to the clock trees inside the blocks,
        where the block input registers sit. Two runs of ``hl_llr`` with
        ``-no_insertion_delay`` and the fixed launch of the earlier SDC both
-       stopped in the hold repair. No unit with blocks has run with the
-       default since.
+       stopped in the hold repair. ``hl_llr`` and ``hl_qrd_post`` run with
+       the default balance now, ``hl_llr`` with smaller macro clusters.
    * - ``PDN_TCL`` of a block
      - ``syn/pdn_block.tcl``
      - The grid of the platform's ``BLOCK_grid_strategy.tcl`` (M1 and M2
@@ -1277,9 +1277,26 @@ The settings of single units, as ``HL_<setting>_<unit>`` in
      - utilization 60 %
      - At 45 % its glue was spread thin and its register tree ran 440 ps
        deep behind 180 ps of wire from the clock pin.
+   * - ``hl_llr``
+     - macro clock clusters of at most 2 pins within 50 um
+       (``HL_CTS_ARGS_hl_llr``)
+     - With the automatic clustering (groups of 4 within 224 um) clock tree
+       synthesis did not finish the H-tree of its 11 macro clock pins in
+       15 minutes. The OpenROAD project has since fixed a bisection without
+       end in that H-tree. With the smaller clusters the tree took seconds
+       on the same placement.
+   * - ``hl_qrd_post``
+     - utilization 60 %, clock pin left
+     - At 45 % the die was 258 um wide with its cells covering 6 % of the
+       core, and the pin placer put ``clk`` near a corner.
+   * - ``hl_qrd_post``
+     - clock nets repaired again to 80 um (``HL_CLOCK_MAX_WIRE_hl_qrd_post``)
+     - Clock tree synthesis left the six clock pins of the register files
+       on one unbuffered net of about 150 um, see `hl_qrd_post`_.
    * - ``hl_qrd_post``
      - repair buffer limit 100 %
-     - See `hl_qrd_post`_.
+     - Set for the runs under the earlier SDC, see `hl_qrd_post`_. It is a
+       ceiling only.
    * - ``hl_kbest``
      - clock pin left
      - See `hl_kbest`_.
