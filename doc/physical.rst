@@ -1009,13 +1009,18 @@ routing congested in the same corner.
 ``hl_kbest``
 ~~~~~~~~~~~~
 
-The five blocks are laid out clean. ``hl_kbest_const`` reads most inputs of
-``hl_kbest`` straight from the ports, and its own hold repair inserted
-4,128 buffers. Its detailed routing started at 12,480 violations, took 75
-minutes and peaked at 12.1 GB. The run time of ``hl_enum_child`` leaves out
-60 minutes in which its detailed routing was held back for memory. We read
-the ``hl_kbest`` block rows with the ``Run`` class of ``syn/report.py``,
-because ``make pnr-report`` stops at the missing report of the unit.
+Under the interface clock of the current SDC, ``hl_enum_window``,
+``hl_kbest_resid``, ``hl_kbest_merge`` and ``hl_enum_child`` are laid out
+clean (see `Layout results`_). ``hl_kbest_const`` reads most inputs of
+``hl_kbest`` straight from the ports. Under the earlier SDC its hold repair
+inserted 4,128 buffers. Under the current one the repair after clock tree
+synthesis found 109 hold endpoints and inserted 138 buffers, and the run
+reached detailed routing after 17 minutes. We stopped that detailed routing
+for memory, beside the routing of the ``hl_llr`` unit at 14 GB, so the
+block has no layout under the current SDC yet, and neither has the unit.
+
+The runs below were made under the earlier SDC, with a hold launch fixed at
+95 ps.
 
 ``make pnr PARTS=hl_kbest`` has not finished in two attempts. Both runs
 stopped in clock tree synthesis at the buffer limit of the hold repair
