@@ -40,8 +40,9 @@ launches an input therefore sees the clock at about the insertion delay of
 this partition's own registers, within the spread of its tree. The SDC
 models that with the partition's own clock tree:
 
-* An input launches at the clock arrival at one register clock pin of the
-  partition (``set_input_delay -reference_pin``), 50 ps later for hold.
+* An input launches at the clock arrival at one register or macro clock
+  pin of the partition (``set_input_delay -reference_pin``), 50 ps later
+  for hold.
   OpenSTA takes that arrival at each corner once the clock is propagated,
   and as zero while the clock is ideal, so the same SDC serves placement,
   clock tree synthesis and the routed layout.
@@ -55,7 +56,8 @@ models that with the partition's own clock tree:
 
 The flow reads one SDC for both corners, which is why the launch follows a
 pin and not a figure per corner. The pin is the one closest to the earliest
-arrival at both corners.
+arrival at both corners, and in a unit with blocks it can be the clock pin
+of a block (see below).
 
 .. list-table::
    :header-rows: 1
@@ -401,7 +403,8 @@ the layout runs where the table says so.
    * -
      - glue: the rest of ``hl_llr_tree``, ``hl_llr_pack``, delay lines
      -
-     - 22,134 with its block instances (layout run)
+     - 22,134 with its block instances (layout run before the current
+       one, whose synthesis gives 21,914)
    * - ``hl_qrd_post`` (82,913)
      - ``hl_qrd_post_solve``
      - 1
@@ -767,8 +770,6 @@ three other layout runs.
      - 23 min
      - 4.6 GB
 
-BLOCK_PENDING
-
 The interface clock line of the blocks, as in the table of the flat units
 above:
 
@@ -913,7 +914,7 @@ The settings are:
   synthesis inserted 9,024 buffers and met hold with its 10 ps margin.
   After global routing it repaired 101 more endpoints with 185 buffers.
 * A legalizer window of 60 um in both timing steps
-  (``HL_DPL_MAX_DISPLACEMENT_hl_tbuf``). Clock tree synthesis placed two
+  (``HL_DPL_MAX_DISPLACEMENT_hl_tbuf``, since widened to 150 um). Clock tree synthesis placed two
   leaf buffers inside macro rows, up to 35 um from a free site, and the
   default window stopped the run with DPL-0036.
 
@@ -949,13 +950,33 @@ record macro.
 ``hl_qrd_post``
 ~~~~~~~~~~~~~~~
 
-The three blocks are laid out clean. The first detailed routing runs of
-``hl_qrd_post_smat`` and ``hl_qrd_post_solve`` were stopped by the kernel
-for memory, and the detailed routing of the three blocks peaked at 4.6, 7.9
-and 8.3 GB. The clock trees inside them (the longest clock path of each
-block model) are 113 to 220 ps deep at WC and 64 to 131 ps at BC.
+The three blocks are laid out clean under the current SDC (see
+`Layout results`_), and their routed clock trees are 104 to 197 ps deep at
+WC and 61 to 125 ps at BC.
 
-``make pnr PARTS=hl_qrd_post`` has not finished in two attempts. At 45 %
+The unit runs at 60 % utilization with ``clk`` at the middle of the left
+edge. Its first clock measurement (``make pnr-clock PNR_UNIT=hl_qrd_post``)
+found the six clock pins of the three register files 884 to 990 ps into the
+tree (BC to WC), against 311 to 612 ps for the glue flops. Clock tree
+synthesis had left them on one unbuffered net of about 150 um from a branch
+buffer of the macro tree, with 1.8 ns of slew at BC, because the long-wire
+repair inside ``clock_tree_synthesis`` takes its length limit from the slow
+corner. With the clock nets repaired again to 80 um right after the tree is
+built (``HL_CLOCK_MAX_WIRE_hl_qrd_post``, in ``syn/repair_limit.tcl``) the
+unit's clock pins, with the registers behind the block clock pins, sit at
+243.5 to 395.5 ps (BC) and 365.2 to 604.2 ps (WC). No glue pin lies within
+67 ps of the earliest, so the reference pin is the clock pin of
+``hl_qrd_post_smat`` with an offset of 61 ps, which puts the hold launch
+0.2 ps (BC) and 42.9 ps (WC) ahead of the earliest register.
+
+In the layout run the hold repair after clock tree synthesis found 1,409
+endpoints and inserted 2,634 buffers, and after global routing 6 endpoints
+and 6 buffers, with no setup violation and no congestion.
+UNIT_POST_RESULT
+
+The two runs below were made under the earlier SDC, at 45 %.
+
+``make pnr PARTS=hl_qrd_post`` did not finish in those two attempts. At 45 %
 utilization the die is 258 um wide and its standard cells fill 6 % of the
 core. The pin placer put ``clk`` near a corner, 163 ps of wire at BC from
 the root of the tree. After clock tree synthesis the glue flops sit 291 to
@@ -1015,7 +1036,7 @@ clean (see `Layout results`_). ``hl_kbest_const`` reads most inputs of
 ``hl_kbest`` straight from the ports. Under the earlier SDC its hold repair
 inserted 4,128 buffers. Under the current one the repair after clock tree
 synthesis found 109 hold endpoints and inserted 138 buffers, and the run
-reached detailed routing after 17 minutes. We stopped that detailed routing
+reached detailed routing after 13 minutes. We stopped that detailed routing
 for memory, beside the routing of the ``hl_llr`` unit at 14 GB, so the
 block has no layout under the current SDC yet, and neither has the unit.
 
@@ -1111,50 +1132,33 @@ left. The unit over its blocks has not run. Its 22 blocks have footprints of
 ``hl_llr``
 ~~~~~~~~~~
 
-``make pnr PARTS=hl_llr`` has not finished. Both blocks were placed,
-clock-tree synthesized and globally routed, and each of the two detailed
-routing runs of each block was stopped by the kernel for lack of memory
-(``hl_llr_axis`` at 5.2 and 8.2 GB, ``hl_llr_bias`` at 3.3 and 5.7 GB).
-After global routing, on estimated parasitics and read with a timing script
-outside the flow, the blocks stand as follows:
+Both blocks are laid out clean under the current SDC (see
+`Layout results`_). ``make pnr-clock PNR_UNIT=hl_llr`` measured the unit at
+60 % utilization with the flow's default balance, where the glue flops sit
+at 367.8 to 584.0 ps (BC) and 523.8 to 774.8 ps (WC) and the registers
+behind the block clock pins within that range. Its first clock tree
+synthesis did not finish the H-tree of the 11 macro clock pins in
+15 minutes, and the unit now clusters them by two within 50 um
+(``HL_CTS_ARGS_hl_llr``). The reference pin is a glue flop
+(``on_q_reg[5]``), the earliest pin at both corners.
 
-.. list-table::
-   :header-rows: 1
+In the layout run the hold repair after clock tree synthesis found 819
+endpoints and inserted 3,016 buffers, and after global routing 79 endpoints
+and 201 buffers, with no setup violation. UNIT_LLR_RESULT
 
-   * - block
-     - instances
-     - WC setup
-     - WC hold
-     - BC setup
-     - BC hold
-   * - ``hl_llr_axis``
-     - 34,747
-     - +460.9 ps
-     - +65.6 ps
-     - +1,269.3 ps
-     - +30.9 ps
-   * - ``hl_llr_bias``
-     - 19,622
-     - +379.7 ps
-     - +37.1 ps
-     - +1,191.2 ps
-     - +25.2 ps
-
-We laid out the unit against models written from the blocks after clock
-tree synthesis, and both of its runs stopped in clock tree synthesis. At
-45 % utilization the core was 290 um wide with the glue cells covering 7 %
-of it. Clock tree synthesis balanced the glue registers against the 280 to
-300 ps clock trees inside the blocks, behind 180 ps of wire from the clock
-pin, so hold at the unit inputs started at -779 ps and the repair buffers
-could not be placed (DPL-0036). At 60 % utilization, with the tree balanced
-to the block clock pins only (``-no_insertion_delay``, now set for every
-unit with blocks), hold started at -717 ps and the repair stopped at its
-buffer limit at -587 ps (RSZ-0060).
+Two earlier runs of the unit, under the earlier SDC and against block
+models written after clock tree synthesis, stopped in clock tree synthesis.
+At 45 % utilization the glue registers were balanced against the trees
+inside the blocks, behind 180 ps of wire from the clock pin, so hold at the
+unit inputs started at -779 ps and the repair buffers could not be placed
+(DPL-0036). At 60 % with the tree balanced to the block clock pins only
+(``-no_insertion_delay``), hold started at -717 ps and the repair stopped at
+its buffer limit at -587 ps (RSZ-0060).
 
 Hold at unit and block ports
 ----------------------------
 
-The runs of the hierarchical units and their blocks described in
+The earlier runs of the hierarchical units and their blocks described in
 `Unit notes`_ were timed with the earlier SDC, whose inputs launched at
 45 + 50 ps for hold, while the registers behind their ports sat 177 to
 747 ps into their own clock trees. Those units balanced their glue to the
@@ -1174,12 +1178,10 @@ at the ports then needed thousands of buffers:
 
 The SDC now launches the inputs of every partition at its own clock tree
 (see `Constraints`_), and a unit with blocks balances its glue to the trees
-inside the blocks again. None of these units has run with both yet. A
-unit with blocks also has no figures yet: ``make pnr-clock`` measures it
-only after its blocks are laid out. The three blocks of ``hl_qrd_post``
-have clock figures (``make pnr-clock`` with ``PNR_BLOCK``, 5 to 6 minutes
-each on two threads); their layouts had not finished when this was
-written.
+inside the blocks again. With both, the hold repair after clock tree
+synthesis of ``hl_qrd_post`` and ``hl_llr`` inserted 2,634 and 3,016
+buffers, and that of ``hl_kbest_const`` 138 where it had inserted 4,128
+(see `Unit notes`_).
 
 Block models
 ------------
