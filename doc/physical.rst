@@ -474,7 +474,9 @@ Layout results
 reports of the last runs, and a line on its interface clock. A partition
 or block whose report or report section is missing is listed as missing,
 and the report fails. Instances after layout include buffers, tap and fill
-cells. Every run below is laid out with the interface clock of the current
+cells. A hierarchical unit counts each block instance with the instances of
+its block, and its slack and run time are the worst and the sum over the
+unit and its blocks. Every run below is laid out with the interface clock of the current
 SDC and a hold margin of 30 ps, and has every net routed, no router DRC
 violation, and positive setup and hold slack at both corners. The run
 times are those of the layout run alone, on 2 or 3 threads beside other
@@ -547,6 +549,16 @@ under 1 GB each.
      - 0
      - 41 min
      - flat
+   * - ``hl_llr``
+     - 335,249
+     - +81.5 ps
+     - +34.8 ps
+     - +1,068.0 ps
+     - +26.3 ps
+     - 0
+     - 151 min
+     - hierarchical: 2 x ``hl_llr_axis`` (85,164), ``hl_llr_bias``
+       (49,009), glue 115,912
 
 Every row is of the current RTL. ``hl_rot`` was also laid out on the RTL
 before the registered read side, whose admission timing is one cycle
@@ -1144,7 +1156,40 @@ synthesis did not finish the H-tree of the 11 macro clock pins in
 
 In the layout run the hold repair after clock tree synthesis found 819
 endpoints and inserted 3,016 buffers, and after global routing 79 endpoints
-and 201 buffers, with no setup violation. UNIT_LLR_RESULT
+and 201 buffers, with no setup violation. The unit routed clean, see the
+table below. Its detailed routing took 54 minutes and peaked at 14.9 GB,
+beside two other runs, and we held the detailed routing of the
+``hl_qrd_post`` unit back until it had finished.
+
+.. list-table::
+   :header-rows: 1
+
+   * - run
+     - instances
+     - WC setup
+     - WC hold
+     - BC setup
+     - BC hold
+     - DRC
+     - run time
+     - peak
+   * - ``hl_llr`` glue
+     - 115,915
+     - +81.5 ps
+     - +46.8 ps
+     - +1,068.0 ps
+     - +26.3 ps
+     - 0
+     - 69 min
+     - 14.9 GB
+
+The routed tree of the glue is much shorter than the estimate after clock
+tree synthesis, 270.5 to 495.0 ps at WC and 195.7 to 353.7 ps at BC against
+523.8 to 774.8 ps and 367.8 to 584.0 ps. The reference pin follows it, but
+it is no longer the earliest pin: the hold launch lies 67.3 ps (WC) and
+18.7 ps (BC) behind the earliest pin, and the fixed output capture
+96.5 ps (WC) and 171.3 ps (BC) behind it. Both are optimistic, the first
+for hold at the unit inputs and the second for setup at its outputs.
 
 Two earlier runs of the unit, under the earlier SDC and against block
 models written after clock tree synthesis, stopped in clock tree synthesis.
