@@ -69,7 +69,7 @@ the combined `N passed, N failed` line.
 | `make synth-join` | the top level timed against the timing models of the unit runs |
 | `make pnr`, `make pnr-block`, `make pnr-report` | layout of the units at the reduced size, of one block, and the table of results |
 | `make syn-selftest` | the layout report script on made-up run folders, clean and faulty |
-| `make pnr-clock PNR_UNIT=<unit>` | a partition through clock tree synthesis, and the clock figures of its interface for `syn/config.mk` |
+| `make pnr-clock PNR_UNIT=<unit> [PNR_BLOCK=<block>]` | a partition through clock tree synthesis, and the clock figures of its interface for `syn/config.mk` |
 | `make gls`, `make gls-top`, `make gls-reset` | the reduced netlist under Icarus Verilog, replaying a top-level test and starting from X |
 
 The synthesis, layout and gate-level targets need the OpenROAD flow scripts
@@ -96,7 +96,7 @@ that `make pnr-clock` measured (`doc/physical.rst`).
 | line and branch coverage of `rtl/` | 90 % | 93.0 % and 92.0 %, every cover point hit | `make coverage` |
 | planted faults | every one caught or proved equivalent | 33 of 35 caught, 2 equivalent and waived | `make mutants` |
 | synthesis at 320 MHz, full size | every path met | every unit met at WC (two of them unbuffered), the joined top +494.5 ps of setup and +2.4 ps of BC hold before clock tree synthesis, 4,068,378 cells, on earlier RTL (`doc/physical.rst` lists the changes since) | `make synth` |
-| layout at 320 MHz, reduced size | every net routed, no DRC violation, no negative slack | the six flat units (`hl_ctl`, `hl_csi`, `hl_out`, `hl_tbuf`, `hl_rot`, `hl_lin`) routed with DRC 0 and positive setup and hold slack at WC and BC, BC hold +12.7 ps at the least; the four hierarchical units not laid out with the current constraints | `make pnr`, `make pnr-report` |
+| layout at 320 MHz, reduced size | every net routed, no DRC violation, no negative slack | the six flat units (`hl_ctl`, `hl_csi`, `hl_out`, `hl_tbuf`, `hl_rot`, `hl_lin`) and `hl_llr` with its blocks routed with DRC 0 and positive setup and hold slack at WC and BC, BC hold +12.7 ps at the least; `hl_qrd_post`, `hl_kbest` and `hl_qrd_core` not laid out whole with the current constraints | `make pnr`, `make pnr-report` |
 | reduced netlist in a top-level test | matches | 1,897 cycles compared at every output port, 136 LLR beats, no mismatch, on the RTL before the registered read side | `make gls-top` |
 | reduced netlist started from X | every control output known after reset | 138 checked bits known for 300 cycles after a 1-cycle and an 8-cycle reset, on the RTL before the registered read side | `make gls-reset` |
 | CI wall time | half an hour (aim), two hours at most | 59 min 40 s on 2 cores and 25 min 22 s on 8 cores beside layout runs, the same RTL and tests | `.ci/run` |
@@ -128,18 +128,31 @@ Every synthesis and layout figure is in `doc/physical.rst`.
   comparators. A cut needs an architectural change.
 - `hl_qrd_core` keeps 73 rotation units at full size. Merging Givens steps m
   and m + 2 would save three (about 3 %), and is not built.
-- `hl_llr`, `hl_qrd_post`, `hl_kbest` and `hl_qrd_core` have no layout
-  with the current constraints, so `make pnr-report` fails on their rows.
-  Their units stopped on hold at their inputs under the earlier fixed
-  launch, and of their blocks only `hl_llr_bias` has been laid out again
-  (clean). `make pnr-clock` measures a unit with blocks once its blocks are
-  laid out, but has not run on one; the blocks of `hl_qrd_post` have clock
-  figures and no finished layout.
+- `hl_qrd_post`, `hl_kbest` and `hl_qrd_core` have no layout of the whole
+  unit with the current constraints, so `make pnr-report` fails on their
+  rows. Of their blocks, the three of `hl_qrd_post`, four of the five of
+  `hl_kbest` and the two CORDIC blocks of `hl_qrd_core` are routed clean.
+  `hl_kbest_const`, `hl_qrd_step0` and `hl_qrd_step1` have clock figures
+  and no layout under the current constraints; the detailed routing of
+  `hl_kbest_const` was stopped for memory. UNIT_POST_README
 - The block `hl_qrd_step0` was routed only under the earlier constraints,
   where it missed BC hold by 8.3 ps with the repair after global routing
   skipped around a router fault (GRT-0183). Its grid now reaches the M4
-  pins of its register files (`check_power_grid` passes), but the block has
-  not been laid out again.
+  pins of its register files (`check_power_grid` passes).
+- In a unit with blocks the interface clock counts a block clock pin with
+  the earliest and latest arrival inside the block's routed layout, and
+  the reference pin of `hl_qrd_post` is such a pin, with the hold launch
+  moved by that earliest arrival (`HL_CLOCK_OFFSET`). The block trees are
+  taken from the routed blocks and the unit tree from the placement
+  estimate, and the routed tree of the `hl_llr` glue came out about 40 %
+  shorter than its estimate, so its hold launch lies 67.3 ps (WC) behind
+  the earliest routed pin and its output capture 171.3 ps (BC) behind it.
+  `make pnr-report` names such a part and does not fail on it.
+- Clock tree synthesis needed help in two units: in `hl_qrd_post` it left
+  the register-file clock pins on one unbuffered 150 um net (repaired to
+  80 um afterwards, `HL_CLOCK_MAX_WIRE_hl_qrd_post`), and in `hl_llr` it
+  did not finish the macro H-tree with automatic clustering (clusters of
+  two within 50 um, `HL_CTS_ARGS_hl_llr`).
 - The layout constraints time each partition's ports against its own clock
   tree (`syn/constraints.sdc`), so a boundary between two partitions whose
   trees spread differently can be optimistic in setup and hold by the
@@ -159,11 +172,13 @@ Every synthesis and layout figure is in `doc/physical.rst`.
 - The block timing models leave out paths inside a block, slew, pin limits,
   crosstalk and tree variation, so the timing of a unit at its block pins
   is approximate.
-- `hl_out`, `hl_rot` and `hl_tbuf` have layout settings of their own
-  (repair limits of 80, 35 and 100 %, utilizations of 35 and 30 %, a
-  150 um legalizer window), because the default limits stopped their hold
-  repair, the pins or macros did not fit the default core, or hold buffers
-  found no site (`syn/config.mk`).
+- `hl_out`, `hl_rot`, `hl_tbuf`, `hl_llr`, `hl_qrd_post`, `hl_kbest`,
+  `hl_qrd_core` and the step blocks have layout settings of their own
+  (repair limits, utilizations, the clock pin at the left edge, a 150 um
+  legalizer window, the clock settings above), because the default limits
+  stopped their hold repair, the pins or macros did not fit the default
+  core, hold buffers found no site or the clock tree was too deep
+  (`syn/config.mk`, `doc/physical.rst`).
 - `unit_qrd_worst` fails (listed in `dv/known_failures.txt`), because near
   the coupling bound the block's R differs from the R of `numpy.linalg.qr`
   by up to 1.08e-3, above the 2^-11 limit of that forward check. Q R with
