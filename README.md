@@ -165,7 +165,8 @@ Every synthesis and layout figure is in `doc/physical.rst`.
   library at BC (33 to 45 ps), so a boundary endpoint signed off with less
   than about 17 ps of hold slack can fail once the partitions are joined.
 - The clock figures of each partition come from its `make pnr-clock` run
-  on the placement estimate, and the routed trees are 5 to 36 % shorter.
+  on the placement estimate, and the routed trees of the flat units are 5
+  to 36 % shorter.
   The reference pin then lies up to 17.7 ps behind the earliest routed
   clock pin (hold) and the output capture up to 65.5 ps behind it at BC
   (setup). `make pnr-report` names such a part and does not fail on it.
