@@ -983,8 +983,9 @@ unit's clock pins, with the registers behind the block clock pins, sit at
 
 In the layout run the hold repair after clock tree synthesis found 1,409
 endpoints and inserted 2,634 buffers, and after global routing 6 endpoints
-and 6 buffers, with no setup violation and no congestion.
-UNIT_POST_RESULT
+and 6 buffers, with no setup violation and no congestion. Its detailed
+routing had not finished when these notes were written, so the unit has no
+row in the table of results.
 
 The two runs below were made under the earlier SDC, at 45 %.
 

@@ -134,7 +134,9 @@ Every synthesis and layout figure is in `doc/physical.rst`.
   `hl_kbest` and the two CORDIC blocks of `hl_qrd_core` are routed clean.
   `hl_kbest_const`, `hl_qrd_step0` and `hl_qrd_step1` have clock figures
   and no layout under the current constraints; the detailed routing of
-  `hl_kbest_const` was stopped for memory. UNIT_POST_README
+  `hl_kbest_const` was stopped for memory. The unit run of `hl_qrd_post`
+  passed clock tree synthesis and global routing and had not finished its
+  detailed routing at the time of writing.
 - The block `hl_qrd_step0` was routed only under the earlier constraints,
   where it missed BC hold by 8.3 ps with the repair after global routing
   skipped around a router fault (GRT-0183). Its grid now reaches the M4
