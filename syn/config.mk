@@ -265,8 +265,8 @@ export TNS_END_PERCENT  = 100
 
 # CLOCK TREE OF A HIERARCHICAL UNIT
 # CTS balances the registers of the glue against the clock tree inside each
-# block (max_clock_tree_path of its model, 280 to 300 ps in hl_llr_axis at
-# WC), which is the flow's default. The input registers of a block sit behind
+# block (the clock tree paths of its model, 170 to 202 ps in the routed
+# hl_llr_axis at WC), which is the flow's default. The input registers of a block sit behind
 # that tree, so the glue registers that feed them and the interface clock of
 # the unit take the same delay. Two earlier runs of hl_llr balanced to the
 # block clock pins instead (-no_insertion_delay) against an SDC that launched
