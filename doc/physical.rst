@@ -249,9 +249,9 @@ before four later RTL changes:
 * ``hl_tbuf`` registers its read requests, ``hl_out`` reads its buffer
   into three output slots, ``hl_rot`` holds the samples a cycle longer, and
   ``hl_qrd_post`` registers the write side of its register file.
-  ``hl_tbuf``, ``hl_out`` and ``hl_rot`` have been laid out on the new RTL
-  (see `Layout results`_), ``hl_qrd_post`` has not, and ``make synth`` has
-  not run on it.
+  ``hl_tbuf``, ``hl_out``, ``hl_rot`` and ``hl_qrd_post`` have been laid
+  out on the new RTL (see `Layout results`_), and ``make synth`` has not
+  run on it.
 
 The reduced run also joins the unit netlists under the top and times the
 whole block. Its worst setup path is the APB read from ``s_apb_paddr`` to
@@ -549,6 +549,16 @@ under 1 GB each.
      - 0
      - 41 min
      - flat
+   * - ``hl_qrd_post``
+     - 262,201
+     - +406.1 ps
+     - +9.4 ps
+     - +1,357.8 ps
+     - +24.6 ps
+     - 0
+     - 197 min
+     - hierarchical: ``hl_qrd_post_solve`` (64,902), ``hl_qrd_post_smat``
+       (36,748), ``hl_qrd_post_snr`` (71,735), glue 88,816
    * - ``hl_llr``
      - 335,249
      - +81.5 ps
@@ -983,9 +993,16 @@ unit's clock pins, with the registers behind the block clock pins, sit at
 
 In the layout run the hold repair after clock tree synthesis found 1,409
 endpoints and inserted 2,634 buffers, and after global routing 6 endpoints
-and 6 buffers, with no setup violation and no congestion. Its detailed
-routing had not finished when these notes were written, so the unit has no
-row in the table of results.
+and 6 buffers, with no setup violation and no congestion. The unit routed
+clean: its glue of 88,819 instances has WC setup +794.4 ps and hold
++9.4 ps, and BC setup +1,527.0 ps and hold +24.6 ps, with no DRC violation.
+Its detailed routing took 81 minutes, of which about 27 were held back for
+memory beside the ``hl_llr`` unit, and peaked at 11.1 GB. On the routed
+tree (198.2 to 329.4 ps at BC, 311.2 to 567.1 ps at WC) the hold launch
+lies 0.2 ps (BC) and 42.9 ps (WC) ahead of the earliest register, and the
+setup launch 20.7 ps ahead of the latest at WC, which is optimistic for
+setup at the unit inputs by that much against a WC setup slack of
++794.4 ps. The output capture lies 44.8 ps behind the earliest pin at BC.
 
 The two runs below were made under the earlier SDC, at 45 %.
 

@@ -96,7 +96,7 @@ that `make pnr-clock` measured (`doc/physical.rst`).
 | line and branch coverage of `rtl/` | 90 % | 93.0 % and 92.0 %, every cover point hit | `make coverage` |
 | planted faults | every one caught or proved equivalent | 33 of 35 caught, 2 equivalent and waived | `make mutants` |
 | synthesis at 320 MHz, full size | every path met | every unit met at WC (two of them unbuffered), the joined top +494.5 ps of setup and +2.4 ps of BC hold before clock tree synthesis, 4,068,378 cells, on earlier RTL (`doc/physical.rst` lists the changes since) | `make synth` |
-| layout at 320 MHz, reduced size | every net routed, no DRC violation, no negative slack | the six flat units (`hl_ctl`, `hl_csi`, `hl_out`, `hl_tbuf`, `hl_rot`, `hl_lin`) and `hl_llr` with its blocks routed with DRC 0 and positive setup and hold slack at WC and BC, BC hold +12.7 ps at the least; `hl_qrd_post`, `hl_kbest` and `hl_qrd_core` not laid out whole with the current constraints | `make pnr`, `make pnr-report` |
+| layout at 320 MHz, reduced size | every net routed, no DRC violation, no negative slack | the six flat units (`hl_ctl`, `hl_csi`, `hl_out`, `hl_tbuf`, `hl_rot`, `hl_lin`), and `hl_llr` and `hl_qrd_post` with their blocks, routed with DRC 0 and positive setup and hold slack at WC and BC, hold +9.4 ps (WC) and +12.7 ps (BC) at the least; `hl_kbest` and `hl_qrd_core` not laid out whole with the current constraints | `make pnr`, `make pnr-report` |
 | reduced netlist in a top-level test | matches | 1,897 cycles compared at every output port, 136 LLR beats, no mismatch, on the RTL before the registered read side | `make gls-top` |
 | reduced netlist started from X | every control output known after reset | 138 checked bits known for 300 cycles after a 1-cycle and an 8-cycle reset, on the RTL before the registered read side | `make gls-reset` |
 | CI wall time | half an hour (aim), two hours at most | 59 min 40 s on 2 cores and 25 min 22 s on 8 cores beside layout runs, the same RTL and tests before the layout report self-test; with it, 29 min 33 s on 4 cores beside two layout runs | `.ci/run` |
@@ -128,15 +128,13 @@ Every synthesis and layout figure is in `doc/physical.rst`.
   comparators. A cut needs an architectural change.
 - `hl_qrd_core` keeps 73 rotation units at full size. Merging Givens steps m
   and m + 2 would save three (about 3 %), and is not built.
-- `hl_qrd_post`, `hl_kbest` and `hl_qrd_core` have no layout of the whole
-  unit with the current constraints, so `make pnr-report` fails on their
-  rows. Of their blocks, the three of `hl_qrd_post`, four of the five of
-  `hl_kbest` and the two CORDIC blocks of `hl_qrd_core` are routed clean.
+- `hl_kbest` and `hl_qrd_core` have no layout of the whole unit with the
+  current constraints, so `make pnr-report` fails on their rows. Of their
+  blocks, four of the five of `hl_kbest` and the two CORDIC blocks of
+  `hl_qrd_core` are routed clean.
   `hl_kbest_const`, `hl_qrd_step0` and `hl_qrd_step1` have clock figures
   and no layout under the current constraints; the detailed routing of
-  `hl_kbest_const` was stopped for memory. The unit run of `hl_qrd_post`
-  passed clock tree synthesis and global routing and had not finished its
-  detailed routing at the time of writing.
+  `hl_kbest_const` was stopped for memory.
 - The block `hl_qrd_step0` was routed only under the earlier constraints,
   where it missed BC hold by 8.3 ps with the repair after global routing
   skipped around a router fault (GRT-0183). Its grid now reaches the M4
@@ -149,6 +147,8 @@ Every synthesis and layout figure is in `doc/physical.rst`.
   estimate, and the routed tree of the `hl_llr` glue came out about 40 %
   shorter than its estimate, so its hold launch lies 67.3 ps (WC) behind
   the earliest routed pin and its output capture 171.3 ps (BC) behind it.
+  In `hl_qrd_post` the setup launch lies 20.7 ps (WC) ahead of the latest
+  routed pin.
   `make pnr-report` names such a part and does not fail on it.
 - Clock tree synthesis needed help in two units: in `hl_qrd_post` it left
   the register-file clock pins on one unbuffered 150 um net (repaired to
