@@ -1,10 +1,10 @@
-# Leaf of a hierarchical unit, laid out alone and used as a macro by the unit
-# (HL_BLOCKS_<unit> in config.mk). DESIGN_NAME is the leaf and DESIGN_NICKNAME
-# <unit>_<leaf>, as the flow's BLOCKS expects.
+# Leaf of a unit, laid out alone as a macro of that unit. The caller names it
+# <unit>_<leaf> in DESIGN_NICKNAME, as the flow's BLOCKS expects.
 include $(dir $(lastword $(MAKEFILE_LIST)))config.mk
 
-# The unit runs its M6 straps over the block and connects them to its M5
-# straps, so the block power grid ends at M5 and its routing does too.
+# The platform's block grid leaves the M4 power pins of the macros open
+# (PSM-0069). This grid connects them to the M5 straps, the power pins of the
+# block for the M6 straps of the unit.
 export PDN_TCL           = $(HL_ROOT)/syn/pdn_block.tcl
 export MAX_ROUTING_LAYER = M5
 
