@@ -91,6 +91,7 @@ package hl_test_pkg;
   typedef class hl_edge_tests;
   typedef class hl_sinr_tests;
   typedef class hl_corner_tests;
+  typedef class hl_meet_tests;
 
   class hl_tests;
 
@@ -242,6 +243,7 @@ package hl_test_pkg;
           if (!found) hl_edge_tests::run(this, name, found);
           if (!found) hl_sinr_tests::run(this, name, found);
           if (!found) hl_corner_tests::run(this, name, found);
+          if (!found) hl_meet_tests::run(this, name, found);
           if (!found) begin
             fail($sformatf("unknown test '%s'", name));
             env.finish_now();
@@ -997,5 +999,8 @@ package hl_test_pkg;
 
   // OUTPUT BUFFER AND BANK READ CORNER TESTS
   `include "dv/tb/hl_tests_corners.sv"
+
+  // TESTS OF REQUESTS THAT MEET
+  `include "dv/tb/hl_tests_meet.sv"
 
 endpackage
