@@ -92,6 +92,8 @@ package hl_test_pkg;
   typedef class hl_sinr_tests;
   typedef class hl_corner_tests;
   typedef class hl_meet_tests;
+  typedef class hl_flight_tests;
+  typedef class hl_channel_tests;
 
   class hl_tests;
 
@@ -244,6 +246,8 @@ package hl_test_pkg;
           if (!found) hl_sinr_tests::run(this, name, found);
           if (!found) hl_corner_tests::run(this, name, found);
           if (!found) hl_meet_tests::run(this, name, found);
+          if (!found) hl_flight_tests::run(this, name, found);
+          if (!found) hl_channel_tests::run(this, name, found);
           if (!found) begin
             fail($sformatf("unknown test '%s'", name));
             env.finish_now();
@@ -1002,5 +1006,11 @@ package hl_test_pkg;
 
   // TESTS OF REQUESTS THAT MEET
   `include "dv/tb/hl_tests_meet.sv"
+
+  // RESETS AND PACKET BOUNDARIES WITH TRAFFIC IN FLIGHT
+  `include "dv/tb/hl_tests_flight.sv"
+
+  // CHANNEL CORNERS AT THE BUILD SIZE
+  `include "dv/tb/hl_tests_channel.sv"
 
 endpackage
