@@ -46,8 +46,9 @@ clean:
 
 # MUTANTS
 # Every row of dv/mutants.tsv is a deliberate test bug, applied to a copy of the tree.
+# A waived row runs its eqy proofs of dv/eqy instead of its test. ONLY selects rows by id.
 mutants:
-	python3 scripts/mutants.py run --jobs $(JOBS) $(if $(filter-out 0,$(COVERAGE)),--coverage)
+	python3 scripts/mutants.py run --jobs $(JOBS) $(if $(ONLY),--only '$(ONLY)') $(if $(filter-out 0,$(COVERAGE)),--coverage)
 
 # FLOAT STUDY OF THE K-BEST SEARCH
 # Runs for about a minute on two processes; not part of CI.

@@ -5,9 +5,11 @@ import os
 import random
 import re
 import shutil
+import signal
 import subprocess
 import sys
 import threading
+import time
 
 ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
 sys.path.insert(0, os.path.join(ROOT, "scripts"))
@@ -15,6 +17,8 @@ import run_tests  # noqa: E402  (compiler cache and durations of make test)
 TABLE = os.path.join(ROOT, "dv", "mutants.tsv")
 WAIVED = os.path.join(ROOT, "dv", "mutants_waived.tsv")
 HEADER = "id\tclass\tfile\tline\told\tnew\ttest\n"
+PROOF = re.compile(r"dv/eqy/[\w.-]+\.eqy")
+PROOF_SECS = 600
 
 # Fixed operator list, tried in a seeded order on the drawn line.
 OPERATORS = [
@@ -106,27 +110,42 @@ def draw(args):
     print("drew %d control and %d data rows" % (added["control"], added["data"]))
 
 
-def run_row(row, coverage=False):
+def run_row(row, coverage=False, proofs=None):
     ident = row[0]
     work = os.path.join(ROOT, "build", "mutants", ident)
     try:
+        if proofs is not None:
+            return proof_verdict(row, work, proofs)
         return mutant_verdict(row, work, coverage)
     finally:
         # A mutant tree with its build takes several hundred MB; only its log stays.
         shutil.rmtree(work, ignore_errors=True)
 
 
-def mutant_verdict(row, work, coverage):
-    ident, _, rel, number, old, new, test = row
+def mutant_tree(row, work):
+    """Copies the tree to work and plants the fault; the unmutated file is kept
+    under build/gold for the equivalence proofs. False when the line is gone."""
+    _, _, rel, number, old, new, _ = row
     shutil.rmtree(work, ignore_errors=True)
     shutil.copytree(ROOT, work, ignore=shutil.ignore_patterns("build", ".git"))
     path = os.path.join(work, rel)
-    lines = open(path).read().split("\n")
+    text = open(path).read()
+    lines = text.split("\n")
     index = int(number) - 1
     if index >= len(lines) or lines[index].strip() != old:
-        return ident, "GONE", "%s:%s" % (rel, number)
+        return False
+    gold = os.path.join(work, "build", "gold", rel)
+    os.makedirs(os.path.dirname(gold), exist_ok=True)
+    open(gold, "w").write(text)
     lines[index] = lines[index].replace(old, new)
     open(path, "w").write("\n".join(lines))
+    return True
+
+
+def mutant_verdict(row, work, coverage):
+    ident, _, rel, number, old, new, test = row
+    if not mutant_tree(row, work):
+        return ident, "GONE", "%s:%s" % (rel, number)
     # With --coverage the test runs on the coverage build of make test COVERAGE=1,
     # whose unmutated objects are then in the compiler cache.
     result = subprocess.run([sys.executable, "scripts/run_tests.py", "--jobs", "1", "--prune", "--only", "^%s$" % test]
@@ -142,14 +161,66 @@ def mutant_verdict(row, work, coverage):
     return ident, "SURVIVED", "%s:%s against %s" % (rel, number, test)
 
 
-def run_all(rows, jobs, coverage=False):
+def run_proof(proof, work, log):
+    """Runs one eqy proof in the mutant tree and returns why it failed, or None
+    on a full PASS. The proof runs in a session of its own, so a time-out also
+    stops its Yosys runs."""
+    name = os.path.splitext(os.path.basename(proof))[0]
+    command = ["eqy", "-f", "-j", "2", "-d", os.path.join("build", "eqy", name), proof]
+    with subprocess.Popen(command, cwd=work, stdout=subprocess.PIPE, stderr=subprocess.STDOUT,
+                          text=True, start_new_session=True) as process:
+        try:
+            out, _ = process.communicate(timeout=PROOF_SECS)
+        except subprocess.TimeoutExpired:
+            os.killpg(process.pid, signal.SIGKILL)
+            out, _ = process.communicate()
+            log.write(out + "\ntimed out after %d s\n" % PROOF_SECS)
+            return "timed out after %d s" % PROOF_SECS
+    log.write(out)
+    if process.returncode == 0 and "Successfully proved designs equivalent" in out and "DONE (PASS, rc=0)" in out:
+        return None
+    return "eqy exit %d" % process.returncode
+
+
+def proof_verdict(row, work, proofs):
+    """A waived row stands only on its eqy proofs, each run on the mutant tree
+    against the unmutated file. A missing tool or file, a crash, a time-out or
+    an undecided partition leaves the row UNPROVED."""
+    ident, _, rel, number = row[:4]
+    where = "%s:%s" % (rel, number)
+    if not proofs:
+        return ident, "UNPROVED", "%s (no eqy proof named in %s)" % (where, os.path.relpath(WAIVED, ROOT))
+    if shutil.which("eqy") is None:
+        return ident, "UNPROVED", "%s (eqy not found)" % where
+    if not mutant_tree(row, work):
+        return ident, "GONE", where
+    times = []
+    with open(work + ".log", "w") as log:
+        for proof in proofs:
+            if not os.path.isfile(os.path.join(work, proof)):
+                return ident, "UNPROVED", "%s (%s missing)" % (where, proof)
+            start = time.monotonic()
+            failure = run_proof(proof, work, log)
+            if failure:
+                return ident, "UNPROVED", "%s (%s: %s, see %s.log)" % (
+                    where, proof, failure, os.path.relpath(work, ROOT))
+            times.append("%s %.0f s" % (proof, time.monotonic() - start))
+    return ident, "WAIVED", "%s proved equivalent: %s" % (where, ", ".join(times))
+
+
+def run_all(rows, jobs, coverage=False, waived=None):
     """Runs every row on jobs workers and yields the verdicts in table order.
     The first row of each test starts first, longest build first; a later row of
     the same test waits until that first build is done, which has filled the
-    compiler cache with every file that a one-line change leaves alone."""
+    compiler cache with every file that a one-line change leaves alone. A waived
+    row runs its proofs instead of its test and waits for nothing."""
+    waived = waived or {}
     build_secs, _ = run_tests.read_durations()
     first, seen = set(), set()
     for row in rows:
+        if row[0] in waived:
+            first.add(row[0])
+            continue
         if row[6] not in seen:
             first.add(row[0])
         seen.add(row[6])
@@ -171,12 +242,14 @@ def run_all(rows, jobs, coverage=False):
                 if row is None:
                     return
             try:
-                result = run_row(row, coverage)
+                proofs = PROOF.findall(waived[row[0]]) if row[0] in waived else None
+                result = run_row(row, coverage, proofs)
             except Exception as exc:  # a crash counts as a mutant not built
                 result = (row[0], "NOBUILD", "%s:%s (%s)" % (row[2], row[3], exc))
             with cond:
                 results[row[0]] = result
-                done_tests.add(row[6])
+                if row[0] not in waived:
+                    done_tests.add(row[6])
                 cond.notify_all()
 
     threads = [threading.Thread(target=worker, daemon=True) for _ in range(max(1, jobs))]
@@ -204,16 +277,14 @@ def run(args):
         return 1
     # The mutant trees share the compiler cache of this tree.
     run_tests.use_compiler_cache()
-    counts = {"KILLED": 0, "SURVIVED": 0, "WAIVED": 0, "NOBUILD": 0, "GONE": 0}
-    for ident, verdict, where in run_all(rows, args.jobs, args.coverage):
-        if verdict == "SURVIVED" and ident in waived:
-            verdict = "WAIVED"
-            where += " (%s)" % waived[ident]
+    counts = {"KILLED": 0, "SURVIVED": 0, "WAIVED": 0, "UNPROVED": 0, "NOBUILD": 0, "GONE": 0}
+    for ident, verdict, where in run_all(rows, args.jobs, args.coverage, waived):
         counts[verdict] += 1
         print("%s %-8s %s" % (ident, verdict, where))
         sys.stdout.flush()
-    print("mutants: %d killed, %d waived, %d survived, %d not built, %d gone" % (
-        counts["KILLED"], counts["WAIVED"], counts["SURVIVED"], counts["NOBUILD"], counts["GONE"]))
+    print("mutants: %d killed, %d waived, %d survived, %d waived without a passing proof, %d not built, %d gone" % (
+        counts["KILLED"], counts["WAIVED"], counts["SURVIVED"], counts["UNPROVED"], counts["NOBUILD"],
+        counts["GONE"]))
     return 0 if counts["KILLED"] + counts["WAIVED"] == len(rows) else 1
 
 
