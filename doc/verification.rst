@@ -454,12 +454,41 @@ itself, and runs its test there. It passes only when every row is caught or
 waived, at most two are waived, and none fails to build or has lost its
 line.
 
-M32 and M43 survive and are waived in ``dv/mutants_waived.tsv`` as
-equivalent, each by a written argument and not by eqy. M32 (``<=`` for
-``<`` against ``X_MIN`` in ``hl_lin_est``) changes only t = ``X_MIN``, where
-the saturated product it selects equals the unmutated one because
-``X_MIN`` is -``X_MAX``. M43 (``<=`` for ``<`` in ``clip_count`` of
-``hl_enum_window``) changes only count = limit, where both branches agree.
+M32 (``<=`` for ``<`` against ``X_MIN`` in ``hl_lin_est``) and M43 (``<=``
+for ``<`` in ``clip_count`` of ``hl_enum_window``) survive their tests and
+are waived in ``dv/mutants_waived.tsv``, each naming its eqy proofs in
+``dv/eqy``. For a waived row ``make mutants`` runs these proofs on the
+mutant's copy of the tree instead of the test, with the unmutated file as
+gold, and accepts the row only when every proof passes. A missing ``eqy`` or
+proof file, a crash, a time-out (600 s) or a partition left unproved fails
+the row. Each proof takes the module at the parameters of its instances,
+which are copied by hand from the instantiating units, and uses the ``sat``
+strategy at depth 5.
+
+.. list-table::
+   :header-rows: 1
+
+   * - proof
+     - module and parameters
+     - instances
+   * - ``m32_lin_est.eqy``
+     - ``hl_lin_est``, T_W 36, HALF_W 6, S_W 7
+     - the estimate lanes of ``hl_lin_bsub``, both builds
+   * - ``m43_window_child.eqy``
+     - ``hl_enum_window``, R 4, HALVES 0
+     - ``hl_enum_child``, both builds
+   * - ``m43_window_root_k4.eqy``
+     - ``hl_enum_window``, R 4, HALVES 1
+     - root enumerator, reduced build
+   * - ``m43_window_root_k16.eqy``
+     - ``hl_enum_window``, R 16, HALVES 1
+     - root enumerator, full size
+
+M32 moves t = ``X_MIN`` from the product path to the saturated product,
+which has the same value, so the first-stage registers of gold and gate
+differ. Its proof leaves them and the three sums unmatched, and the
+induction covers both register stages up to ``v``. The four proofs take 22 s
+together (``make mutants ONLY='^M(32|43)$'``).
 
 CI run
 ------

@@ -61,7 +61,7 @@ the combined `N passed, N failed` line.
 | `make elab` | Yosys elaboration, fails on a latch, a combinational loop, an undriven or multiply driven net, or a divide on signals |
 | `make test` | unit and top-level tests, measured figures |
 | `make formal` | SymbiYosys proofs of admission, bank ownership, output order, registers and the merge |
-| `make mutants` | the planted test bugs of `dv/mutants.tsv`, each on a copy of the tree |
+| `make mutants` | the planted test bugs of `dv/mutants.tsv`, each on a copy of the tree, and the eqy proofs of the waived ones |
 | `make coverage` | line, branch and cover-point coverage of `rtl/` from the last `make test COVERAGE=1` |
 | `make study` | float study of the K-best search |
 | `make synth`, `make synth SYN_SIZE=reduced` | every unit through synthesis and timing, at full or reduced size |
@@ -94,7 +94,7 @@ that `make pnr-clock` measured (`doc/physical.rst`).
 | LLR scale of 4096-QAM above the SINR cap | none in the specification | MMSE at min(1, 16,384/SINR) of float max-log (0.652 at 44 dB, 0.259 at 48 dB, 0.017 at 60 dB), K-best 0.999 to 1.000 up to 44 dB, then 0.826 at 48 dB and 0.054 at 60 dB | `make test` (`top_sinr_cap`) |
 | divide and modulo cells in the receive path | none | none in 731 (full size) and 192 (reduced) module instances | `make test` (`unit_rx_divider`) |
 | line and branch coverage of `rtl/` | 90 % | 93.0 % and 92.0 %, every cover point hit | `make coverage` |
-| planted faults | every one caught or proved equivalent | 33 of 35 caught, 2 equivalent and waived | `make mutants` |
+| planted faults | every one caught or proved equivalent | 33 of 35 caught, 2 proved equivalent by eqy and waived | `make mutants` |
 | synthesis at 320 MHz, full size | every path met | every unit met at WC (two of them unbuffered), the joined top +494.5 ps of setup and +2.4 ps of BC hold before clock tree synthesis, 4,068,378 cells, on earlier RTL (`doc/physical.rst` lists the changes since) | `make synth` |
 | layout at 320 MHz, reduced size | every net routed, no DRC violation, no negative slack | the six flat units (`hl_ctl`, `hl_csi`, `hl_out`, `hl_tbuf`, `hl_rot`, `hl_lin`), and `hl_llr` and `hl_qrd_post` with their blocks, routed with DRC 0 and positive setup and hold slack at WC and BC, hold +9.4 ps (WC) and +12.7 ps (BC) at the least; `hl_kbest` and `hl_qrd_core` not laid out whole with the current constraints | `make pnr`, `make pnr-report` |
 | reduced netlist in a top-level test | matches | 1,897 cycles compared at every output port, 136 LLR beats, no mismatch, on the RTL before the registered read side | `make gls-top` |
