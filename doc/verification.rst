@@ -450,9 +450,11 @@ units by ``scripts/mutants.py``, each fault from a fixed list of operators,
 except M48, written by hand in the wait compare of ``hl_rot_admit``. A row
 leaves the table only when it does not build or its line is gone.
 ``make mutants`` applies each row to a copy of the tree, never to the tree
-itself, and runs its test there. It passes only when every row is caught or
-waived, at most two are waived, and none fails to build or has lost its
-line.
+itself, and runs its test there. A row is caught when its test fails,
+including by the testbench's cycle watchdog. A build failure or a
+wall-clock time-out of the runner is no catch. ``make mutants`` passes only
+when every row is caught or waived, at most two are waived, and none fails
+to build, times out or has lost its line.
 
 M32 (``<=`` for ``<`` against ``X_MIN`` in ``hl_lin_est``) and M43 (``<=``
 for ``<`` in ``clip_count`` of ``hl_enum_window``) survive their tests and

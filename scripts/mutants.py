@@ -156,6 +156,9 @@ def mutant_verdict(row, work, coverage):
         log.write(out + result.stderr)
     if "BUILD FAILED" in out:
         return ident, "NOBUILD", "%s:%s" % (rel, number)
+    # A wall-clock time-out is no kill; the testbench's cycle watchdog fails the test itself.
+    if re.search(r"^FAIL .*wall-clock time-out$", out, re.M):
+        return ident, "TIMEOUT", "%s:%s against %s" % (rel, number, test)
     if re.search(r"^FAIL ", out, re.M):
         return ident, "KILLED", "%s:%s by %s" % (rel, number, test)
     return ident, "SURVIVED", "%s:%s against %s" % (rel, number, test)
@@ -277,14 +280,14 @@ def run(args):
         return 1
     # The mutant trees share the compiler cache of this tree.
     run_tests.use_compiler_cache()
-    counts = {"KILLED": 0, "SURVIVED": 0, "WAIVED": 0, "UNPROVED": 0, "NOBUILD": 0, "GONE": 0}
+    counts = {"KILLED": 0, "SURVIVED": 0, "TIMEOUT": 0, "WAIVED": 0, "UNPROVED": 0, "NOBUILD": 0, "GONE": 0}
     for ident, verdict, where in run_all(rows, args.jobs, args.coverage, waived):
         counts[verdict] += 1
         print("%s %-8s %s" % (ident, verdict, where))
         sys.stdout.flush()
-    print("mutants: %d killed, %d waived, %d survived, %d waived without a passing proof, %d not built, %d gone" % (
-        counts["KILLED"], counts["WAIVED"], counts["SURVIVED"], counts["UNPROVED"], counts["NOBUILD"],
-        counts["GONE"]))
+    print("mutants: %d killed, %d waived, %d survived, %d timed out, %d waived without a passing proof, "
+          "%d not built, %d gone" % (counts["KILLED"], counts["WAIVED"], counts["SURVIVED"], counts["TIMEOUT"],
+                                     counts["UNPROVED"], counts["NOBUILD"], counts["GONE"]))
     return 0 if counts["KILLED"] + counts["WAIVED"] == len(rows) else 1
 
 

@@ -371,6 +371,8 @@ def run_one(test):
     if post and code == 0 and (results == ["PASS"] or not unit_dir):
         post_ok = sh([sys.executable, post, rundir] + args, log, 900, ("run", name)) == 0
         figures = re.findall(r"^FIGURE .*$", open(log, errors="replace").read(), re.M)
+    if "\nTIMEOUT after " in text:
+        return name, False, "wall-clock time-out", figures, time.time() - start
     if code != 0:
         return name, False, "exit code %d" % code, figures, time.time() - start
     if len(results) != 1 or results[0] != "PASS":
