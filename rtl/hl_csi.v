@@ -504,7 +504,6 @@ module hl_csi #(
 
   always @(*) begin
     root_valid_next = shift_valid_reg;
-    root_meta_next  = {shift_meta_reg, shift_exp_reg, |radicand_wide[WIDE_W-1:RAD_W]};
     root_meta_next  = {|radicand_wide[WIDE_W-1:RAD_W], shift_exp_reg, shift_meta_reg};
     radicand_next   = radicand_wide[RAD_W-1:0];
   end

@@ -56,7 +56,6 @@ module hl_enum_axis_sel #(
     lvl_next = {(NL * R * LW) {1'b0}};
     valid_next = {(NL * R) {1'b0}};
     flat_lvl = {IW{1'b0}};
-    rank = {KW{1'b0}};
     for (i = 0; i < R; i = i + 1) begin
       rank = i[KW-1:0];
       if (flat_i) begin

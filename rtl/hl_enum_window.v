@@ -228,8 +228,6 @@ module hl_enum_window #(
     lim_near_right = limit(near_right);
     left_first = (e_b <= f_b);
     on_level = (e_b == {DW{1'b0}});
-    pos = {KW{1'b0}};
-    ahead = {KW{1'b0}};
     for (o = 0; o < R; o = o + 1) begin
       pos = o[KW-1:0];
 
@@ -258,11 +256,7 @@ module hl_enum_window #(
   wire unused_lvl = ^lvl[IW-1:LW];
 
   always @(*) begin
-    distance = {DW{1'b0}};
-    lvl = {IW{1'b0}};
-    in_range = 1'b0;
     h0f = near_neg_b ? half_b : {IW{1'b0}};
-    slot = {IW{1'b0}};
     for (u = 0; u < NE; u = u + 1) begin
       slot = u[IW-1:0];
       if (u < R) begin
