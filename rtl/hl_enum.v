@@ -4,16 +4,16 @@
 
 module hl_enum #(
     parameter CHILDREN = 4,
-    parameter PRESEL = 1  // 0 below the root, where no point is excluded
+    parameter PRESEL   = 1   // 0 below the root, where no point is excluded
 ) (
-    input  wire                              clk,
-    input  wire [               `HL_B_W-1:0] b_re_i,
-    input  wire [               `HL_B_W-1:0] b_im_i,
-    input  wire [             `HL_ELV_W-1:0] level_i,
-    input  wire                              presel_i,
-    input  wire                              q_re_i,
-    input  wire                              q_im_i,
-    output wire [              CHILDREN-1:0] live_o,
+    input  wire                           clk,
+    input  wire [            `HL_B_W-1:0] b_re_i,
+    input  wire [            `HL_B_W-1:0] b_im_i,
+    input  wire [          `HL_ELV_W-1:0] level_i,
+    input  wire                           presel_i,
+    input  wire                           q_re_i,
+    input  wire                           q_im_i,
+    output wire [           CHILDREN-1:0] live_o,
     output wire [CHILDREN*`HL_PART_W-1:0] part_o,
     output wire [ CHILDREN*`HL_SYM_W-1:0] sym_o
 );
@@ -29,39 +29,39 @@ module hl_enum #(
   localparam SORT_LAT = TARGET - 1 - AXIS_LAT;
 
   // INPUT STAGE
-  reg [`HL_B_W-1:0] b_re_reg;
-  reg [`HL_B_W-1:0] b_re_next;
-  reg [`HL_B_W-1:0] b_im_reg;
-  reg [`HL_B_W-1:0] b_im_next;
+  reg [  `HL_B_W-1:0] b_re_reg;
+  reg [  `HL_B_W-1:0] b_re_next;
+  reg [  `HL_B_W-1:0] b_im_reg;
+  reg [  `HL_B_W-1:0] b_im_next;
   reg [`HL_ELV_W-1:0] level_reg;
   reg [`HL_ELV_W-1:0] level_next;
 
   always @(*) begin
-    b_re_next = b_re_i;
-    b_im_next = b_im_i;
+    b_re_next  = b_re_i;
+    b_im_next  = b_im_i;
     level_next = level_i;
   end
 
   always @(posedge clk) begin
-    b_re_reg   <= b_re_next;
-    b_im_reg   <= b_im_next;
-    level_reg  <= level_next;
+    b_re_reg  <= b_re_next;
+    b_im_reg  <= b_im_next;
+    level_reg <= level_next;
   end
 
-  wire [  `HL_G_W-1:0] g = level_reg[`HL_ELV_G_LSB+:`HL_G_W];
+  wire [       `HL_G_W-1:0] g = level_reg[`HL_ELV_G_LSB+:`HL_G_W];
   wire [`HL_ELV_MASK_W-1:0] mask = level_reg[`HL_ELV_MASK_LSB+:`HL_ELV_MASK_W];
-  wire bpsk = level_reg[`HL_ELV_BPSK_BIT];
-  wire gzero = level_reg[`HL_ELV_GZERO_BIT];
+  wire                      bpsk = level_reg[`HL_ELV_BPSK_BIT];
+  wire                      gzero = level_reg[`HL_ELV_GZERO_BIT];
 
   // AXES
-  wire [NL*R*TW-1:0] i_t;
-  wire [NL*R*LW-1:0] i_lvl;
-  wire [   NL*R-1:0] i_valid;
-  wire               i_near_neg;
-  wire [NL*R*TW-1:0] q_t;
-  wire [NL*R*LW-1:0] q_lvl;
-  wire [   NL*R-1:0] q_valid;
-  wire               q_near_neg;
+  wire [       NL*R*TW-1:0] i_t;
+  wire [       NL*R*LW-1:0] i_lvl;
+  wire [          NL*R-1:0] i_valid;
+  wire                      i_near_neg;
+  wire [       NL*R*TW-1:0] q_t;
+  wire [       NL*R*LW-1:0] q_lvl;
+  wire [          NL*R-1:0] q_valid;
+  wire                      q_near_neg;
 
   hl_enum_axis #(
       .R     (R),
@@ -106,8 +106,8 @@ module hl_enum #(
       // Without preselection rectangle A spans both axes and B is empty.
       // With it, A keeps the estimate's I sign with every Q level and B the
       // other I sign with the estimate's Q sign.
-      reg [2:0] select_reg;
-      reg [2:0] select_next;
+      reg  [2:0] select_reg;
+      reg  [2:0] select_next;
       wire [3:0] select;
 
       always @(*) begin

@@ -6,19 +6,19 @@ module hl_enum_axis_sel #(
     parameter R = 4,
     parameter HALVES = 1  // also the near-half and far-half lists
 ) (
-    input  wire                                 clk,
-    input  wire [(2+HALVES)*R*(`HL_D_CAP+1)-1:0] dcap_i,
-    input  wire [  (2+HALVES)*R*`HL_LVL_W-1:0] lvl_i,
-    input  wire [            (2+HALVES)*R-1:0] valid_i,
-    input  wire [                       2*R-1:0] near_i,
-    input  wire [              2*R*`HL_RK_W-1:0] rank_full_i,
-    input  wire [              2*R*`HL_RK_W-1:0] rank_near_i,
-    input  wire [          4*`HL_ENUM_IX_W-1:0] bound_i,
-    input  wire                                 flat_i,
-    input  wire                                 near_neg_i,
-    output wire [(1+2*HALVES)*R*`HL_ENUM_T_W-1:0] t_o,  // full, near, far
-    output wire [  (1+2*HALVES)*R*`HL_LVL_W-1:0] lvl_o,
-    output wire [            (1+2*HALVES)*R-1:0] valid_o,
+    input  wire                                   clk,
+    input  wire [ (2+HALVES)*R*(`HL_D_CAP+1)-1:0] dcap_i,
+    input  wire [     (2+HALVES)*R*`HL_LVL_W-1:0] lvl_i,
+    input  wire [               (2+HALVES)*R-1:0] valid_i,
+    input  wire [                        2*R-1:0] near_i,
+    input  wire [               2*R*`HL_RK_W-1:0] rank_full_i,
+    input  wire [               2*R*`HL_RK_W-1:0] rank_near_i,
+    input  wire [            4*`HL_ENUM_IX_W-1:0] bound_i,
+    input  wire                                   flat_i,
+    input  wire                                   near_neg_i,
+    output wire [(1+2*HALVES)*R*`HL_ENUM_T_W-1:0] t_o,          // full, near, far
+    output wire [   (1+2*HALVES)*R*`HL_LVL_W-1:0] lvl_o,
+    output wire [             (1+2*HALVES)*R-1:0] valid_o,
     output wire                                   near_neg_o
 );
 
@@ -30,24 +30,24 @@ module hl_enum_axis_sel #(
   localparam CAP = `HL_D_CAP;
   localparam CW = CAP + 1;
 
-  integer i;
-  integer j;
-  integer n;
+  integer                  i;
+  integer                  j;
+  integer                  n;
 
   // SELECT
   // With g = 0 every level of the axis has the same distance, so each list
   // is simply its levels in ascending order with one common term.
-  reg signed [      IW-1:0] h0n;
-  reg signed [      IW-1:0] h1n;
-  reg signed [      IW-1:0] h0f;
-  reg signed [      IW-1:0] top;
-  reg signed [      IW-1:0] flat_lvl;
-  reg        [      CW-1:0] dcap_flat;
-  reg        [      KW-1:0] rank;
+  reg signed [     IW-1:0] h0n;
+  reg signed [     IW-1:0] h1n;
+  reg signed [     IW-1:0] h0f;
+  reg signed [     IW-1:0] top;
+  reg signed [     IW-1:0] flat_lvl;
+  reg        [     CW-1:0] dcap_flat;
+  reg        [     KW-1:0] rank;
   reg        [NL*R*CW-1:0] dcap_next;
   reg        [NL*R*LW-1:0] lvl_next;
   reg        [   NL*R-1:0] valid_next;
-  wire unused_lvl = ^{flat_lvl[IW-1:LW]};
+  wire                     unused_lvl = ^{flat_lvl[IW-1:LW]};
 
   always @(*) begin
     {h0n, h1n, h0f, top} = bound_i;

@@ -5,11 +5,11 @@
 // The layout places every instance of a module as the same block, so these enumerators have a
 // module of their own, apart from the root enumerator with its preselection.
 module hl_enum_child (
-    input  wire                              clk,
-    input  wire [               `HL_B_W-1:0] b_re_i,
-    input  wire [               `HL_B_W-1:0] b_im_i,
-    input  wire [             `HL_ELV_W-1:0] level_i,
-    output wire [          `HL_CHILDREN-1:0] live_o,
+    input  wire                               clk,
+    input  wire [                `HL_B_W-1:0] b_re_i,
+    input  wire [                `HL_B_W-1:0] b_im_i,
+    input  wire [              `HL_ELV_W-1:0] level_i,
+    output wire [           `HL_CHILDREN-1:0] live_o,
     output wire [`HL_CHILDREN*`HL_PART_W-1:0] part_o,
     output wire [ `HL_CHILDREN*`HL_SYM_W-1:0] sym_o
 );

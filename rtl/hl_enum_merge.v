@@ -51,7 +51,7 @@ module hl_enum_merge #(
         after = now;
         for (i = 0; i < K; i = i + 1) begin
           if ((i & d) == 0) begin
-            after[i] = now[i] | now[i+d];
+            after[i]   = now[i] | now[i+d];
             after[i+d] = now[i] & now[i+d];
           end
         end
@@ -70,12 +70,12 @@ module hl_enum_merge #(
       comparators = 0;
       if (s == 0) begin
         for (i = 0; i < K; i = i + 1)
-          if ((i < NA) && (K - 1 - i < NB)) comparators = comparators + 1;
+        if ((i < NA) && (K - 1 - i < NB)) comparators = comparators + 1;
       end else begin
         d = K >> s;
         occupied = filled(s - 1);
         for (i = 0; i < K; i = i + 1)
-          if (((i & d) == 0) && occupied[i] && occupied[i+d]) comparators = comparators + 1;
+        if (((i & d) == 0) && occupied[i] && occupied[i+d]) comparators = comparators + 1;
       end
     end
   endfunction
@@ -118,7 +118,7 @@ module hl_enum_merge #(
           end
         end
 
-      // SORT STAGES
+        // SORT STAGES
       end else begin : g_sort
         wire [K*EW-1:0] prior = g_stage[s-1].value;
         wire unused_prior = ^prior;  // empty slots are never read

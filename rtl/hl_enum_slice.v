@@ -3,12 +3,12 @@
 `include "hl_enum.vh"
 
 module hl_enum_slice (
-    input  wire                       clk,
-    input  wire [        `HL_B_W-1:0] bp_i,
-    input  wire [        `HL_G_W-1:0] g_i,
-    input  wire [ `HL_ELV_MASK_W-1:0] mask_i,  // P - 1, zero for a single level
-    output wire [    `HL_ENUM_R_W-1:0] r_o,     // bp - g L, three cycles later
-    output wire [       `HL_LVL_W-1:0] m_o
+    input  wire                      clk,
+    input  wire [       `HL_B_W-1:0] bp_i,
+    input  wire [       `HL_G_W-1:0] g_i,
+    input  wire [`HL_ELV_MASK_W-1:0] mask_i,  // P - 1, zero for a single level
+    output wire [  `HL_ENUM_R_W-1:0] r_o,     // bp - g L, three cycles later
+    output wire [     `HL_LVL_W-1:0] m_o
 );
 
   localparam RW = `HL_ENUM_R_W;
@@ -27,8 +27,8 @@ module hl_enum_slice (
     reg [MW-1:0] m_out;
     begin
       offset = {{(RW - `HL_G_W) {1'b0}}, half} << k;
-      r_out = r;
-      m_out = m;
+      r_out  = r;
+      m_out  = m;
       if (active) begin
         if (!r[RW-1]) begin
           r_out = r - offset;

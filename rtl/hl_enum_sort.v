@@ -7,8 +7,8 @@ module hl_enum_sort #(
     parameter RECTS = 1,  // 2 with rectangle B
     parameter LAT = 4     // cycles from the axis lists to the children
 ) (
-    input  wire                             clk,
-    input  wire [RECTS*C*`HL_ENUM_T_W-1:0] i_t_i,  // rectangle A, then B
+    input  wire                            clk,
+    input  wire [RECTS*C*`HL_ENUM_T_W-1:0] i_t_i,      // rectangle A, then B
     input  wire [   RECTS*C*`HL_LVL_W-1:0] i_lvl_i,
     input  wire [             RECTS*C-1:0] i_valid_i,
     input  wire [RECTS*C*`HL_ENUM_T_W-1:0] q_t_i,
@@ -60,8 +60,8 @@ module hl_enum_sort #(
       for (x = 0; x < L; x = x + 1) begin
         place = 0;
         for (y = 0; y < L; y = y + 1)
-          if ((list_length(y) < list_length(x)) || ((list_length(y) == list_length(x)) && (y < x)))
-            place = place + 1;
+        if ((list_length(y) < list_length(x)) || ((list_length(y) == list_length(x)) && (y < x)))
+          place = place + 1;
         if (place == k) leaf_list = x;
       end
     end
@@ -124,7 +124,7 @@ module hl_enum_sort #(
         for (i = 0; i < k; i = i + 1) begin
           if ((i & d) == 0) begin
             if (now[i] && now[i+d]) count = count + 1;
-            after[i] = now[i] | now[i+d];
+            after[i]   = now[i] | now[i+d];
             after[i+d] = now[i] & now[i+d];
           end
         end
@@ -165,12 +165,12 @@ module hl_enum_sort #(
     reg [16*32-1:0] ready_up;
     begin
       length = {(16 * 32) {1'b0}};
-      ready = {(16 * 32) {1'b0}};
+      ready  = {(16 * 32) {1'b0}};
       for (n = 0; n < L; n = n + 1) length[n*32+:32] = list_length(leaf_list(n));
       count = L;
       for (level = 1; level <= v; level = level + 1) begin
         length_up = {(16 * 32) {1'b0}};
-        ready_up = {(16 * 32) {1'b0}};
+        ready_up  = {(16 * 32) {1'b0}};
         for (n = 0; 2 * n < count; n = n + 1) begin
           if (2 * n + 1 < count) begin
             length_up[n*32+:32] = min2(C, length[2*n*32+:32] + length[(2*n+1)*32+:32]);
@@ -178,12 +178,12 @@ module hl_enum_sort #(
                 merge_depth(length[2*n*32+:32], length[(2*n+1)*32+:32], length_up[n*32+:32]);
           end else begin
             length_up[n*32+:32] = length[2*n*32+:32];
-            ready_up[n*32+:32] = ready[2*n*32+:32];
+            ready_up[n*32+:32]  = ready[2*n*32+:32];
           end
         end
         length = length_up;
-        ready = ready_up;
-        count = (count + 1) / 2;
+        ready  = ready_up;
+        count  = (count + 1) / 2;
       end
       tree_item = (what == 0) ? length[k*32+:32] : ready[k*32+:32];
     end
@@ -242,9 +242,11 @@ module hl_enum_sort #(
                                {{(PW - TW) {1'b0}}, q_t_i[(r*C+PJ)*TW+:TW]};
           wire absent = !(i_valid_i[r*C+PI] && q_valid_i[r*C+PJ]);
 
-          assign cand[(leaf_offset(k)+e)*EW+:EW] = {absent, part, RECT, IPOS, JPOS,
-                                                    i_lvl_i[(r*C+PI)*LW+:LW],
-                                                    q_lvl_i[(r*C+PJ)*LW+:LW]};
+          assign cand[(leaf_offset(
+                  k
+              )+e)*EW+:EW] = {
+                absent, part, RECT, IPOS, JPOS, i_lvl_i[(r*C+PI)*LW+:LW], q_lvl_i[(r*C+PJ)*LW+:LW]
+              };
         end
       end
 
@@ -351,11 +353,11 @@ module hl_enum_sort #(
 
   // OUTPUT
   // Absent children leave every field zero.
-  reg [        C-1:0] live;
-  reg [     C*PW-1:0] part;
-  reg [C*`HL_SYM_W-1:0] sym;
-  wire [C*(KW-PW-1)-1:0] unused_order;
-  integer n;
+  reg     [          C-1:0] live;
+  reg     [       C*PW-1:0] part;
+  reg     [C*`HL_SYM_W-1:0] sym;
+  wire    [C*(KW-PW-1)-1:0] unused_order;
+  integer                   n;
 
   always @(*) begin
     for (n = 0; n < C; n = n + 1) begin
@@ -386,7 +388,7 @@ module hl_enum_sort #(
     end else begin : g_direct
       assign live_o = live;
       assign part_o = part;
-      assign sym_o = sym;
+      assign sym_o  = sym;
     end
   endgenerate
 

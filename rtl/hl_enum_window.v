@@ -3,25 +3,25 @@
 `include "hl_enum.vh"
 
 module hl_enum_window #(
-    parameter R = 4,      // ranks kept per list
-    parameter HALVES = 1  // also the far half and the near-half ranks
+    parameter R      = 4,  // ranks kept per list
+    parameter HALVES = 1   // also the far half and the near-half ranks
 ) (
-    input  wire                       clk,
-    input  wire [   `HL_ENUM_R_W-1:0] r_i,
-    input  wire [      `HL_LVL_W-1:0] m_i,
-    input  wire [        `HL_B_W-1:0] bp_i,
-    input  wire [        `HL_G_W-1:0] g_i,
-    input  wire [ `HL_ELV_MASK_W-1:0] mask_i,
-    input  wire                       gzero_i,
-    output wire [(2+HALVES)*R*(`HL_D_CAP+1)-1:0] dcap_o,  // axis window, then far half, capped
-    output wire [  (2+HALVES)*R*`HL_LVL_W-1:0] lvl_o,
-    output wire [            (2+HALVES)*R-1:0] valid_o,
-    output wire [            2*R-1:0] near_o,       // window slot lies in the near half
-    output wire [    2*R*`HL_RK_W-1:0] rank_full_o,
-    output wire [    2*R*`HL_RK_W-1:0] rank_near_o,
-    output wire [  4*`HL_ENUM_IX_W-1:0] bound_o,     // near low, near high, far low, top
-    output wire                       flat_o,
-    output wire                       near_neg_o
+    input  wire                                  clk,
+    input  wire [              `HL_ENUM_R_W-1:0] r_i,
+    input  wire [                 `HL_LVL_W-1:0] m_i,
+    input  wire [                   `HL_B_W-1:0] bp_i,
+    input  wire [                   `HL_G_W-1:0] g_i,
+    input  wire [            `HL_ELV_MASK_W-1:0] mask_i,
+    input  wire                                  gzero_i,
+    output wire [(2+HALVES)*R*(`HL_D_CAP+1)-1:0] dcap_o,       // axis window, then far half, capped
+    output wire [    (2+HALVES)*R*`HL_LVL_W-1:0] lvl_o,
+    output wire [              (2+HALVES)*R-1:0] valid_o,
+    output wire [                       2*R-1:0] near_o,       // window slot lies in the near half
+    output wire [              2*R*`HL_RK_W-1:0] rank_full_o,
+    output wire [              2*R*`HL_RK_W-1:0] rank_near_o,
+    output wire [           4*`HL_ENUM_IX_W-1:0] bound_o,      // near low, near high, far low, top
+    output wire                                  flat_o,
+    output wire                                  near_neg_o
 );
 
   localparam NE = (2 + HALVES) * R;
@@ -92,21 +92,21 @@ module hl_enum_window #(
   // ANCHORS
   // mL is the nearest level at or below the residual, e and f the distances
   // to mL and to mL + 1. The near half holds the sliced level.
-  reg signed [   DW-1:0] e_a;
-  reg signed [   DW-1:0] f_a;
-  reg signed [   DW-1:0] fd_a;
-  reg signed [   IW-1:0] ml_a;
-  reg signed [   IW-1:0] half_a;
-  reg signed [   IW-1:0] top_a;
-  reg signed [   IW-1:0] h0n_a;
-  reg signed [   IW-1:0] h1n_a;
-  reg                    near_neg_a;
-  reg                    far_ok_a;
-  reg        [WR_W-1:0]  mult_a;
-  reg signed [   DW-1:0] r_ext;
-  reg signed [   DW-1:0] bp_ext;
-  reg signed [   DW-1:0] g_ext;
-  reg                    single;
+  reg signed [  DW-1:0] e_a;
+  reg signed [  DW-1:0] f_a;
+  reg signed [  DW-1:0] fd_a;
+  reg signed [  IW-1:0] ml_a;
+  reg signed [  IW-1:0] half_a;
+  reg signed [  IW-1:0] top_a;
+  reg signed [  IW-1:0] h0n_a;
+  reg signed [  IW-1:0] h1n_a;
+  reg                   near_neg_a;
+  reg                   far_ok_a;
+  reg        [WR_W-1:0] mult_a;
+  reg signed [  DW-1:0] r_ext;
+  reg signed [  DW-1:0] bp_ext;
+  reg signed [  DW-1:0] g_ext;
+  reg                   single;
 
   always @(*) begin
     r_ext = {{(DW - RW) {r_i[RW-1]}}, r_i};
@@ -131,12 +131,12 @@ module hl_enum_window #(
 
     if (!r_ext[DW-1]) begin
       ml_a = {{(IW - LW) {1'b0}}, m_i};
-      e_a = r_ext;
-      f_a = (g_ext <<< 1) - r_ext;
+      e_a  = r_ext;
+      f_a  = (g_ext <<< 1) - r_ext;
     end else begin
       ml_a = {{(IW - LW) {1'b0}}, m_i} - 1;
-      e_a = r_ext + (g_ext <<< 1);
-      f_a = -r_ext;
+      e_a  = r_ext + (g_ext <<< 1);
+      f_a  = -r_ext;
     end
     fd_a = g_ext + (bp_ext[DW-1] ? -bp_ext : bp_ext);
 
@@ -166,8 +166,9 @@ module hl_enum_window #(
       reg [AW-1:0] anchor_next;
 
       always @(*) begin
-        anchor_next = {e_a, f_a, fd_a, ml_a, half_a, top_a, h0n_a, h1n_a, near_neg_a, far_ok_a,
-                       gzero_i, mult_a};
+        anchor_next = {
+          e_a, f_a, fd_a, ml_a, half_a, top_a, h0n_a, h1n_a, near_neg_a, far_ok_a, gzero_i, mult_a
+        };
       end
 
       always @(posedge clk) begin
@@ -196,30 +197,30 @@ module hl_enum_window #(
   // Both sides grow by 2g per slot, so the (d, L) order of the window only
   // depends on e against f and on e = 0, where the level below the next one
   // up ties with it and goes first.
-  reg signed [IW-1:0] count_left;
-  reg signed [IW-1:0] count_right;
-  reg signed [IW-1:0] near_left;
-  reg signed [IW-1:0] near_right;
-  reg        [KW-1:0] lim_left;
-  reg        [KW-1:0] lim_right;
-  reg        [KW-1:0] lim_near_left;
-  reg        [KW-1:0] lim_near_right;
-  reg        [KW-1:0] pos;
-  reg        [KW-1:0] ahead;
-  reg                 left_first;
-  reg                 on_level;
-  reg [2*R*KW-1:0] rank_full_next;
-  reg [2*R*KW-1:0] rank_near_next;
-  reg [   2*R-1:0] near_next;
+  reg signed [    IW-1:0] count_left;
+  reg signed [    IW-1:0] count_right;
+  reg signed [    IW-1:0] near_left;
+  reg signed [    IW-1:0] near_right;
+  reg        [    KW-1:0] lim_left;
+  reg        [    KW-1:0] lim_right;
+  reg        [    KW-1:0] lim_near_left;
+  reg        [    KW-1:0] lim_near_right;
+  reg        [    KW-1:0] pos;
+  reg        [    KW-1:0] ahead;
+  reg                     left_first;
+  reg                     on_level;
+  reg        [2*R*KW-1:0] rank_full_next;
+  reg        [2*R*KW-1:0] rank_near_next;
+  reg        [   2*R-1:0] near_next;
 
   always @(*) begin
-    count_left = ml_b + 1;
+    count_left  = ml_b + 1;
     count_right = top_b - ml_b;
     if (near_neg_b) begin
-      near_left = count_left;
+      near_left  = count_left;
       near_right = h1n_b - ml_b;
     end else begin
-      near_left = ml_b - h0n_b + 1;
+      near_left  = ml_b - h0n_b + 1;
       near_right = count_right;
     end
     lim_left = limit(count_left);
@@ -253,7 +254,7 @@ module hl_enum_window #(
   reg        [   NE-1:0] valid_next;
   reg signed [   IW-1:0] h0f;
   reg signed [   IW-1:0] slot;
-  wire unused_lvl = ^lvl[IW-1:LW];
+  wire                   unused_lvl = ^lvl[IW-1:LW];
 
   always @(*) begin
     h0f = near_neg_b ? half_b : {IW{1'b0}};
@@ -278,15 +279,15 @@ module hl_enum_window #(
     end
   end
 
-  reg [    NE*CW-1:0] dcap_reg;
-  reg [    NE*LW-1:0] lvl_reg;
-  reg [       NE-1:0] valid_reg;
-  reg [   2*R*KW-1:0] rank_full_reg;
-  reg [   2*R*KW-1:0] rank_near_reg;
-  reg [      2*R-1:0] near_reg;
-  reg [     4*IW-1:0] bound_reg;
-  reg                 flat_reg;
-  reg                 near_neg_reg;
+  reg [ NE*CW-1:0] dcap_reg;
+  reg [ NE*LW-1:0] lvl_reg;
+  reg [    NE-1:0] valid_reg;
+  reg [2*R*KW-1:0] rank_full_reg;
+  reg [2*R*KW-1:0] rank_near_reg;
+  reg [   2*R-1:0] near_reg;
+  reg [  4*IW-1:0] bound_reg;
+  reg              flat_reg;
+  reg              near_neg_reg;
 
   always @(posedge clk) begin
     dcap_reg      <= dcap_next;

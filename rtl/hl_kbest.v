@@ -6,22 +6,22 @@ module hl_kbest #(
     parameter K_MAX = 16,
     parameter MAX_STREAMS = 4
 ) (
-    input  wire                          clk,
-    input  wire                          rst_n,
-    input  wire                          vec_valid_i,
-    input  wire [         `HL_CTX_W-1:0] vec_ctx_i,
-    input  wire [          `HL_YR_W-1:0] vec_yr_i,
-    input  wire [        `HL_RGRP_W-1:0] vec_rgrp_i,
-    input  wire [                   7:0] yt_sign_i,
-    output wire                          list_valid_o,
-    output wire [         `HL_CTX_W-1:0] list_ctx_o,
-    output wire [             K_MAX-1:0] list_live_o,
-    output wire [   K_MAX*`HL_MET_W-1:0] list_metric_o,
-    output wire [  K_MAX*`HL_PATH_W-1:0] list_path_o,
-    output wire [       `HL_SIGMA_W-1:0] list_sigma_o,
-    output wire [       `HL_ISIG2_W-1:0] list_isig2_o,
-    output wire [        `HL_PERM_W-1:0] list_perm_o,
-    output wire [                   3:0] list_gzero_o   // bit i: g of sorted stream i is 0
+    input  wire                        clk,
+    input  wire                        rst_n,
+    input  wire                        vec_valid_i,
+    input  wire [       `HL_CTX_W-1:0] vec_ctx_i,
+    input  wire [        `HL_YR_W-1:0] vec_yr_i,
+    input  wire [      `HL_RGRP_W-1:0] vec_rgrp_i,
+    input  wire [                 7:0] yt_sign_i,
+    output wire                        list_valid_o,
+    output wire [       `HL_CTX_W-1:0] list_ctx_o,
+    output wire [           K_MAX-1:0] list_live_o,
+    output wire [ K_MAX*`HL_MET_W-1:0] list_metric_o,
+    output wire [K_MAX*`HL_PATH_W-1:0] list_path_o,
+    output wire [     `HL_SIGMA_W-1:0] list_sigma_o,
+    output wire [     `HL_ISIG2_W-1:0] list_isig2_o,
+    output wire [      `HL_PERM_W-1:0] list_perm_o,
+    output wire [                 3:0] list_gzero_o    // bit i: g of sorted stream i is 0
 );
 
   // Cycles count from vec_valid_i. The root list is registered at ROOT_OUT and
@@ -65,8 +65,8 @@ module hl_kbest #(
   wire [`HL_MW_W-1:0] mode_word = vec_ctx_i[`HL_CTX_MW_LSB+:`HL_MW_W];
   wire tree_valid = vec_valid_i && mode_word[`HL_MW_DET_LSB+:`HL_DET_W] == `HL_DET_KBEST;
 
-  reg  [ROOT_OUT:1] valid_reg;
-  reg  [ROOT_OUT:1] valid_next;
+  reg [ROOT_OUT:1] valid_reg;
+  reg [ROOT_OUT:1] valid_next;
   wire [ROOT_OUT:0] vld = {valid_reg, tree_valid};
 
   always @(*) begin
@@ -157,7 +157,7 @@ module hl_kbest #(
           .q_o({root_b_in, root_select})
       );
     end else begin : g_root_now
-      assign root_b_in = root_b_sign;
+      assign root_b_in   = root_b_sign;
       assign root_select = {root_flags_early[2], root_q};
     end
 
@@ -258,11 +258,26 @@ module hl_kbest #(
       wire [1:0] lnss;
 
       if (s == 2) begin : g_flags
-        assign cline_in = {gzero, yr_slot[s*2*YW+:2*YW], coef[(s*(s-1)/2)*2*OW+:s*2*OW],
-            g_all[s*GW+:GW], mod_slot[0+:(s+1)*MODW], ksel, s[1:0] <= nss_m1, nss_m1};
+        assign cline_in = {
+          gzero,
+          yr_slot[s*2*YW+:2*YW],
+          coef[(s*(s-1)/2)*2*OW+:s*2*OW],
+          g_all[s*GW+:GW],
+          mod_slot[0+:(s+1)*MODW],
+          ksel,
+          s[1:0] <= nss_m1,
+          nss_m1
+        };
       end else begin : g_plain
-        assign cline_in = {yr_slot[s*2*YW+:2*YW], coef[(s*(s-1)/2)*2*OW+:s*2*OW],
-            g_all[s*GW+:GW], mod_slot[0+:(s+1)*MODW], ksel, s[1:0] <= nss_m1, nss_m1};
+        assign cline_in = {
+          yr_slot[s*2*YW+:2*YW],
+          coef[(s*(s-1)/2)*2*OW+:s*2*OW],
+          g_all[s*GW+:GW],
+          mod_slot[0+:(s+1)*MODW],
+          ksel,
+          s[1:0] <= nss_m1,
+          nss_m1
+        };
       end
 
       if (WAIT > RAM_DELAY_MAX) begin : g_two
@@ -353,9 +368,9 @@ module hl_kbest #(
   wire [KW-1:0] root_ksel = g_level[1].lksel;
 
   always @(*) begin
-    root_live_next = root_live_reg;
+    root_live_next   = root_live_reg;
     root_metric_next = root_metric_reg;
-    root_path_next = root_path_reg;
+    root_path_next   = root_path_reg;
     if (vld[ROOT_OUT]) begin
       for (e = 0; e < K_MAX; e = e + 1) begin
         root_live_next[e] = root_live[e] && (e >> 2) <= root_ksel;
@@ -374,8 +389,8 @@ module hl_kbest #(
 
 
   // OUTPUTS
-  reg list_valid_reg;
-  reg list_valid_next;
+  reg  list_valid_reg;
+  reg  list_valid_next;
   wire last_valid;
 
   always @(*) begin
@@ -418,8 +433,9 @@ module hl_kbest #(
           path_out[e*`HL_PATH_W+:`HL_PATH_W] = {`HL_PATH_W{1'b0}};
           path_out[e*`HL_PATH_W+:BUILT_W] = wait_out[e*BUILT_W+:BUILT_W];
         end
-        wait_in[K_MAX*BUILT_W+:K_MAX*(1+MW)] = {g_level[LAST_SLOT].list_live,
-            g_level[LAST_SLOT].list_metric};
+        wait_in[K_MAX*BUILT_W+:K_MAX*(1+MW)] = {
+          g_level[LAST_SLOT].list_live, g_level[LAST_SLOT].list_metric
+        };
         wait_valid_next = {wait_valid_reg[0+:MISSING_LAT-1], g_level[LAST_SLOT].valid_out};
       end
 
@@ -459,12 +475,15 @@ module hl_kbest #(
       .WIDTH(SIDE_W),
       .DEPTH(SIDE_LAT)
   ) u_side_rdelay_a (
-      .clk  (clk),
+      .clk(clk),
       .rst_n(rst_n),
-      .d_i  ({vec_ctx_i, vec_rgrp_i[`HL_RGRP_SIGMA_LSB+:`HL_SIGMA_W],
-              vec_rgrp_i[`HL_RGRP_ISIG2_LSB+:`HL_ISIG2_W],
-              vec_rgrp_i[`HL_RGRP_PERM_LSB+:`HL_PERM_W]}),
-      .q_o  (side_mid)
+      .d_i({
+        vec_ctx_i,
+        vec_rgrp_i[`HL_RGRP_SIGMA_LSB+:`HL_SIGMA_W],
+        vec_rgrp_i[`HL_RGRP_ISIG2_LSB+:`HL_ISIG2_W],
+        vec_rgrp_i[`HL_RGRP_PERM_LSB+:`HL_PERM_W]
+      }),
+      .q_o(side_mid)
   );
 
   wire [3:0] gzero_mid;

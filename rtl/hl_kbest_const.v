@@ -2,23 +2,23 @@
 `include "hl_defs.vh"
 
 module hl_kbest_const (
-    input  wire                  clk,
-    input  wire [       4*3-1:0] mods_i,
-    input  wire                  presel_i,
-    input  wire [`HL_KSEL_W-1:0] ksel_i,
-    input  wire [           1:0] nss_m1_i,
-    input  wire [`HL_PERM_W-1:0] perm_i,
-    input  wire [      4*20-1:0] rdiag_i,
+    input  wire                      clk,
+    input  wire [           4*3-1:0] mods_i,
+    input  wire                      presel_i,
+    input  wire [    `HL_KSEL_W-1:0] ksel_i,
+    input  wire [               1:0] nss_m1_i,
+    input  wire [    `HL_PERM_W-1:0] perm_i,
+    input  wire [          4*20-1:0] rdiag_i,
     input  wire [6*2*`HL_ROFF_W-1:0] roff_i,
-    input  wire [  `HL_YR_W-1:0] yr_i,
-    output wire [       4*17-1:0] g_o,         // slot j at 17j, Q5.12
-    output wire [       4*3-1:0] mod_o,       // slot j at 3j
-    output wire [      4*40-1:0] yr_o,        // slot j at 40j, real part low
-    output wire [6*2*`HL_ROFF_W-1:0] coef_o,  // pair (j, k), k < j, at 38(j(j-1)/2 + k)
-    output wire [      2*20-1:0] root_b_o,    // rnd(yr, 4) of slot 0
-    output wire                  presel_o,
-    output wire [ `HL_KSEL_W-1:0] ksel_o,
-    output wire [           1:0] nss_m1_o
+    input  wire [      `HL_YR_W-1:0] yr_i,
+    output wire [          4*17-1:0] g_o,       // slot j at 17j, Q5.12
+    output wire [           4*3-1:0] mod_o,     // slot j at 3j
+    output wire [          4*40-1:0] yr_o,      // slot j at 40j, real part low
+    output wire [6*2*`HL_ROFF_W-1:0] coef_o,    // pair (j, k), k < j, at 38(j(j-1)/2 + k)
+    output wire [          2*20-1:0] root_b_o,  // rnd(yr, 4) of slot 0
+    output wire                      presel_o,
+    output wire [    `HL_KSEL_W-1:0] ksel_o,
+    output wire [               1:0] nss_m1_o
 );
 
   localparam SLOTS = 4;
@@ -31,35 +31,37 @@ module hl_kbest_const (
   localparam GP_W = RW + AW;
   localparam CP_W = OW + AW + 1;
 
-  integer j;
-  integer k;
-  integer p;
+  integer                  j;
+  integer                  k;
+  integer                  p;
 
   // SLOT ORDER
   // Slot j holds sorted stream nss - 1 - j. Slots at or above nss wrap around
   // and carry values that the levels never use.
-  reg [       1:0] stream    [0:SLOTS-1];
-  reg [       2:0] pair_index[0:PAIRS-1];
-  reg [SLOTS*3-1:0] mod_c1_next;
-  reg [SLOTS*3-1:0] mod_c1_reg;
-  reg [SLOTS*RW-1:0] rdiag_c1_next;
-  reg [SLOTS*RW-1:0] rdiag_c1_reg;
-  reg [SLOTS*2*YW-1:0] yr_c1_next;
-  reg [SLOTS*2*YW-1:0] yr_c1_reg;
-  reg [PAIRS*2*OW-1:0] roff_c1_next;
-  reg [PAIRS*2*OW-1:0] roff_c1_reg;
-  reg                  presel_c1_next;
-  reg                  presel_c1_reg;
-  reg [`HL_KSEL_W-1:0] ksel_c1_next;
-  reg [`HL_KSEL_W-1:0] ksel_c1_reg;
-  reg [           1:0] nss_c1_next;
-  reg [           1:0] nss_c1_reg;
+  reg     [           1:0] stream         [0:SLOTS-1];
+  reg     [           2:0] pair_index     [0:PAIRS-1];
+  reg     [   SLOTS*3-1:0] mod_c1_next;
+  reg     [   SLOTS*3-1:0] mod_c1_reg;
+  reg     [  SLOTS*RW-1:0] rdiag_c1_next;
+  reg     [  SLOTS*RW-1:0] rdiag_c1_reg;
+  reg     [SLOTS*2*YW-1:0] yr_c1_next;
+  reg     [SLOTS*2*YW-1:0] yr_c1_reg;
+  reg     [PAIRS*2*OW-1:0] roff_c1_next;
+  reg     [PAIRS*2*OW-1:0] roff_c1_reg;
+  reg                      presel_c1_next;
+  reg                      presel_c1_reg;
+  reg     [`HL_KSEL_W-1:0] ksel_c1_next;
+  reg     [`HL_KSEL_W-1:0] ksel_c1_reg;
+  reg     [           1:0] nss_c1_next;
+  reg     [           1:0] nss_c1_reg;
 
   function automatic [2:0] pair_of;
     input [1:0] upper;
     input [1:0] lower;
     begin
-      case ({lower, upper})
+      case ({
+        lower, upper
+      })
         4'b00_01: pair_of = 3'd0;
         4'b00_10: pair_of = 3'd1;
         4'b00_11: pair_of = 3'd2;
@@ -129,19 +131,19 @@ module hl_kbest_const (
   endgenerate
 
   // PRODUCTS
-  reg        [SLOTS*GP_W-1:0] gprod_c2_next;
-  reg        [SLOTS*GP_W-1:0] gprod_c2_reg;
+  reg        [  SLOTS*GP_W-1:0] gprod_c2_next;
+  reg        [  SLOTS*GP_W-1:0] gprod_c2_reg;
   reg        [PAIRS*2*CP_W-1:0] cprod_c2_next;
   reg        [PAIRS*2*CP_W-1:0] cprod_c2_reg;
-  reg        [SLOTS*3-1:0] mod_c2_next;
-  reg        [SLOTS*3-1:0] mod_c2_reg;
-  reg        [SLOTS*2*YW-1:0] yr_c2_next;
-  reg        [SLOTS*2*YW-1:0] yr_c2_reg;
-  reg        [2:0] flags_c2_next;
-  reg        [2:0] flags_c2_reg;
-  reg        [1:0] nss_c2_next;
-  reg        [1:0] nss_c2_reg;
-  reg signed [CP_W-1:0] scale_signed;
+  reg        [     SLOTS*3-1:0] mod_c2_next;
+  reg        [     SLOTS*3-1:0] mod_c2_reg;
+  reg        [  SLOTS*2*YW-1:0] yr_c2_next;
+  reg        [  SLOTS*2*YW-1:0] yr_c2_reg;
+  reg        [             2:0] flags_c2_next;
+  reg        [             2:0] flags_c2_reg;
+  reg        [             1:0] nss_c2_next;
+  reg        [             1:0] nss_c2_reg;
+  reg signed [        CP_W-1:0] scale_signed;
 
   always @(*) begin
     for (j = 0; j < SLOTS; j = j + 1) begin

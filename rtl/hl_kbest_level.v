@@ -4,25 +4,25 @@
 
 module hl_kbest_level #(
     parameter K_MAX = 16,
-    parameter SLOT = 1,   // pipeline slot, sorted stream nss - 1 - SLOT
-    parameter LAST = 0    // paths leave in sorted stream order
+    parameter SLOT  = 1,   // pipeline slot, sorted stream nss - 1 - SLOT
+    parameter LAST  = 0    // paths leave in sorted stream order
 ) (
-    input  wire                                   clk,
-    input  wire                                   rst_n,
-    input  wire                                   valid_i,       // one cycle before the parents
-    input  wire [                 2*`HL_Y_W-1:0] yr_i,          // level constants, with valid_i
-    input  wire [         SLOT*2*`HL_ROFF_W-1:0] coef_i,
-    input  wire [                   `HL_G_W-1:0] g_i,
-    input  wire [           (SLOT+1)*`HL_MOD_W-1:0] mod_i,
-    input  wire [                `HL_KSEL_W-1:0] ksel_i,
-    input  wire                                   active_i,
-    input  wire [                           1:0] nss_m1_i,
-    input  wire [                      K_MAX-1:0] parent_live_i,  // held for two cycles
-    input  wire [             K_MAX*`HL_MET_W-1:0] parent_metric_i,
-    input  wire [        K_MAX*SLOT*`HL_SYM_W-1:0] parent_path_i,
-    output wire                                   valid_o,       // one cycle before the list
-    output wire [                      K_MAX-1:0] list_live_o,
-    output wire [             K_MAX*`HL_MET_W-1:0] list_metric_o,
+    input wire clk,
+    input wire rst_n,
+    input wire valid_i,  // one cycle before the parents
+    input wire [2*`HL_Y_W-1:0] yr_i,  // level constants, with valid_i
+    input wire [SLOT*2*`HL_ROFF_W-1:0] coef_i,
+    input wire [`HL_G_W-1:0] g_i,
+    input wire [(SLOT+1)*`HL_MOD_W-1:0] mod_i,
+    input wire [`HL_KSEL_W-1:0] ksel_i,
+    input wire active_i,
+    input wire [1:0] nss_m1_i,
+    input wire [K_MAX-1:0] parent_live_i,  // held for two cycles
+    input wire [K_MAX*`HL_MET_W-1:0] parent_metric_i,
+    input wire [K_MAX*SLOT*`HL_SYM_W-1:0] parent_path_i,
+    output wire valid_o,  // one cycle before the list
+    output wire [K_MAX-1:0] list_live_o,
+    output wire [K_MAX*`HL_MET_W-1:0] list_metric_o,
     output wire [K_MAX*(LAST ? 4 : SLOT+1)*`HL_SYM_W-1:0] list_path_o
 );
 
@@ -77,8 +77,7 @@ module hl_kbest_level #(
   reg [CONST_W-1:0] const_next;
 
   always @(*) begin
-    const_next = valid_i ? {yr_i, coef_i, g_i, mod_i, ksel_i, active_i, nss_m1_i}
-        : const_reg;
+    const_next = valid_i ? {yr_i, coef_i, g_i, mod_i, ksel_i, active_i, nss_m1_i} : const_reg;
   end
 
   always @(posedge clk) begin
@@ -132,13 +131,13 @@ module hl_kbest_level #(
 
   always @(*) begin
     if (first) begin
-      half_live = parent_live_i[0+:H];
+      half_live   = parent_live_i[0+:H];
       half_metric = parent_metric_i[0+:H*MW];
-      half_path = parent_path_i[0+:H*IN_W];
+      half_path   = parent_path_i[0+:H*IN_W];
     end else begin
-      half_live = parent_live_i[H+:H];
+      half_live   = parent_live_i[H+:H];
       half_metric = parent_metric_i[H*MW+:H*MW];
-      half_path = parent_path_i[H*IN_W+:H*IN_W];
+      half_path   = parent_path_i[H*IN_W+:H*IN_W];
     end
   end
 
@@ -282,9 +281,9 @@ module hl_kbest_level #(
   reg [1:0] slot_of;
 
   always @(*) begin
-    live_next = live_reg;
+    live_next   = live_reg;
     metric_next = metric_reg;
-    path_next = path_reg;
+    path_next   = path_reg;
     for (e = 0; e < K_MAX; e = e + 1) begin
       entry_metric = merged[e*EW+PIW+2+SW+:MW];
       entry_parent = merged[e*EW+2+SW+:PIW];
@@ -325,8 +324,8 @@ module hl_kbest_level #(
     path_reg   <= path_next;
   end
 
-  assign list_live_o = live_reg;
+  assign list_live_o   = live_reg;
   assign list_metric_o = metric_reg;
-  assign list_path_o = path_reg;
+  assign list_path_o   = path_reg;
 
 endmodule

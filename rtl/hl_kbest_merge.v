@@ -2,18 +2,20 @@
 `include "hl_defs.vh"
 
 module hl_kbest_merge #(
-    parameter K_MAX = 16,
+    parameter K_MAX   = 16,
     parameter LATENCY = 10   // first half in to list out, at least the network depth
 ) (
-    input  wire                                          clk,
-    input  wire                                          first_i,          // first half of a vector
-    input  wire                                          active_i,         // level of a used stream
-    input  wire [                             K_MAX/2-1:0] parent_live_i,
-    input  wire [                  (K_MAX/2)*`HL_MET_W-1:0] parent_metric_i,
-    input  wire [              (K_MAX/2)*`HL_CHILDREN-1:0] child_live_i,
-    input  wire [  (K_MAX/2)*`HL_CHILDREN*`HL_PART_W-1:0] child_part_i,
-    input  wire [   (K_MAX/2)*`HL_CHILDREN*`HL_SYM_W-1:0] child_sym_i,
-    output wire [K_MAX*(`HL_MET_W+$clog2(K_MAX)+2+`HL_SYM_W)-1:0] list_o  // {metric, parent, rank, symbol}
+    input wire clk,
+    input wire first_i,  // first half of a vector
+    input wire active_i,  // level of a used stream
+    input wire [K_MAX/2-1:0] parent_live_i,
+    input wire [(K_MAX/2)*`HL_MET_W-1:0] parent_metric_i,
+    input wire [(K_MAX/2)*`HL_CHILDREN-1:0] child_live_i,
+    input wire [(K_MAX/2)*`HL_CHILDREN*`HL_PART_W-1:0] child_part_i,
+    input wire [(K_MAX/2)*`HL_CHILDREN*`HL_SYM_W-1:0] child_sym_i,
+    output wire [K_MAX*(`HL_MET_W+$clog2(
+K_MAX
+)+2+`HL_SYM_W)-1:0] list_o  // {metric, parent, rank, symbol}
 );
 
   localparam H = K_MAX / 2;
@@ -105,10 +107,10 @@ module hl_kbest_merge #(
 
       if (v == 0) begin : g_leaf
         assign data_in = leaf;
-        assign tag_in = first_i;
+        assign tag_in  = first_i;
       end else begin : g_link
         assign data_in = g_half[v-1].data_out;
-        assign tag_in = g_half[v-1].tag_out;
+        assign tag_in  = g_half[v-1].tag_out;
       end
 
       hl_kbest_mlevel #(

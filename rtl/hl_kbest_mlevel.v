@@ -1,16 +1,16 @@
 // One level of the merge tree: pairs of sorted groups merged by a bitonic network.
 module hl_kbest_mlevel #(
     parameter GROUPS = 2,   // sorted input groups, even
-    parameter N = 4,        // entries per input group, a power of two
-    parameter T = 16,       // longest output group, a power of two at least N
-    parameter KEY_W = 32,
-    parameter EW = 44,      // entry width, key in the upper KEY_W bits
+    parameter N      = 4,   // entries per input group, a power of two
+    parameter T      = 16,  // longest output group, a power of two at least N
+    parameter KEY_W  = 32,
+    parameter EW     = 44,  // entry width, key in the upper KEY_W bits
     parameter STAGE0 = 1    // overall index of the first compare stage
 ) (
-    input  wire                                              clk,
-    input  wire                                              tag_i,
-    input  wire [                          GROUPS*N*EW-1:0] data_i,
-    output wire                                              tag_o,
+    input  wire                                            clk,
+    input  wire                                            tag_i,
+    input  wire [                         GROUPS*N*EW-1:0] data_i,
+    output wire                                            tag_o,
     output wire [(GROUPS/2)*((2*N <= T) ? 2*N : T)*EW-1:0] data_o
 );
 
@@ -41,7 +41,7 @@ module hl_kbest_mlevel #(
         for (gi = 0; gi < OUT_G; gi = gi + 1) begin : g_group
           for (i = 0; i < (FOLD ? N : T); i = i + 1) begin : g_cas
             wire [EW-1:0] a = data_i[((2*gi)*N+i)*EW+:EW];
-            wire [EW-1:0] b = data_i[((2*gi+1)*N+(FOLD ? N : T)-1-i)*EW+:EW];
+            wire [EW-1:0] b = data_i[((2*gi+1)*N+(FOLD?N : T)-1-i)*EW+:EW];
             wire swap = a[EW-1-:KEY_W] > b[EW-1-:KEY_W];
             assign stage_next[(gi*M+i)*EW+:EW] = swap ? b : a;
             if (FOLD) begin : g_upper
@@ -74,15 +74,15 @@ module hl_kbest_mlevel #(
         end
 
         assign stage_out = stage_reg;
-        assign tag_out = tag_reg;
+        assign tag_out   = tag_reg;
       end else begin : g_wire
         assign stage_out = stage_next;
-        assign tag_out = tag_in;
+        assign tag_out   = tag_in;
       end
     end
   endgenerate
 
   assign data_o = g_stage[STAGES-1].stage_out;
-  assign tag_o = g_stage[STAGES-1].tag_out;
+  assign tag_o  = g_stage[STAGES-1].tag_out;
 
 endmodule

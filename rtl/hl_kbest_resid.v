@@ -4,14 +4,14 @@
 module hl_kbest_resid #(
     parameter SLOT = 1
 ) (
-    input  wire                      clk,
-    input  wire [   SLOT*`HL_SYM_W-1:0] path_i,   // symbols of slots 0 to SLOT - 1
-    input  wire [          SLOT*6-1:0] half_i,   // half PAM size per slot
-    input  wire [            SLOT-1:0] bpsk_i,
-    input  wire [SLOT*2*`HL_ROFF_W-1:0] coef_i,   // pj of the slots above, real part low
-    input  wire [      2*`HL_Y_W-1:0] yr_i,
-    output wire [        `HL_B_W-1:0] b_re_o,
-    output wire [        `HL_B_W-1:0] b_im_o
+    input  wire                         clk,
+    input  wire [   SLOT*`HL_SYM_W-1:0] path_i,  // symbols of slots 0 to SLOT - 1
+    input  wire [           SLOT*6-1:0] half_i,  // half PAM size per slot
+    input  wire [             SLOT-1:0] bpsk_i,
+    input  wire [SLOT*2*`HL_ROFF_W-1:0] coef_i,  // pj of the slots above, real part low
+    input  wire [        2*`HL_Y_W-1:0] yr_i,
+    output wire [          `HL_B_W-1:0] b_re_o,
+    output wire [          `HL_B_W-1:0] b_im_o
 );
 
   localparam RW = `HL_ROFF_W;
@@ -23,13 +23,13 @@ module hl_kbest_resid #(
   localparam signed [SW-5:0] B_MAX = (1 <<< (BW - 1)) - 1;
   localparam signed [SW-5:0] B_MIN = -B_MAX;
 
-  integer k;
+  integer                    k;
 
   // LEVELS AND PRODUCTS
-  reg signed [     LW-1:0] level_re;
-  reg signed [     LW-1:0] level_im;
-  reg        [     LW-2:0] offset_re;
-  reg        [     LW-2:0] offset_im;
+  reg signed [       LW-1:0] level_re;
+  reg signed [       LW-1:0] level_im;
+  reg        [       LW-2:0] offset_re;
+  reg        [       LW-2:0] offset_im;
   reg        [SLOT*4*PW-1:0] prod_c1_next;
   reg        [SLOT*4*PW-1:0] prod_c1_reg;
   reg        [     2*YW-1:0] yr_c1_next;

@@ -92,34 +92,34 @@ module hl_lin #(
 
   // INPUT CAPTURE
   // Second halves for cycle 1; streams 2 and 0 of the gains again for cycle 2.
-  reg [             NS*YW-1:0] yr_im_c1_reg;
-  reg [             NS*YW-1:0] yr_im_c1_next;
-  reg [     NS*`HL_RINV_W-1:0] rinv_c1_reg;
-  reg [     NS*`HL_RINV_W-1:0] rinv_c1_next;
-  reg [      NS*`HL_UNB_W-1:0] unb_c1_reg;
-  reg [      NS*`HL_UNB_W-1:0] unb_c1_next;
-  reg [      NS*`HL_MOD_W-1:0] mod_c1_reg;
-  reg [      NS*`HL_MOD_W-1:0] mod_c1_next;
-  reg [                NS-1:0] used_c1_reg;
-  reg [                NS-1:0] used_c1_next;
-  reg                          sic_c1_reg;
-  reg                          sic_c1_next;
+  reg [              NS*YW-1:0] yr_im_c1_reg;
+  reg [              NS*YW-1:0] yr_im_c1_next;
+  reg [      NS*`HL_RINV_W-1:0] rinv_c1_reg;
+  reg [      NS*`HL_RINV_W-1:0] rinv_c1_next;
+  reg [       NS*`HL_UNB_W-1:0] unb_c1_reg;
+  reg [       NS*`HL_UNB_W-1:0] unb_c1_next;
+  reg [       NS*`HL_MOD_W-1:0] mod_c1_reg;
+  reg [       NS*`HL_MOD_W-1:0] mod_c1_next;
+  reg [                 NS-1:0] used_c1_reg;
+  reg [                 NS-1:0] used_c1_next;
+  reg                           sic_c1_reg;
+  reg                           sic_c1_next;
   reg [`HL_SINR_W*GL_UNITS-1:0] sinr_c1_reg;
   reg [`HL_SINR_W*GL_UNITS-1:0] sinr_c1_next;
   reg [ `HL_MOD_W*GL_UNITS-1:0] mod_gl_c1_reg;
   reg [ `HL_MOD_W*GL_UNITS-1:0] mod_gl_c1_next;
-  reg [            2*NS-1:0] perm_c1_reg;
-  reg [            2*NS-1:0] perm_c1_next;
+  reg [               2*NS-1:0] perm_c1_reg;
+  reg [               2*NS-1:0] perm_c1_next;
 
   always @(*) begin
     for (i = 0; i < NS; i = i + 1) begin
       yr_im_c1_next[i*YW+:YW] = vec_yr_i[2*i*YW+YW+:YW];
     end
     rinv_c1_next = vec_rgrp_i[`HL_RGRP_RINV_LSB+:NS*`HL_RINV_W];
-    unb_c1_next  = unb;
-    mod_c1_next  = modp;
+    unb_c1_next = unb;
+    mod_c1_next = modp;
     used_c1_next = used;
-    sic_c1_next  = sic;
+    sic_c1_next = sic;
     sinr_c1_next = sinr[0+:`HL_SINR_W*GL_UNITS];
     mod_gl_c1_next = modp[0+:`HL_MOD_W*GL_UNITS];
     perm_c1_next = perm;
@@ -127,14 +127,14 @@ module hl_lin #(
 
   always @(posedge clk) begin
     yr_im_c1_reg <= yr_im_c1_next;
-    rinv_c1_reg  <= rinv_c1_next;
-    unb_c1_reg   <= unb_c1_next;
-    mod_c1_reg   <= mod_c1_next;
-    used_c1_reg  <= used_c1_next;
-    sic_c1_reg   <= sic_c1_next;
-    sinr_c1_reg  <= sinr_c1_next;
+    rinv_c1_reg <= rinv_c1_next;
+    unb_c1_reg <= unb_c1_next;
+    mod_c1_reg <= mod_c1_next;
+    used_c1_reg <= used_c1_next;
+    sic_c1_reg <= sic_c1_next;
+    sinr_c1_reg <= sinr_c1_next;
     mod_gl_c1_reg <= mod_gl_c1_next;
-    perm_c1_reg  <= perm_c1_next;
+    perm_c1_reg <= perm_c1_next;
   end
 
   wire unused_yr = ^vec_yr_i;
@@ -144,7 +144,7 @@ module hl_lin #(
   // Real parts at cycle 0 from the ports, imaginary parts at cycle 1. Only
   // the saturated copy of the top stream is used, as x of the top level.
   wire [NS*YT_W-1:0] yt_lane;
-  wire [  NS*XW-1:0] x_lane;
+  wire [NS*XW-1:0] x_lane;
 
   generate
     for (g = 0; g < NS; g = g + 1) begin : g_yt
@@ -179,7 +179,7 @@ module hl_lin #(
         yt_re_sign_next[i] = yt_lane[i*YT_W+YT_W-1];
       end
       if (vld[4]) begin
-        yt_sign_next[2*i] = yt_re_sign_reg[i];
+        yt_sign_next[2*i]   = yt_re_sign_reg[i];
         yt_sign_next[2*i+1] = yt_lane[i*YT_W+YT_W-1];
       end
     end
@@ -195,15 +195,15 @@ module hl_lin #(
   // LATTICE GAINS
   // Unit a takes stream 3 at cycle 1 and stream 2 at cycle 2, unit b streams
   // 1 and 0; a build of two streams has no unit a.
-  wire [`HL_GU_W+SIDE_W-1:0] gain_lane[0:1];
-  reg  [`HL_UNB_W-1:0] unb_c2_reg[0:1];
-  reg  [`HL_UNB_W-1:0] unb_c2_next[0:1];
-  reg  [`HL_MOD_W-1:0] mod_c2_reg[0:1];
-  reg  [`HL_MOD_W-1:0] mod_c2_next[0:1];
-  reg                  used_c2_reg[0:1];
-  reg                  used_c2_next[0:1];
-  reg                  sic_c2_reg;
-  reg                  sic_c2_next;
+  wire [`HL_GU_W+SIDE_W-1:0] gain_lane   [0:1];
+  reg  [      `HL_UNB_W-1:0] unb_c2_reg  [0:1];
+  reg  [      `HL_UNB_W-1:0] unb_c2_next [0:1];
+  reg  [      `HL_MOD_W-1:0] mod_c2_reg  [0:1];
+  reg  [      `HL_MOD_W-1:0] mod_c2_next [0:1];
+  reg                        used_c2_reg [0:1];
+  reg                        used_c2_next[0:1];
+  reg                        sic_c2_reg;
+  reg                        sic_c2_next;
 
   always @(*) begin
     sic_c2_next = sic_c1_reg;
@@ -244,12 +244,12 @@ module hl_lin #(
         end
 
         if (FIRST < NS) begin : g_first
-          assign unb_in = vld[2] ? unb_c2_reg[g] : unb_c1_reg[FIRST*`HL_UNB_W+:`HL_UNB_W];
-          assign mod_in = vld[2] ? mod_c2_reg[g] : mod_c1_reg[FIRST*`HL_MOD_W+:`HL_MOD_W];
+          assign unb_in  = vld[2] ? unb_c2_reg[g] : unb_c1_reg[FIRST*`HL_UNB_W+:`HL_UNB_W];
+          assign mod_in  = vld[2] ? mod_c2_reg[g] : mod_c1_reg[FIRST*`HL_MOD_W+:`HL_MOD_W];
           assign used_in = vld[2] ? used_c2_reg[g] : used_c1_reg[FIRST];
         end else begin : g_second_only
-          assign unb_in = unb_c2_reg[g];
-          assign mod_in = mod_c2_reg[g];
+          assign unb_in  = unb_c2_reg[g];
+          assign mod_in  = mod_c2_reg[g];
           assign used_in = used_c2_reg[g];
         end
 
@@ -287,9 +287,9 @@ module hl_lin #(
 
   // BACK-SUBSTITUTION
   // rtil of the pairs of present streams, real parts at cycle 0, imaginary at 1.
-  reg  [PAIRS*RW-1:0] r_im_c1_reg;
-  reg  [PAIRS*RW-1:0] r_im_c1_next;
-  reg  [PAIRS*RW-1:0] r_lane;
+  reg [PAIRS*RW-1:0] r_im_c1_reg;
+  reg [PAIRS*RW-1:0] r_im_c1_next;
+  reg [PAIRS*RW-1:0] r_lane;
 
   always @(*) begin
     r_im_c1_next = {PAIRS * RW{1'b0}};
@@ -334,7 +334,7 @@ module hl_lin #(
   localparam GL_HI = GL_UNITS;  // first stream of cycle 0
   localparam TAG_LSB = GL_UNITS * (`HL_SINR_W + `HL_MOD_W);
 
-  reg [GL_LANE_W-1:0] gl_in;
+  reg  [GL_LANE_W-1:0] gl_in;
   wire [GL_LANE_W-1:0] gl_lane;
 
   always @(*) begin
@@ -347,8 +347,7 @@ module hl_lin #(
       gl_in[TAG_LSB+:`HL_SCALE_W] = scale;
       for (i = 0; i < GL_UNITS; i = i + 1) begin
         if (GL_HI + i < NS) begin
-          gl_in[GL_UNITS*`HL_SINR_W+i*`HL_MOD_W+:`HL_MOD_W] =
-              modp[(GL_HI+i)*`HL_MOD_W+:`HL_MOD_W];
+          gl_in[GL_UNITS*`HL_SINR_W+i*`HL_MOD_W+:`HL_MOD_W] = modp[(GL_HI+i)*`HL_MOD_W+:`HL_MOD_W];
           gl_in[i*`HL_SINR_W+:`HL_SINR_W] = sinr[(GL_HI+i)*`HL_SINR_W+:`HL_SINR_W];
         end
       end
@@ -436,7 +435,7 @@ module hl_lin #(
       .q_o  (est_ctx_o)
   );
 
-  assign est_valid_o = vld[LATENCY];
+  assign est_valid_o  = vld[LATENCY];
   assign ev_sat_rot_o = vld[LATENCY] & est_ctx_o[`HL_CTX_SATR_BIT] & ~est_ctx_o[`HL_CTX_ERR_BIT];
 
 endmodule

@@ -208,7 +208,7 @@ module hl_lin_bsub #(
 
   // ESTIMATES
   // Below the top, t of level l comes from the last pair of level l + 1.
-  wire [2*ACC_W-1:0] pair_out[0:15];  // pair (i, j) at 4 * i + j
+  wire [2*ACC_W-1:0] pair_out[  0:15];  // pair (i, j) at 4 * i + j
   wire [    T_W-1:0] t_lvl   [0:NS-1];
   wire [     UW-1:0] u_lane  [0:NS-1];
   wire [    S_W-1:0] s_lane  [0:NS-1];
@@ -325,8 +325,8 @@ module hl_lin_bsub #(
   // ESTIMATE ALIGNMENT
   // Each lane carries the real part, then the imaginary part one cycle later.
   wire [UW-1:0] u_im_c18[0:NS-1];
-  reg  [UW-1:0] u_re_reg[0:NS-1];
-  reg  [`HL_EST_U_W-1:0] u_all;
+  reg [UW-1:0] u_re_reg[0:NS-1];
+  reg [`HL_EST_U_W-1:0] u_all;
 
   assign u_im_c18[0] = u_lane[0];
 

@@ -7,15 +7,15 @@ module hl_lin_pair #(
     parameter S_W   = 7,
     parameter LAST  = 0    // the result is t of stream i rather than a partial sum
 ) (
-    input  wire               clk,
-    input  wire [        3:0] ph_i,    // cycles c to c + 3 of a vector, c of the real part of x
-    input  wire               sic_i,   // held at c and c + 1
-    input  wire [`HL_RTIL_W-1:0] r_i,  // real part at c - 1, imaginary part at c
-    input  wire [`HL_A_W-1:0] a_i,     // at c
-    input  wire [`HL_X_W-1:0] x_i,     // real part at c, imaginary part at c + 1
-    input  wire [2*ACC_W-1:0] base_i,  // at c + 1
-    input  wire [    S_W-1:0] s_i,     // real part at c + 2, imaginary part at c + 3
-    output wire [2*ACC_W-1:0] acc_o    // at c + 4 and c + 5
+    input  wire                  clk,
+    input  wire [           3:0] ph_i,    // cycles c to c + 3 of a vector, c of the real part of x
+    input  wire                  sic_i,   // held at c and c + 1
+    input  wire [`HL_RTIL_W-1:0] r_i,     // real part at c - 1, imaginary part at c
+    input  wire [   `HL_A_W-1:0] a_i,     // at c
+    input  wire [   `HL_X_W-1:0] x_i,     // real part at c, imaginary part at c + 1
+    input  wire [   2*ACC_W-1:0] base_i,  // at c + 1
+    input  wire [       S_W-1:0] s_i,     // real part at c + 2, imaginary part at c + 3
+    output wire [   2*ACC_W-1:0] acc_o    // at c + 4 and c + 5
 );
 
   localparam RW = `HL_RTIL_W;

@@ -9,7 +9,7 @@ module hl_lin_yt #(
     input  wire [`HL_RINV_W-1:0] rinv_i,
     input  wire                  used_i,
     output wire [      YT_W-1:0] yt_o,
-    output wire [   `HL_X_W-1:0] x_o     // yt saturated to 20 bits
+    output wire [   `HL_X_W-1:0] x_o      // yt saturated to 20 bits
 );
 
   localparam YW = `HL_Y_W;

@@ -5,26 +5,26 @@ module hl_llr #(
     parameter K_MAX = 16,
     parameter MAX_STREAMS = 4
 ) (
-    input  wire                          clk,
-    input  wire                          rst_n,
-    input  wire                          est_valid_i,
-    input  wire [         `HL_CTX_W-1:0] est_ctx_i,
-    input  wire [       `HL_EST_U_W-1:0] est_u_i,
-    input  wire [      `HL_EST_GL_W-1:0] est_gl_i,
-    input  wire [        `HL_PERM_W-1:0] est_perm_i,
-    input  wire                          list_valid_i,
-    input  wire [         `HL_CTX_W-1:0] list_ctx_i,
-    input  wire [             K_MAX-1:0] list_live_i,
-    input  wire [  K_MAX*`HL_MET_W-1:0]  list_metric_i,
-    input  wire [ K_MAX*`HL_PATH_W-1:0]  list_path_i,
-    input  wire [       `HL_SIGMA_W-1:0] list_sigma_i,
-    input  wire [       `HL_ISIG2_W-1:0] list_isig2_i,
-    input  wire [        `HL_PERM_W-1:0] list_perm_i,
-    input  wire [                   3:0] list_gzero_i,
-    output wire                          llr_valid_o,
-    output wire [         `HL_CTX_W-1:0] llr_ctx_o,
-    output wire [    `HL_LLR_DATA_W-1:0] llr_data_o,
-    output wire                          ev_sat_llr_o
+    input  wire                        clk,
+    input  wire                        rst_n,
+    input  wire                        est_valid_i,
+    input  wire [       `HL_CTX_W-1:0] est_ctx_i,
+    input  wire [     `HL_EST_U_W-1:0] est_u_i,
+    input  wire [    `HL_EST_GL_W-1:0] est_gl_i,
+    input  wire [      `HL_PERM_W-1:0] est_perm_i,
+    input  wire                        list_valid_i,
+    input  wire [       `HL_CTX_W-1:0] list_ctx_i,
+    input  wire [           K_MAX-1:0] list_live_i,
+    input  wire [ K_MAX*`HL_MET_W-1:0] list_metric_i,
+    input  wire [K_MAX*`HL_PATH_W-1:0] list_path_i,
+    input  wire [     `HL_SIGMA_W-1:0] list_sigma_i,
+    input  wire [     `HL_ISIG2_W-1:0] list_isig2_i,
+    input  wire [      `HL_PERM_W-1:0] list_perm_i,
+    input  wire [                 3:0] list_gzero_i,
+    output wire                        llr_valid_o,
+    output wire [       `HL_CTX_W-1:0] llr_ctx_o,
+    output wire [  `HL_LLR_DATA_W-1:0] llr_data_o,
+    output wire                        ev_sat_llr_o
 );
 
   localparam AXIS_LATENCY = 6;
@@ -100,8 +100,8 @@ module hl_llr #(
     on_i_next = on_i_reg;
     on_q_next = on_q_reg;
     for (s = 0; s < MS; s = s + 1) begin
-      mod = est_mods[s*`HL_MOD_W+:`HL_MOD_W];
-      nb = bits_of(mod);
+      mod  = est_mods[s*`HL_MOD_W+:`HL_MOD_W];
+      nb   = bits_of(mod);
       used = s[1:0] <= est_nss_m1;
       if (est_valid_i) begin
         u_next[s*CU+:CU] = est_u_i[0+:CU];
@@ -116,8 +116,7 @@ module hl_llr #(
         msb_next[s*POS_W+:POS_W] = 6'd1 << (nb - 3'd1);
         sign_bits_next[s*POS_W+:POS_W] = ~((6'd1 << (nb - 3'd1)) - 6'd1);
         on_i_next[s*SLOTS+:SLOTS] = ((6'd1 << nb) - 6'd1) & {SLOTS{used}};
-        on_q_next[s*SLOTS+:SLOTS] = ((6'd1 << nb) - 6'd1)
-            & {SLOTS{used && (mod != `HL_MOD_BPSK)}};
+        on_q_next[s*SLOTS+:SLOTS] = ((6'd1 << nb) - 6'd1) & {SLOTS{used && (mod != `HL_MOD_BPSK)}};
       end
     end
     clip_next = est_valid_i ? est_ctx_i[`HL_CTX_MW_LSB+`HL_MW_CLIP_LSB+:`HL_CLIP_W] : clip_reg;
@@ -204,7 +203,7 @@ module hl_llr #(
 
   always @(*) begin
     for (s = 0; s < MS; s = s + 1) begin
-      lin_llr[(2*s)*AXIS_W+:AXIS_W] = i_llr_reg[s*AXIS_W+:AXIS_W];
+      lin_llr[(2*s)*AXIS_W+:AXIS_W]   = i_llr_reg[s*AXIS_W+:AXIS_W];
       lin_llr[(2*s+1)*AXIS_W+:AXIS_W] = half_llr_late[s*AXIS_W+:AXIS_W];
     end
   end
@@ -262,22 +261,22 @@ module hl_llr #(
   );
 
   // VALID PIPES
-  reg [LIN_TO_PACK-1:0] lin_line_reg;
-  reg [LIN_TO_PACK-1:0] lin_line_next;
+  reg [ LIN_TO_PACK-1:0] lin_line_reg;
+  reg [ LIN_TO_PACK-1:0] lin_line_next;
   reg [TREE_TO_PACK-1:0] tree_line_reg;
   reg [TREE_TO_PACK-1:0] tree_line_next;
 
   always @(*) begin
-    lin_line_next = {lin_line_reg[LIN_TO_PACK-2:0], lin_valid};
+    lin_line_next  = {lin_line_reg[LIN_TO_PACK-2:0], lin_valid};
     tree_line_next = {tree_line_reg[TREE_TO_PACK-2:0], list_valid_i};
   end
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      lin_line_reg <= {LIN_TO_PACK{1'b0}};
+      lin_line_reg  <= {LIN_TO_PACK{1'b0}};
       tree_line_reg <= {TREE_TO_PACK{1'b0}};
     end else begin
-      lin_line_reg <= lin_line_next;
+      lin_line_reg  <= lin_line_next;
       tree_line_reg <= tree_line_next;
     end
   end
@@ -346,8 +345,8 @@ module hl_llr #(
   reg [PACK_LATENCY-1:0] valid_next;
 
   always @(*) begin
-    ctx_next = {ctx_reg[0+:(PACK_LATENCY-1)*`HL_CTX_W], ctx_p};
-    sat_next = {sat_reg[0+:PACK_LATENCY-1], (tree_write ? tree_sat : lin_sat) & ~err_p};
+    ctx_next   = {ctx_reg[0+:(PACK_LATENCY-1)*`HL_CTX_W], ctx_p};
+    sat_next   = {sat_reg[0+:PACK_LATENCY-1], (tree_write ? tree_sat : lin_sat) & ~err_p};
     valid_next = {valid_reg[0+:PACK_LATENCY-1], lin_write | tree_write};
   end
 

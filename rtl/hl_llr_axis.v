@@ -33,7 +33,7 @@ module hl_llr_axis #(
   localparam signed [SUM_W-1:0] HALF = 1 <<< (FRAC - 1);
   localparam [HALF_W-1:0] ONE = 1;
 
-  integer                     k;
+  integer                      k;
 
   // NEAREST LEVELS
   // The slice t = floor(u / 2048), clamped to the constellation, gives the
@@ -44,34 +44,34 @@ module hl_llr_axis #(
   // differs from m by delta = -(m mod 2^b) - 1 when bit b of m is 1 and by
   // 2^b - (m mod 2^b) when it is 0. Then |L0 - L1| = 2 |delta|, with L0 < L1
   // when bit b + 1 of m is 0, and L0 + L1 = 2 (2t + 1 + delta).
-  reg        [   SLICE_W-1:0] slice;
-  reg                         outside;
-  reg signed [   SLICE_W-1:0] clamped;
-  reg        [     POS_W-1:0] index_mask;
-  reg        [     POS_W-1:0] m;
-  reg        [     POS_W-1:0] bit_mask;
-  reg        [       POS_W:0] upper_mask;
-  reg        [     POS_W-1:0] lower_mask;
-  reg                         m_bit;
-  reg                         m_upper;
-  reg        [    HALF_W-1:0] gap;
-  reg        [    HALF_W-1:0] distance;
-  reg signed [    HALF_W-1:0] delta;
-  reg signed [    HALF_W-1:0] dl_half;
-  reg signed [    HALF_W-1:0] sl_half;
+  reg        [    SLICE_W-1:0] slice;
+  reg                          outside;
+  reg signed [    SLICE_W-1:0] clamped;
+  reg        [      POS_W-1:0] index_mask;
+  reg        [      POS_W-1:0] m;
+  reg        [      POS_W-1:0] bit_mask;
+  reg        [        POS_W:0] upper_mask;
+  reg        [      POS_W-1:0] lower_mask;
+  reg                          m_bit;
+  reg                          m_upper;
+  reg        [     HALF_W-1:0] gap;
+  reg        [     HALF_W-1:0] distance;
+  reg signed [     HALF_W-1:0] delta;
+  reg signed [     HALF_W-1:0] dl_half;
+  reg signed [     HALF_W-1:0] sl_half;
 
-  reg [SLOTS*LEV_W-1:0] dl_s2_reg;
-  reg [SLOTS*LEV_W-1:0] dl_s2_next;
-  reg [SLOTS*LEV_W-1:0] sl_s2_reg;
-  reg [SLOTS*LEV_W-1:0] sl_s2_next;
-  reg        [     SLOTS-1:0] on_s2_reg;
-  reg        [     SLOTS-1:0] on_s2_next;
-  reg        [        UW-1:0] u_s2_reg;
-  reg        [        UW-1:0] u_s2_next;
-  reg        [  `HL_GL_W-1:0] gl_s2_reg;
-  reg        [  `HL_GL_W-1:0] gl_s2_next;
-  reg        [`HL_CLIP_W-1:0] clip_s2_reg;
-  reg        [`HL_CLIP_W-1:0] clip_s2_next;
+  reg        [SLOTS*LEV_W-1:0] dl_s2_reg;
+  reg        [SLOTS*LEV_W-1:0] dl_s2_next;
+  reg        [SLOTS*LEV_W-1:0] sl_s2_reg;
+  reg        [SLOTS*LEV_W-1:0] sl_s2_next;
+  reg        [      SLOTS-1:0] on_s2_reg;
+  reg        [      SLOTS-1:0] on_s2_next;
+  reg        [         UW-1:0] u_s2_reg;
+  reg        [         UW-1:0] u_s2_next;
+  reg        [   `HL_GL_W-1:0] gl_s2_reg;
+  reg        [   `HL_GL_W-1:0] gl_s2_next;
+  reg        [ `HL_CLIP_W-1:0] clip_s2_reg;
+  reg        [ `HL_CLIP_W-1:0] clip_s2_next;
 
   always @(*) begin
     // clamp the slice
@@ -104,7 +104,7 @@ module hl_llr_axis #(
       end else begin
         dl_half = ~gap;
       end
-      sl_half       = {clamped, 1'b1} + delta;
+      sl_half                    = {clamped, 1'b1} + delta;
       dl_s2_next[k*LEV_W+:LEV_W] = {dl_half, 1'b0};
       sl_s2_next[k*LEV_W+:LEV_W] = {sl_half, 1'b0};
     end
@@ -124,16 +124,16 @@ module hl_llr_axis #(
   end
 
   // DISTANCE TERM
-  reg [SLOTS*W_W-1:0] w_s3_reg;
-  reg [SLOTS*W_W-1:0] w_s3_next;
+  reg [  SLOTS*W_W-1:0] w_s3_reg;
+  reg [  SLOTS*W_W-1:0] w_s3_next;
   reg [SLOTS*LEV_W-1:0] dl_s3_reg;
   reg [SLOTS*LEV_W-1:0] dl_s3_next;
-  reg        [     SLOTS-1:0] on_s3_reg;
-  reg        [     SLOTS-1:0] on_s3_next;
-  reg        [  `HL_GL_W-1:0] gl_s3_reg;
-  reg        [  `HL_GL_W-1:0] gl_s3_next;
-  reg        [`HL_CLIP_W-1:0] clip_s3_reg;
-  reg        [`HL_CLIP_W-1:0] clip_s3_next;
+  reg [      SLOTS-1:0] on_s3_reg;
+  reg [      SLOTS-1:0] on_s3_next;
+  reg [   `HL_GL_W-1:0] gl_s3_reg;
+  reg [   `HL_GL_W-1:0] gl_s3_next;
+  reg [ `HL_CLIP_W-1:0] clip_s3_reg;
+  reg [ `HL_CLIP_W-1:0] clip_s3_next;
 
   always @(*) begin
     for (k = 0; k < SLOTS; k = k + 1) begin
@@ -147,18 +147,18 @@ module hl_llr_axis #(
   end
 
   always @(posedge clk) begin
-    w_s3_reg  <= w_s3_next;
+    w_s3_reg <= w_s3_next;
     dl_s3_reg <= dl_s3_next;
-    on_s3_reg   <= on_s3_next;
-    gl_s3_reg   <= gl_s3_next;
+    on_s3_reg <= on_s3_next;
+    gl_s3_reg <= gl_s3_next;
     clip_s3_reg <= clip_s3_next;
   end
 
   // DISTANCE DIFFERENCE D
-  reg signed [LEV_W-1:0] dl_one;
-  reg signed [W_W-1:0] w_one;
-  reg [SLOTS*D_W-1:0] d_s4_reg;
-  reg [SLOTS*D_W-1:0] d_s4_next;
+  reg signed [     LEV_W-1:0] dl_one;
+  reg signed [       W_W-1:0] w_one;
+  reg        [ SLOTS*D_W-1:0] d_s4_reg;
+  reg        [ SLOTS*D_W-1:0] d_s4_next;
   reg        [     SLOTS-1:0] on_s4_reg;
   reg        [     SLOTS-1:0] on_s4_next;
   reg        [  `HL_GL_W-1:0] gl_s4_reg;
@@ -169,7 +169,7 @@ module hl_llr_axis #(
   always @(*) begin
     for (k = 0; k < SLOTS; k = k + 1) begin
       dl_one = dl_s3_reg[k*LEV_W+:LEV_W];
-      w_one  = w_s3_reg[k*W_W+:W_W];
+      w_one = w_s3_reg[k*W_W+:W_W];
       d_s4_next[k*D_W+:D_W] = dl_one * w_one;
     end
     on_s4_next   = on_s3_reg;
@@ -179,17 +179,17 @@ module hl_llr_axis #(
 
   always @(posedge clk) begin
     d_s4_reg <= d_s4_next;
-    on_s4_reg   <= on_s4_next;
-    gl_s4_reg   <= gl_s4_next;
+    on_s4_reg <= on_s4_next;
+    gl_s4_reg <= gl_s4_next;
     clip_s4_reg <= clip_s4_next;
   end
 
   // GAIN PARTIAL PRODUCTS
-  reg signed [D_W-1:0] d_one;
-  reg [SLOTS*PP_W-1:0] pp_lo_s5_reg;
-  reg [SLOTS*PP_W-1:0] pp_lo_s5_next;
-  reg [SLOTS*PP_W-1:0] pp_hi_s5_reg;
-  reg [SLOTS*PP_W-1:0] pp_hi_s5_next;
+  reg signed [       D_W-1:0] d_one;
+  reg        [SLOTS*PP_W-1:0] pp_lo_s5_reg;
+  reg        [SLOTS*PP_W-1:0] pp_lo_s5_next;
+  reg        [SLOTS*PP_W-1:0] pp_hi_s5_reg;
+  reg        [SLOTS*PP_W-1:0] pp_hi_s5_next;
   reg        [     SLOTS-1:0] on_s5_reg;
   reg        [     SLOTS-1:0] on_s5_next;
   reg        [`HL_CLIP_W-1:0] clip_s5_reg;
@@ -208,20 +208,20 @@ module hl_llr_axis #(
   always @(posedge clk) begin
     pp_lo_s5_reg <= pp_lo_s5_next;
     pp_hi_s5_reg <= pp_hi_s5_next;
-    on_s5_reg   <= on_s5_next;
+    on_s5_reg <= on_s5_next;
     clip_s5_reg <= clip_s5_next;
   end
 
   // ROUNDED LLR
   reg [SLOTS*SUM_W-1:0] round;
-  reg [SLOTS*V_W-1:0] v_s6_reg;
-  reg [SLOTS*V_W-1:0] v_s6_next;
-  reg        [     SLOTS-1:0] on_s6_reg;
-  reg        [     SLOTS-1:0] on_s6_next;
-  reg        [`HL_CLIP_W-1:0] clip_s6_reg;
-  reg        [`HL_CLIP_W-1:0] clip_s6_next;
-  reg        [        LW-1:0] clip_neg_s6_reg;
-  reg        [        LW-1:0] clip_neg_s6_next;
+  reg [  SLOTS*V_W-1:0] v_s6_reg;
+  reg [  SLOTS*V_W-1:0] v_s6_next;
+  reg [      SLOTS-1:0] on_s6_reg;
+  reg [      SLOTS-1:0] on_s6_next;
+  reg [ `HL_CLIP_W-1:0] clip_s6_reg;
+  reg [ `HL_CLIP_W-1:0] clip_s6_next;
+  reg [         LW-1:0] clip_neg_s6_reg;
+  reg [         LW-1:0] clip_neg_s6_next;
 
   always @(*) begin
     for (k = 0; k < SLOTS; k = k + 1) begin
@@ -235,7 +235,7 @@ module hl_llr_axis #(
   end
 
   always @(posedge clk) begin
-    v_s6_reg <= v_s6_next;
+    v_s6_reg        <= v_s6_next;
     on_s6_reg       <= on_s6_next;
     clip_s6_reg     <= clip_s6_next;
     clip_neg_s6_reg <= clip_neg_s6_next;
@@ -243,15 +243,15 @@ module hl_llr_axis #(
 
   // CLIP
   // v < -C is tested as ~v >= C, so no negation sits in front of the compare.
-  wire signed [  V_W-1:0] clip_pos = {{(V_W - `HL_CLIP_W) {1'b0}}, clip_s6_reg};
-  reg signed  [  V_W-1:0] v_one;
-  reg signed  [  V_W-1:0] v_inv;
+  wire signed [     V_W-1:0] clip_pos = {{(V_W - `HL_CLIP_W) {1'b0}}, clip_s6_reg};
+  reg signed  [     V_W-1:0] v_one;
+  reg signed  [     V_W-1:0] v_inv;
 
-  reg [SLOTS*LW-1:0] llr_s7_reg;
-  reg [SLOTS*LW-1:0] llr_s7_next;
-  reg         [SLOTS-1:0] over;
-  reg                     sat_s7_reg;
-  reg                     sat_s7_next;
+  reg         [SLOTS*LW-1:0] llr_s7_reg;
+  reg         [SLOTS*LW-1:0] llr_s7_next;
+  reg         [   SLOTS-1:0] over;
+  reg                        sat_s7_reg;
+  reg                        sat_s7_next;
 
   always @(*) begin
     for (k = 0; k < SLOTS; k = k + 1) begin

@@ -5,15 +5,15 @@ module hl_llr_bias #(
     parameter K_MAX = 16,
     parameter MAX_STREAMS = 4
 ) (
-    input  wire                         clk,
-    input  wire                         rst_n,
-    input  wire                         valid_i,
-    input  wire [K_MAX*`HL_MET_W-1:0]   metric_i,
-    input  wire [K_MAX*`HL_PATH_W-1:0]  path_i,
-    input  wire [      `HL_SIGMA_W-1:0] sigma_i,
-    input  wire [MAX_STREAMS*`HL_MOD_W-1:0] mod_i,  // modulation of sorted stream i
-    input  wire [      MAX_STREAMS-1:0] used_i,    // sorted stream below nss
-    output wire [ K_MAX*`HL_CM_W-1:0]   cm_o       // six cycles later
+    input  wire                             clk,
+    input  wire                             rst_n,
+    input  wire                             valid_i,
+    input  wire [      K_MAX*`HL_MET_W-1:0] metric_i,
+    input  wire [     K_MAX*`HL_PATH_W-1:0] path_i,
+    input  wire [          `HL_SIGMA_W-1:0] sigma_i,
+    input  wire [MAX_STREAMS*`HL_MOD_W-1:0] mod_i,     // modulation of sorted stream i
+    input  wire [          MAX_STREAMS-1:0] used_i,    // sorted stream below nss
+    output wire [       K_MAX*`HL_CM_W-1:0] cm_o       // six cycles later
 );
 
   localparam STREAMS = MAX_STREAMS;
@@ -118,7 +118,7 @@ module hl_llr_bias #(
   reg [MODS*PP_W-1:0] pp_lo_next;
   reg [MODS*PP_W-1:0] pp_hi_reg;
   reg [MODS*PP_W-1:0] pp_hi_next;
-  reg [`HL_A2_W-1:0] a2;
+  reg [ `HL_A2_W-1:0] a2;
 
   always @(*) begin
     for (k = 0; k < MODS; k = k + 1) begin
@@ -167,7 +167,7 @@ module hl_llr_bias #(
   end
 
   always @(posedge clk) begin
-    c_reg <= c_next;
+    c_reg  <= c_next;
     q2_reg <= q2_next;
   end
 
@@ -222,7 +222,7 @@ module hl_llr_bias #(
   always @(*) begin
     unused_cm_bits = 8'd0;
     for (e = 0; e < HALF; e = e + 1) begin
-      metric = valid_reg[3] ? metric_last[e*MW+:MW] : metric_late_reg[e*MW+:MW];
+      metric  = valid_reg[3] ? metric_last[e*MW+:MW] : metric_late_reg[e*MW+:MW];
       cm_full = $signed({1'b0, metric, 8'd127});
       for (i = 0; i < STREAMS; i = i + 1) begin
         cm_full = cm_full - $signed({{(SUM_W - P_W) {1'b0}}, p_reg[(e*STREAMS+i)*P_W+:P_W]});

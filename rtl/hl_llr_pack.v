@@ -3,18 +3,18 @@
 
 module hl_llr_pack #(
     parameter SLOTS = 6,
-    parameter NB_W  = 3,
+    parameter NB_W = 3,
     parameter OFF_W = 6,
     parameter MAX_STREAMS = 4
 ) (
-    input  wire                                   clk,
+    input  wire                                     clk,
     input  wire [2*MAX_STREAMS*SLOTS*`HL_LLR_W-1:0] llr_i,
-    input  wire [           MAX_STREAMS*NB_W-1:0] nb_i,
-    input  wire [                MAX_STREAMS-1:0] bpsk_i,
-    input  wire [                MAX_STREAMS-1:0] used_i,
-    input  wire [          MAX_STREAMS*OFF_W-1:0] off_i,
-    input  wire                         err_i,
-    output wire [   `HL_LLR_DATA_W-1:0] data_o
+    input  wire [             MAX_STREAMS*NB_W-1:0] nb_i,
+    input  wire [                  MAX_STREAMS-1:0] bpsk_i,
+    input  wire [                  MAX_STREAMS-1:0] used_i,
+    input  wire [            MAX_STREAMS*OFF_W-1:0] off_i,
+    input  wire                                     err_i,
+    output wire [               `HL_LLR_DATA_W-1:0] data_o
 );
 
   localparam LW = `HL_LLR_W;
@@ -24,19 +24,19 @@ module hl_llr_pack #(
   localparam MS = MAX_STREAMS;
   localparam BUILT_W = MS * CHUNK_W;  // lanes a build can fill
 
-  integer               s;
-  integer               k;
+  integer                  s;
+  integer                  k;
 
   // STREAM CHUNKS
   // A stream's chunk holds its I bits and then its Q bits from lane 0.
-  reg     [   NB_W-1:0] nb;
-  reg     [     NB_W:0] lane;
+  reg     [      NB_W-1:0] nb;
+  reg     [        NB_W:0] lane;
   reg     [MS*CHUNK_W-1:0] chunk_reg;
   reg     [MS*CHUNK_W-1:0] chunk_next;
-  reg     [MS*OFF_W-1:0] off_reg;
-  reg     [MS*OFF_W-1:0] off_next;
-  reg                   err_reg;
-  reg                   err_next;
+  reg     [  MS*OFF_W-1:0] off_reg;
+  reg     [  MS*OFF_W-1:0] off_next;
+  reg                      err_reg;
+  reg                      err_next;
 
   always @(*) begin
     lane = {(NB_W + 1) {1'b0}};
@@ -61,12 +61,12 @@ module hl_llr_pack #(
 
   always @(posedge clk) begin
     chunk_reg <= chunk_next;
-    off_reg <= off_next;
-    err_reg <= err_next;
+    off_reg   <= off_next;
+    err_reg   <= err_next;
   end
 
   // PLACEMENT
-  reg [       CHUNK_W-1:0] chunk_flat;
+  reg [CHUNK_W-1:0] chunk_flat;
   reg [BUILT_W-1:0] data_reg;
   reg [BUILT_W-1:0] data_next;
 

@@ -13,13 +13,13 @@ module hl_llr_tree #(
     input  wire [      `HL_CLIP_W-1:0] clip_i,
     input  wire [     `HL_SCALE_W-1:0] scale_i,
     input  wire [           K_MAX-1:0] live_i,
-    input  wire [K_MAX*`HL_MET_W-1:0]  metric_i,
+    input  wire [ K_MAX*`HL_MET_W-1:0] metric_i,
     input  wire [K_MAX*`HL_PATH_W-1:0] path_i,
     input  wire [     `HL_SIGMA_W-1:0] sigma_i,
     input  wire [     `HL_ISIG2_W-1:0] isig2_i,
     input  wire [      `HL_PERM_W-1:0] perm_i,
     input  wire [                 3:0] gzero_i,   // g of sorted stream i is zero
-    output wire [  8*6*`HL_LLR_W-1:0]  llr_o,     // twelve cycles later, original order
+    output wire [   8*6*`HL_LLR_W-1:0] llr_o,     // twelve cycles later, original order
     output wire                        sat_o
 );
 
@@ -120,21 +120,20 @@ module hl_llr_tree #(
       gt_first = gain_round[`HL_GT_W-1:0];
     end
 
-    lab_next = {lab_reg[0+:6*LAB_W], lab_first};
+    lab_next  = {lab_reg[0+:6*LAB_W], lab_first};
     live_next = {live_reg[0+:6*K_MAX], live_i};
-    kind_next = {kind_reg[0+:10*KIND_W], gzero_i[0+:MS], used_sorted,
-        mod_sorted_flat};
+    kind_next = {kind_reg[0+:10*KIND_W], gzero_i[0+:MS], used_sorted, mod_sorted_flat};
     clip_next = {clip_reg[0+:10*`HL_CLIP_W], clip_i};
-    gt_next = {gt_reg[0+:7*`HL_GT_W], gt_first};
+    gt_next   = {gt_reg[0+:7*`HL_GT_W], gt_first};
     perm_next = {perm_reg[0+:11*PERM_W], perm_i[0+:PERM_W]};
   end
 
   always @(posedge clk) begin
-    lab_reg <= lab_next;
+    lab_reg  <= lab_next;
     live_reg <= live_next;
     kind_reg <= kind_next;
     clip_reg <= clip_next;
-    gt_reg <= gt_next;
+    gt_reg   <= gt_next;
     perm_reg <= perm_next;
   end
 
@@ -258,9 +257,9 @@ module hl_llr_tree #(
   wire [BITS-1:0] b0_last = b0_reg[3*BITS+:BITS];
 
   always @(*) begin
-    idx_next = {idx_reg[0+:3*IDX_LINE_W], idx_first};
+    idx_next  = {idx_reg[0+:3*IDX_LINE_W], idx_first};
     none_next = {none_reg[0+:3*BITS], none_first};
-    b0_next = {b0_reg[0+:3*BITS], b0};
+    b0_next   = {b0_reg[0+:3*BITS], b0};
     for (e = 0; e < K_MAX; e = e + 1) begin
       delta_next[e*CW+:CW] = cm_reg[e*CW+:CW] - cm_best;
     end
@@ -363,16 +362,21 @@ module hl_llr_tree #(
       unused_sum_bits = unused_sum_bits ^ sum[FRAC-1:0] ^ sum_low[FRAC-1:0];
       over_pos_next[e] = pos > clip_wide;
       over_neg_next[e] = neg_mag > clip_wide;
-      mag_pos_next[e*`HL_CLIP_W+:`HL_CLIP_W] = over_pos_next[e] ? clip_now
-          : pos[`HL_CLIP_W-1:0];
+      mag_pos_next[e*`HL_CLIP_W+:`HL_CLIP_W] = over_pos_next[e] ? clip_now : pos[`HL_CLIP_W-1:0];
       mag_neg_next[e*`HL_CLIP_W+:`HL_CLIP_W] = over_neg_next[e] ? clip_now
           : neg_mag[`HL_CLIP_W-1:0];
     end
     first_hold_next = {over_neg_reg, over_pos_reg, mag_neg_reg, mag_pos_reg};
-    {over_neg_all, over_pos_all, mag_neg_all, mag_pos_all} = {over_neg_reg,
-        first_hold_reg[H*2*`HL_CLIP_W+H+:H], over_pos_reg, first_hold_reg[H*2*`HL_CLIP_W+:H],
-        mag_neg_reg, first_hold_reg[H*`HL_CLIP_W+:H*`HL_CLIP_W], mag_pos_reg,
-        first_hold_reg[0+:H*`HL_CLIP_W]};
+    {over_neg_all, over_pos_all, mag_neg_all, mag_pos_all} = {
+      over_neg_reg,
+      first_hold_reg[H*2*`HL_CLIP_W+H+:H],
+      over_pos_reg,
+      first_hold_reg[H*2*`HL_CLIP_W+:H],
+      mag_neg_reg,
+      first_hold_reg[H*`HL_CLIP_W+:H*`HL_CLIP_W],
+      mag_pos_reg,
+      first_hold_reg[0+:H*`HL_CLIP_W]
+    };
   end
 
   always @(posedge clk) begin
@@ -425,8 +429,8 @@ module hl_llr_tree #(
 
     // only bits that reach a lane count
     for (i = 0; i < MS; i = i + 1) begin
-      code = kind_last[i*`HL_MOD_W+:`HL_MOD_W];
-      used = kind_last[MS*`HL_MOD_W+i];
+      code   = kind_last[i*`HL_MOD_W+:`HL_MOD_W];
+      used   = kind_last[MS*`HL_MOD_W+i];
       nb_out = (code == `HL_MOD_BPSK) ? 3'd1 : code;
       for (k = 0; k < SLOTS; k = k + 1) begin
         on_i = used && (k < nb_out);

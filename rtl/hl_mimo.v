@@ -7,148 +7,148 @@ module hl_mimo #(
     parameter MAX_RX      = 4,
     parameter BANK_TONES  = 2048
 ) (
-    input  wire                          clk,
-    input  wire                          rst_n,
+    input wire clk,
+    input wire rst_n,
 
-    input  wire                          s_csi_tvalid,
-    output wire                          s_csi_tready,
-    input  wire [`HL_AXIS_DATA_W-1:0]    s_csi_tdata,
-    input  wire [`HL_CSI_TUSER_W-1:0]    s_csi_tuser,
-    input  wire                          s_csi_tlast,
+    input  wire                       s_csi_tvalid,
+    output wire                       s_csi_tready,
+    input  wire [`HL_AXIS_DATA_W-1:0] s_csi_tdata,
+    input  wire [`HL_CSI_TUSER_W-1:0] s_csi_tuser,
+    input  wire                       s_csi_tlast,
 
-    input  wire                          s_rx_tvalid,
-    output wire                          s_rx_tready,
-    input  wire [`HL_AXIS_DATA_W-1:0]    s_rx_tdata,
-    input  wire [`HL_RX_TUSER_W-1:0]     s_rx_tuser,
-    input  wire                          s_rx_tlast,
+    input  wire                       s_rx_tvalid,
+    output wire                       s_rx_tready,
+    input  wire [`HL_AXIS_DATA_W-1:0] s_rx_tdata,
+    input  wire [ `HL_RX_TUSER_W-1:0] s_rx_tuser,
+    input  wire                       s_rx_tlast,
 
-    output wire                          m_llr_tvalid,
-    input  wire                          m_llr_tready,
-    output wire [`HL_LLR_DATA_W-1:0]     m_llr_tdata,
-    output wire [`HL_LLR_TUSER_W-1:0]    m_llr_tuser,
-    output wire                          m_llr_tlast,
+    output wire                       m_llr_tvalid,
+    input  wire                       m_llr_tready,
+    output wire [ `HL_LLR_DATA_W-1:0] m_llr_tdata,
+    output wire [`HL_LLR_TUSER_W-1:0] m_llr_tuser,
+    output wire                       m_llr_tlast,
 
-    input  wire                          s_apb_psel,
-    input  wire                          s_apb_penable,
-    input  wire                          s_apb_pwrite,
-    input  wire [`HL_APB_ADDR_W-1:0]     s_apb_paddr,
-    input  wire [`HL_APB_DATA_W-1:0]     s_apb_pwdata,
-    input  wire [3:0]                    s_apb_pstrb,
-    input  wire [2:0]                    s_apb_pprot,
-    output wire [`HL_APB_DATA_W-1:0]     s_apb_prdata,
-    output wire                          s_apb_pready,
-    output wire                          s_apb_pslverr,
+    input  wire                      s_apb_psel,
+    input  wire                      s_apb_penable,
+    input  wire                      s_apb_pwrite,
+    input  wire [`HL_APB_ADDR_W-1:0] s_apb_paddr,
+    input  wire [`HL_APB_DATA_W-1:0] s_apb_pwdata,
+    input  wire [               3:0] s_apb_pstrb,
+    input  wire [               2:0] s_apb_pprot,
+    output wire [`HL_APB_DATA_W-1:0] s_apb_prdata,
+    output wire                      s_apb_pready,
+    output wire                      s_apb_pslverr,
 
-    output wire                          irq
+    output wire irq
 );
 
   // BANK CLAIM
-  wire                          claim_ok;
-  wire                          claim_bank;
-  wire                          claim;
-  wire [1:0]                    claim_nss_m1;
-  wire [1:0]                    claim_nrx_m1;
-  wire [`HL_SET_ID_W-1:0]       claim_set;
-  wire                          csi_discard;
+  wire                        claim_ok;
+  wire                        claim_bank;
+  wire                        claim;
+  wire [                 1:0] claim_nss_m1;
+  wire [                 1:0] claim_nrx_m1;
+  wire [    `HL_SET_ID_W-1:0] claim_set;
+  wire                        csi_discard;
 
   // CHANNEL TONES
-  wire                          tone_valid;
-  wire                          tone_real;
-  wire                          tone_last;
-  wire [`HL_TONE_W-1:0]         tone_index;
-  wire                          tone_bank;
-  wire [`HL_HMAT_W-1:0]         tone_h;
-  wire [`HL_EXP_W-1:0]          tone_exp;
-  wire [`HL_SIGMA_W-1:0]        tone_sigma;
-  wire                          tone_clamp;
-  wire [1:0]                    tone_nss_m1;
-  wire [1:0]                    tone_nrx_m1;
+  wire                        tone_valid;
+  wire                        tone_real;
+  wire                        tone_last;
+  wire [      `HL_TONE_W-1:0] tone_index;
+  wire                        tone_bank;
+  wire [      `HL_HMAT_W-1:0] tone_h;
+  wire [       `HL_EXP_W-1:0] tone_exp;
+  wire [     `HL_SIGMA_W-1:0] tone_sigma;
+  wire                        tone_clamp;
+  wire [                 1:0] tone_nss_m1;
+  wire [                 1:0] tone_nrx_m1;
 
   // RECORD WRITES
-  wire                          wr_en;
-  wire                          wr_bank;
-  wire [`HL_TONE_W-1:0]         wr_tone;
-  wire [`HL_QGRP_W-1:0]         wr_qgrp;
-  wire [`HL_RGRP_W-1:0]         wr_rgrp;
-  wire                          set_done;
-  wire                          set_done_bank;
+  wire                        wr_en;
+  wire                        wr_bank;
+  wire [      `HL_TONE_W-1:0] wr_tone;
+  wire [      `HL_QGRP_W-1:0] wr_qgrp;
+  wire [      `HL_RGRP_W-1:0] wr_rgrp;
+  wire                        set_done;
+  wire                        set_done_bank;
 
   // BANK STATE AND ADMISSION
-  wire [2*`HL_BANK_ST_W-1:0]    bank_state;
-  wire [2*`HL_SET_ID_W-1:0]     bank_set;
-  wire [3:0]                    bank_nss_m1;
-  wire [3:0]                    bank_nrx_m1;
-  wire                          swap;
-  wire                          swap_bank;
-  wire [1:0]                    rule_free;
-  wire                          adm_tagged;
-  wire                          adm_bank;
-  wire                          q_rd;
-  wire                          q_bank;
-  wire [`HL_TONE_W-1:0]         q_tone;
-  wire [`HL_QGRP_W-1:0]         q_data;
-  wire                          q_written;
-  wire                          r_rd;
-  wire                          r_bank;
-  wire [`HL_TONE_W-1:0]         r_tone;
-  wire [`HL_RGRP_W-1:0]         r_data;
-  wire                          adm_any;
-  wire                          adm_tree;
+  wire [ 2*`HL_BANK_ST_W-1:0] bank_state;
+  wire [  2*`HL_SET_ID_W-1:0] bank_set;
+  wire [                 3:0] bank_nss_m1;
+  wire [                 3:0] bank_nrx_m1;
+  wire                        swap;
+  wire                        swap_bank;
+  wire [                 1:0] rule_free;
+  wire                        adm_tagged;
+  wire                        adm_bank;
+  wire                        q_rd;
+  wire                        q_bank;
+  wire [      `HL_TONE_W-1:0] q_tone;
+  wire [      `HL_QGRP_W-1:0] q_data;
+  wire                        q_written;
+  wire                        r_rd;
+  wire                        r_bank;
+  wire [      `HL_TONE_W-1:0] r_tone;
+  wire [      `HL_RGRP_W-1:0] r_data;
+  wire                        adm_any;
+  wire                        adm_tree;
 
   // MODE
-  wire [`HL_MW_W-1:0]           mode_next;
-  wire [`HL_MW_W-1:0]           mode_active;
-  wire                          sop_admit;
-  wire [15:0]                   swap_wait;
+  wire [        `HL_MW_W-1:0] mode_next;
+  wire [        `HL_MW_W-1:0] mode_active;
+  wire                        sop_admit;
+  wire [                15:0] swap_wait;
 
   // RECEIVE PIPE
-  wire                          vec_valid;
-  wire [`HL_CTX_W-1:0]          vec_ctx;
-  wire [`HL_YR_W-1:0]           vec_yr;
-  wire [`HL_RGRP_W-1:0]         vec_rgrp;
-  wire [7:0]                    yt_sign;
-  wire                          est_valid;
-  wire [`HL_CTX_W-1:0]          est_ctx;
-  wire [`HL_EST_U_W-1:0]        est_u;
-  wire [`HL_EST_GL_W-1:0]       est_gl;
-  wire [`HL_PERM_W-1:0]         est_perm;
+  wire                        vec_valid;
+  wire [       `HL_CTX_W-1:0] vec_ctx;
+  wire [        `HL_YR_W-1:0] vec_yr;
+  wire [      `HL_RGRP_W-1:0] vec_rgrp;
+  wire [                 7:0] yt_sign;
+  wire                        est_valid;
+  wire [       `HL_CTX_W-1:0] est_ctx;
+  wire [     `HL_EST_U_W-1:0] est_u;
+  wire [    `HL_EST_GL_W-1:0] est_gl;
+  wire [      `HL_PERM_W-1:0] est_perm;
 
   // TREE SEARCH LIST
-  wire                          list_valid;
-  wire [`HL_CTX_W-1:0]          list_ctx;
-  wire [K_MAX-1:0]              list_live;
-  wire [K_MAX*`HL_MET_W-1:0]    list_metric;
-  wire [K_MAX*`HL_PATH_W-1:0]   list_path;
-  wire [`HL_SIGMA_W-1:0]        list_sigma;
-  wire [`HL_ISIG2_W-1:0]        list_isig2;
-  wire [`HL_PERM_W-1:0]         list_perm;
-  wire [3:0]                    list_gzero;
+  wire                        list_valid;
+  wire [       `HL_CTX_W-1:0] list_ctx;
+  wire [           K_MAX-1:0] list_live;
+  wire [ K_MAX*`HL_MET_W-1:0] list_metric;
+  wire [K_MAX*`HL_PATH_W-1:0] list_path;
+  wire [     `HL_SIGMA_W-1:0] list_sigma;
+  wire [     `HL_ISIG2_W-1:0] list_isig2;
+  wire [      `HL_PERM_W-1:0] list_perm;
+  wire [                 3:0] list_gzero;
 
   // LLR OUTPUT
-  wire                          llr_valid;
-  wire [`HL_CTX_W-1:0]          llr_ctx;
-  wire [`HL_LLR_DATA_W-1:0]     llr_data;
-  wire                          sent;
-  wire                          sent_bank;
-  wire                          sent_tagged;
+  wire                        llr_valid;
+  wire [       `HL_CTX_W-1:0] llr_ctx;
+  wire [  `HL_LLR_DATA_W-1:0] llr_data;
+  wire                        sent;
+  wire                        sent_bank;
+  wire                        sent_tagged;
 
   // STATUS EVENTS
-  wire                          ev_csi_range;
-  wire                          ev_csi_tone;
-  wire                          ev_csi_frame;
-  wire                          ev_csi_nrx;
-  wire                          ev_csi_geom;
-  wire                          ev_clamp;
-  wire                          ev_rank;
-  wire                          ev_err_vec;
-  wire                          ev_rule_discard;
-  wire                          ev_csi_discard;
-  wire                          ev_rx_flag;
-  wire                          ev_giveup;
-  wire                          ev_sat_in;
-  wire                          ev_sat_rot;
-  wire                          ev_sat_llr;
-  wire [`HL_STATUS_W-1:0]       events;
+  wire                        ev_csi_range;
+  wire                        ev_csi_tone;
+  wire                        ev_csi_frame;
+  wire                        ev_csi_nrx;
+  wire                        ev_csi_geom;
+  wire                        ev_clamp;
+  wire                        ev_rank;
+  wire                        ev_err_vec;
+  wire                        ev_rule_discard;
+  wire                        ev_csi_discard;
+  wire                        ev_rx_flag;
+  wire                        ev_giveup;
+  wire                        ev_sat_in;
+  wire                        ev_sat_rot;
+  wire                        ev_sat_llr;
+  wire [    `HL_STATUS_W-1:0] events;
 
   assign events[`HL_ST_CSI_RANGE]   = ev_csi_range;
   assign events[`HL_ST_CSI_TONE]    = ev_csi_tone;
@@ -279,47 +279,47 @@ module hl_mimo #(
       .MAX_STREAMS(MAX_STREAMS),
       .MAX_RX(MAX_RX)
   ) u_rot (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .s_rx_tvalid   (s_rx_tvalid),
-      .s_rx_tready   (s_rx_tready),
-      .s_rx_tdata    (s_rx_tdata),
-      .s_rx_tuser    (s_rx_tuser),
-      .s_rx_tlast    (s_rx_tlast),
-      .mode_next_i   (mode_next),
-      .mode_active_i (mode_active),
-      .sop_admit_o   (sop_admit),
-      .swap_wait_i   (swap_wait),
-      .bank_state_i  (bank_state),
-      .bank_set_i    (bank_set),
-      .bank_nss_m1_i (bank_nss_m1),
-      .bank_nrx_m1_i (bank_nrx_m1),
-      .swap_o        (swap),
-      .swap_bank_o   (swap_bank),
-      .free_o        (rule_free),
-      .adm_tagged_o  (adm_tagged),
-      .adm_bank_o    (adm_bank),
-      .q_rd_o        (q_rd),
-      .q_bank_o      (q_bank),
-      .q_tone_o      (q_tone),
-      .q_data_i      (q_data),
-      .q_written_i   (q_written),
-      .r_rd_o        (r_rd),
-      .r_bank_o      (r_bank),
-      .r_tone_o      (r_tone),
-      .r_data_i      (r_data),
-      .sent_i        (sent),
-      .adm_any_o     (adm_any),
-      .adm_tree_o    (adm_tree),
-      .vec_valid_o   (vec_valid),
-      .vec_ctx_o     (vec_ctx),
-      .vec_yr_o      (vec_yr),
-      .vec_rgrp_o    (vec_rgrp),
-      .ev_err_vec_o  (ev_err_vec),
-      .ev_discard_o  (ev_rule_discard),
-      .ev_flag_o     (ev_rx_flag),
-      .ev_giveup_o   (ev_giveup),
-      .ev_sat_in_o   (ev_sat_in)
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .s_rx_tvalid  (s_rx_tvalid),
+      .s_rx_tready  (s_rx_tready),
+      .s_rx_tdata   (s_rx_tdata),
+      .s_rx_tuser   (s_rx_tuser),
+      .s_rx_tlast   (s_rx_tlast),
+      .mode_next_i  (mode_next),
+      .mode_active_i(mode_active),
+      .sop_admit_o  (sop_admit),
+      .swap_wait_i  (swap_wait),
+      .bank_state_i (bank_state),
+      .bank_set_i   (bank_set),
+      .bank_nss_m1_i(bank_nss_m1),
+      .bank_nrx_m1_i(bank_nrx_m1),
+      .swap_o       (swap),
+      .swap_bank_o  (swap_bank),
+      .free_o       (rule_free),
+      .adm_tagged_o (adm_tagged),
+      .adm_bank_o   (adm_bank),
+      .q_rd_o       (q_rd),
+      .q_bank_o     (q_bank),
+      .q_tone_o     (q_tone),
+      .q_data_i     (q_data),
+      .q_written_i  (q_written),
+      .r_rd_o       (r_rd),
+      .r_bank_o     (r_bank),
+      .r_tone_o     (r_tone),
+      .r_data_i     (r_data),
+      .sent_i       (sent),
+      .adm_any_o    (adm_any),
+      .adm_tree_o   (adm_tree),
+      .vec_valid_o  (vec_valid),
+      .vec_ctx_o    (vec_ctx),
+      .vec_yr_o     (vec_yr),
+      .vec_rgrp_o   (vec_rgrp),
+      .ev_err_vec_o (ev_err_vec),
+      .ev_discard_o (ev_rule_discard),
+      .ev_flag_o    (ev_rx_flag),
+      .ev_giveup_o  (ev_giveup),
+      .ev_sat_in_o  (ev_sat_in)
   );
 
   hl_lin #(
@@ -415,32 +415,32 @@ module hl_mimo #(
       .MAX_RX     (MAX_RX),
       .BANK_TONES (BANK_TONES)
   ) u_ctl (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .s_apb_psel    (s_apb_psel),
-      .s_apb_penable (s_apb_penable),
-      .s_apb_pwrite  (s_apb_pwrite),
-      .s_apb_paddr   (s_apb_paddr),
-      .s_apb_pwdata  (s_apb_pwdata),
-      .s_apb_pstrb   (s_apb_pstrb),
-      .s_apb_pprot   (s_apb_pprot),
-      .s_apb_prdata  (s_apb_prdata),
-      .s_apb_pready  (s_apb_pready),
-      .s_apb_pslverr (s_apb_pslverr),
-      .mode_next_o   (mode_next),
-      .mode_active_o (mode_active),
-      .sop_admit_i   (sop_admit),
-      .swap_wait_o   (swap_wait),
-      .event_i       (events),
-      .inc_sat_in_i  (ev_sat_in),
-      .inc_sat_rot_i (ev_sat_rot),
-      .inc_sat_llr_i (ev_sat_llr),
-      .inc_clamp_i   (ev_clamp),
-      .inc_rank_i    (ev_rank),
-      .inc_err_vec_i (ev_err_vec),
-      .bank_state_i  (bank_state),
-      .bank_set_i    (bank_set),
-      .irq           (irq)
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .s_apb_psel   (s_apb_psel),
+      .s_apb_penable(s_apb_penable),
+      .s_apb_pwrite (s_apb_pwrite),
+      .s_apb_paddr  (s_apb_paddr),
+      .s_apb_pwdata (s_apb_pwdata),
+      .s_apb_pstrb  (s_apb_pstrb),
+      .s_apb_pprot  (s_apb_pprot),
+      .s_apb_prdata (s_apb_prdata),
+      .s_apb_pready (s_apb_pready),
+      .s_apb_pslverr(s_apb_pslverr),
+      .mode_next_o  (mode_next),
+      .mode_active_o(mode_active),
+      .sop_admit_i  (sop_admit),
+      .swap_wait_o  (swap_wait),
+      .event_i      (events),
+      .inc_sat_in_i (ev_sat_in),
+      .inc_sat_rot_i(ev_sat_rot),
+      .inc_sat_llr_i(ev_sat_llr),
+      .inc_clamp_i  (ev_clamp),
+      .inc_rank_i   (ev_rank),
+      .inc_err_vec_i(ev_err_vec),
+      .bank_state_i (bank_state),
+      .bank_set_i   (bank_set),
+      .irq          (irq)
   );
 
 endmodule

@@ -103,12 +103,12 @@ module hl_out #(
   // WRITE STAGE
   reg                wr_valid_reg;
   reg                wr_valid_next;
-  reg [ ADDR_W-1:0]  wr_addr_reg;
-  reg [ ADDR_W-1:0]  wr_addr_next;
-  reg [ENTRY_W-1:0]  wr_entry_reg;  // always the last entry written
-  reg [ENTRY_W-1:0]  wr_entry_next;
-  reg [  PTR_W-1:0]  wr_ptr_reg;
-  reg [  PTR_W-1:0]  wr_ptr_next;
+  reg  [ ADDR_W-1:0] wr_addr_reg;
+  reg  [ ADDR_W-1:0] wr_addr_next;
+  reg  [ENTRY_W-1:0] wr_entry_reg;  // always the last entry written
+  reg  [ENTRY_W-1:0] wr_entry_next;
+  reg  [  PTR_W-1:0] wr_ptr_reg;
+  reg  [  PTR_W-1:0] wr_ptr_next;
 
   wire [ENTRY_W-1:0] port_entry = {llr_ctx_i[KEEP_W-1:0], llr_data_i[DATA_W-1:0]};
 
@@ -191,13 +191,13 @@ module hl_out #(
   // SLOTS
   // Slot 0 is the head and drives the beat. An arriving word and a captured entry
   // can both land in one cycle, the word first because it is the older entry.
-  reg  [ENTRY_W-1:0] slot_reg [0:SLOTS-1];
-  reg  [ENTRY_W-1:0] slot_next[0:SLOTS-1];
+  reg     [ENTRY_W-1:0] slot_reg                                        [0:SLOTS-1];
+  reg     [ENTRY_W-1:0] slot_next                                       [0:SLOTS-1];
 
-  wire [ENTRY_W-1:0] captured = in_stage ? wr_entry_reg : port_entry;
-  wire [        1:0] kept = fill_reg - {1'b0, sent};
-  wire [        1:0] capture_at = kept + {1'b0, arrive_reg};
-  integer k;
+  wire    [ENTRY_W-1:0] captured = in_stage ? wr_entry_reg : port_entry;
+  wire    [        1:0] kept = fill_reg - {1'b0, sent};
+  wire    [        1:0] capture_at = kept + {1'b0, arrive_reg};
+  integer               k;
 
   always @(*) begin
     for (k = 0; k < SLOTS; k = k + 1) begin

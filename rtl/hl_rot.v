@@ -286,8 +286,8 @@ module hl_rot #(
   // MULTIPLIER OPERANDS
   // The first SLOTS streams go through the multipliers first and the others
   // one cycle later, so the lanes and the second rows are held.
-  reg [ MR*LANE_W-1:0] lane_reg;
-  reg [ MR*LANE_W-1:0] lane_next;
+  reg [MR*LANE_W-1:0] lane_reg;
+  reg [MR*LANE_W-1:0] lane_next;
   reg [UNITS*QE_W-1:0] mul_q_reg;
   reg [UNITS*QE_W-1:0] mul_q_next;
   reg [UNITS*QE_W-1:0] hold_q_reg;
@@ -298,30 +298,29 @@ module hl_rot #(
 
   always @(*) begin
     if (valid_reg[2]) begin
-      lane_next = lane;
-      exp_m_next = q_exp;
+      lane_next   = lane;
+      exp_m_next  = q_exp;
       hold_q_next = {UNITS * QE_W{1'b0}};
       for (j = 0; j < SLOTS; j = j + 1) begin
         for (r = 0; r < MR; r = r + 1) begin
           mul_q_next[QE_W*(j*MR+r)+:QE_W] = q_data_i[`HL_QGRP_QH_LSB+QE_W*(4*j+r)+:QE_W];
           if (SLOTS + j < MS) begin
-            hold_q_next[QE_W*(j*MR+r)+:QE_W] =
-                q_data_i[`HL_QGRP_QH_LSB+QE_W*(4*(SLOTS+j)+r)+:QE_W];
+            hold_q_next[QE_W*(j*MR+r)+:QE_W] = q_data_i[`HL_QGRP_QH_LSB+QE_W*(4*(SLOTS+j)+r)+:QE_W];
           end
         end
       end
     end else begin
-      lane_next = lane_reg;
-      exp_m_next = exp_m_reg;
-      mul_q_next = hold_q_reg;
+      lane_next   = lane_reg;
+      exp_m_next  = exp_m_reg;
+      mul_q_next  = hold_q_reg;
       hold_q_next = hold_q_reg;
     end
   end
 
   always @(posedge clk) begin
-    lane_reg <= lane_next;
-    exp_m_reg <= exp_m_next;
-    mul_q_reg <= mul_q_next;
+    lane_reg   <= lane_next;
+    exp_m_reg  <= exp_m_next;
+    mul_q_reg  <= mul_q_next;
     hold_q_reg <= hold_q_next;
   end
 
@@ -362,10 +361,14 @@ module hl_rot #(
       corr_re = {C_W{1'b0}};
       corr_im = {C_W{1'b0}};
       for (r = 0; r < MR; r = r + 1) begin
-        q_re = {{(C_W - `HL_QH_W) {mul_q_reg[QE_W*(j*MR+r)+`HL_QH_W-1]}},
-                mul_q_reg[QE_W*(j*MR+r)+:`HL_QH_W]};
-        q_im = {{(C_W - `HL_QH_W) {mul_q_reg[QE_W*(j*MR+r)+QE_W-1]}},
-                mul_q_reg[QE_W*(j*MR+r)+`HL_QH_W+:`HL_QH_W]};
+        q_re = {
+          {(C_W - `HL_QH_W) {mul_q_reg[QE_W*(j*MR+r)+`HL_QH_W-1]}},
+          mul_q_reg[QE_W*(j*MR+r)+:`HL_QH_W]
+        };
+        q_im = {
+          {(C_W - `HL_QH_W) {mul_q_reg[QE_W*(j*MR+r)+QE_W-1]}},
+          mul_q_reg[QE_W*(j*MR+r)+`HL_QH_W+:`HL_QH_W]
+        };
         c_re = lane_reg[LANE_W*r+3*M_W+2+:2];
         c_im = lane_reg[LANE_W*r+3*M_W+4+:2];
         if (c_re[0]) begin

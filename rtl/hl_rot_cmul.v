@@ -16,16 +16,16 @@ module hl_rot_cmul #(
   localparam QW = `HL_QH_W;
 
   // With q = a + jb and m = c + jd: re = k1 - k3, im = k1 + k2.
-  wire signed [  QW-1:0] q_re = q_i[QW-1:0];
-  wire signed [  QW-1:0] q_im = q_i[2*QW-1:QW];
-  wire signed [    QW:0] q_sum = {q_re[QW-1], q_re} + {q_im[QW-1], q_im};
+  wire signed [ QW-1:0] q_re = q_i[QW-1:0];
+  wire signed [ QW-1:0] q_im = q_i[2*QW-1:QW];
+  wire signed [   QW:0] q_sum = {q_re[QW-1], q_re} + {q_im[QW-1], q_im};
 
-  reg signed  [ K_W-1:0] k1_reg;
-  reg signed  [ K_W-1:0] k1_next;
-  reg signed  [ K_W-1:0] k2_reg;
-  reg signed  [ K_W-1:0] k2_next;
-  reg signed  [ K_W-1:0] k3_reg;
-  reg signed  [ K_W-1:0] k3_next;
+  reg signed  [K_W-1:0] k1_reg;
+  reg signed  [K_W-1:0] k1_next;
+  reg signed  [K_W-1:0] k2_reg;
+  reg signed  [K_W-1:0] k2_next;
+  reg signed  [K_W-1:0] k3_reg;
+  reg signed  [K_W-1:0] k3_next;
 
   always @(*) begin
     k1_next = $signed(m_re_i) * q_sum;

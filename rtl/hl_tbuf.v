@@ -233,7 +233,7 @@ module hl_tbuf #(
       for (i = 0; i < 4; i = i + 1) begin : g_stream
         if (i < MAX_STREAMS) begin : g_kept
           assign r_write[BASE+i*W+:W] = wr_rgrp_i[LSB+i*W+:W];
-          assign r_full[LSB+i*W+:W] = r_word[BASE+i*W+:W];
+          assign r_full[LSB+i*W+:W]   = r_word[BASE+i*W+:W];
         end else begin : g_absent
           assign r_full[LSB+i*W+:W] = {W{1'b0}};
         end
