@@ -32,6 +32,15 @@ The environment ``hl_env`` contains:
   ``tlast``) and every register read with the model, and status and
   counters once the block is idle at the end of each test. A beat with
   nothing expected or an expected beat that never leaves fails.
+* a bank transition check in every cycle. Each change of a bank state or
+  set id in BANK must follow from the events of the cycle before: a claim
+  makes a free bank writing, a rule-2 swap makes a ready bank reading and
+  the reading bank draining, a ``discard`` beat or a rule-3 wait frees a
+  ready bank, and a reset frees both with set id 0. Since the specification
+  gives no cycle for the other two, a writing bank may turn ready in any
+  cycle after the ``tlast`` of its set, and a draining bank free in any
+  cycle after its last vector was sent. A reading bank whose vectors have
+  all been sent may also go straight to free at a swap.
 * an admission predictor, which computes ``s_rx_tready`` in every cycle from
   the flow-control rules of the specification (reset, the two-cycle slot,
   the outstanding count, the class gap, the bank rules and ``SWAP_WAIT``).

@@ -432,6 +432,19 @@ package hl_tb_pkg;
     bit [15:0]        bank_log_value[$];
     bit               irq_log[256];
 
+    // bank transition check
+    bit               bank_known;       // bank_next holds the states allowed in this cycle
+    bit [7:0]         bank_next[2];     // allowed states, one bit per state code
+    int               bank_next_id[2];  // set id every allowed state must show
+    string            bank_why[2];      // event behind the allowed states
+    bit [15:0]        bank_prev;        // BANK in the cycle before
+    int               bank_open = -1;   // bank of the set being framed on s_csi
+    bit               bank_closed[2];   // tlast of the bank's set accepted
+    int               bank_pending[2];  // vectors admitted against the bank and not yet sent
+    int               vec_bank[$];      // bank of every vector in flight, -1 for none
+    longint           bank_changes[8];  // changes seen, by the state entered
+    longint           bank_cycles;
+
     // irq check
     int               irq_quiet = 32;         // idle cycles after which STATUS of the model is exact
     bit               irq_prev;               // irq in the cycle before
@@ -550,6 +563,188 @@ package hl_tb_pkg;
       return why == "";
     endfunction
 
+    // BANK RULE OF THE PRESENTED S_RX BEAT
+    // Returns the rule, 1 to 4, on the bank states at the start of the cycle, and the bank of rules
+    // 1 and 2.
+    function int rx_rule(bit [15:0] breg, output int bank);
+      bit [`HL_RX_TUSER_W-1:0] u;
+      int                      id;
+      bit                      first;
+      u     = rx_vif.tuser;
+      id    = int'(u[`HL_RX_SET_LSB+:`HL_SET_ID_W]);
+      first = first_of_symbol || u[`HL_RX_SOP_BIT];
+      bank  = -1;
+      for (int k = 0; k < 2; k++)
+        if (bank_state_of(breg, k) == `HL_BANK_READING && bank_set_of(breg, k) == id) bank = k;
+      if (bank >= 0) return 1;
+      if (!first) return 4;
+      for (int k = 1; k >= 0; k--)
+        if (bank_state_of(breg, k) == `HL_BANK_READY && bank_set_of(breg, k) == id) bank = k;
+      if (bank >= 0) return 2;
+      return u[`HL_RX_SWAP_BIT] ? 3 : 4;
+    endfunction
+
+    static function string state_name(int st);
+      case (st)
+        `HL_BANK_FREE:     return "free";
+        `HL_BANK_WRITING:  return "writing";
+        `HL_BANK_READY:    return "ready";
+        `HL_BANK_READING:  return "reading";
+        `HL_BANK_DRAINING: return "draining";
+        default:           return $sformatf("code %0d", st);
+      endcase
+    endfunction
+
+    static function string state_list(bit [7:0] states);
+      string s;
+      s = "";
+      for (int k = 0; k < 8; k++)
+        if (states[k]) s = (s == "") ? state_name(k) : {s, " or ", state_name(k)};
+      return s;
+    endfunction
+
+    // BANK TRANSITIONS
+    // The bank states and set ids of each cycle must be among those that the states and events of
+    // the cycle before allow. A claim, a swap, a discard and a reset act in the next cycle. A
+    // writing bank may turn ready in any cycle after the tlast of its set was accepted, and a
+    // draining bank free in any cycle after the last vector admitted against it was sent, because
+    // the specification gives neither cycle. A reading bank whose vectors have all been sent may go
+    // straight to free at a swap. Called before the model takes the transfers.
+    function void bank_step(bit rst_n, bit [15:0] breg, bit csi_x, bit rx_x, bit llr_x);
+      bit [`HL_CSI_TUSER_W-1:0] cu;
+      bit                       csi_first;
+      bit                       discard;
+      int                       claim;
+      int                       swap;
+      int                       rule;
+      int                       bank;
+      int                       id;
+      int                       age;
+      int                       st;
+      int                       sid;
+      bit                       rule3_free[2];
+
+      // states against those allowed
+      for (int b = 0; b < 2; b++) begin
+        st  = bank_state_of(breg, b);
+        sid = bank_set_of(breg, b);
+        if (bank_known) begin
+          if (!bank_next[b][st] || sid != bank_next_id[b])
+            fail($sformatf("BANK cycle %0d: bank %0d %s with set %0d, allowed %s with set %0d (%s)", cycle, b,
+                           state_name(st), sid, state_list(bank_next[b]), bank_next_id[b], bank_why[b]));
+          if (st != bank_state_of(bank_prev, b)) bank_changes[st]++;
+        end
+      end
+      if (bank_known) bank_cycles++;
+
+      // events of this cycle
+      cu         = csi_vif.tuser;
+      csi_first  = csi_vif.tvalid && !model.in_set;
+      discard    = csi_first && cu[`HL_CSI_DISCARD_BIT];
+      claim      = -1;
+      swap       = -1;
+      rule       = 4;
+      bank       = -1;
+      rule3_free = '{0, 0};
+      if (csi_x && csi_first)
+        for (int b = 1; b >= 0; b--) if (bank_state_of(breg, b) == `HL_BANK_FREE) claim = b;
+      if (rx_vif.tvalid) begin
+        rule = rx_rule(breg, bank);
+        id   = int'(rx_vif.tuser[`HL_RX_SET_LSB+:`HL_SET_ID_W]);
+        if (rule == 2 && rx_x) swap = bank;
+        if (rule == 3)
+          for (int b = 0; b < 2; b++) begin
+            age = (id - bank_set_of(breg, b)) & 15;
+            if (bank_state_of(breg, b) == `HL_BANK_READY && age >= 1 && age <= 8) rule3_free[b] = 1;
+          end
+      end
+
+      // vectors in flight by bank, sets open by bank
+      if (!rst_n) begin
+        vec_bank.delete();
+        bank_pending = '{0, 0};
+        bank_closed  = '{0, 0};
+        bank_open    = -1;
+      end else begin
+        if (llr_x && vec_bank.size() > 0) begin
+          if (vec_bank[0] >= 0) bank_pending[vec_bank[0]]--;
+          void'(vec_bank.pop_front());
+        end
+        if (rx_x) begin
+          vec_bank.push_back(rule <= 2 ? bank : -1);
+          if (rule <= 2) bank_pending[bank]++;
+        end
+        if (claim >= 0) begin
+          bank_open          = claim;
+          bank_closed[claim] = 0;
+        end
+        if (csi_x && csi_vif.tlast) begin
+          if (bank_open >= 0) bank_closed[bank_open] = 1;
+          bank_open = -1;
+        end
+      end
+
+      // states allowed in the next cycle
+      for (int b = 0; b < 2; b++) begin
+        st              = bank_state_of(breg, b);
+        bank_next_id[b] = bank_set_of(breg, b);
+        if (!rst_n) begin
+          bank_next[b]    = 8'd1 << `HL_BANK_FREE;
+          bank_next_id[b] = 0;
+          bank_why[b]     = "reset";
+        end else
+          case (st)
+            `HL_BANK_FREE:
+            if (claim == b) begin
+              bank_next[b]    = 8'd1 << `HL_BANK_WRITING;
+              bank_next_id[b] = int'(cu[`HL_CSI_SET_LSB+:`HL_SET_ID_W]);
+              bank_why[b]     = $sformatf("claim in cycle %0d", cycle);
+            end else begin
+              bank_next[b] = 8'd1 << `HL_BANK_FREE;
+              bank_why[b]  = $sformatf("free without a claim in cycle %0d", cycle);
+            end
+            `HL_BANK_WRITING: begin
+              bank_next[b] = (8'd1 << `HL_BANK_WRITING) | (bank_closed[b] ? 8'd1 << `HL_BANK_READY : 8'd0);
+              bank_why[b]  = bank_closed[b] ? "writing, tlast of its set accepted" :
+                                              $sformatf("writing, tlast of its set not accepted by cycle %0d", cycle);
+            end
+            `HL_BANK_READY:
+            if (swap == b) begin
+              bank_next[b] = 8'd1 << `HL_BANK_READING;
+              bank_why[b]  = $sformatf("rule-2 swap admitted in cycle %0d", cycle);
+            end else if (discard || rule3_free[b]) begin
+              bank_next[b] = 8'd1 << `HL_BANK_FREE;
+              bank_why[b]  = $sformatf("%s in cycle %0d", discard ? "s_csi discard" : "rule-3 discard", cycle);
+            end else begin
+              bank_next[b] = 8'd1 << `HL_BANK_READY;
+              bank_why[b]  = $sformatf("ready, no swap or discard in cycle %0d", cycle);
+            end
+            // With every vector against it sent, the drain is complete at the swap itself.
+            `HL_BANK_READING:
+            if (swap >= 0 && swap != b) begin
+              bank_next[b] = (8'd1 << `HL_BANK_DRAINING) | (bank_pending[b] == 0 ? 8'd1 << `HL_BANK_FREE : 8'd0);
+              bank_why[b]  = $sformatf("swap to the other bank in cycle %0d, %0d of its vectors unsent", cycle,
+                                       bank_pending[b]);
+            end else begin
+              bank_next[b] = 8'd1 << `HL_BANK_READING;
+              bank_why[b]  = $sformatf("reading, no swap to the other bank in cycle %0d", cycle);
+            end
+            `HL_BANK_DRAINING: begin
+              bank_next[b] = (8'd1 << `HL_BANK_DRAINING) | (bank_pending[b] == 0 ? 8'd1 << `HL_BANK_FREE : 8'd0);
+              bank_why[b]  = bank_pending[b] == 0 ? "draining, its vectors sent" :
+                             $sformatf("draining, %0d of its vectors unsent after cycle %0d", bank_pending[b], cycle);
+            end
+            // an illegal code has been reported, so anything may follow it
+            default: begin
+              bank_next[b] = 8'hFF;
+              bank_why[b]  = "illegal state code before";
+            end
+          endcase
+      end
+      bank_known = 1;
+      bank_prev  = breg;
+    endfunction
+
     // PER-CYCLE STEP, CALLED AT THE FALLING EDGE
     // Signals seen here are the ones the next rising edge samples; drive() runs just after that edge.
     function void tick();
@@ -587,6 +782,8 @@ package hl_tb_pkg;
         bank_log_cycle.push_back(cycle);
         bank_log_value.push_back(breg);
       end
+
+      bank_step(rst_n, breg, csi_x, rx_x, llr_x);
 
       // admission
       wait_applies = 0;
@@ -1044,6 +1241,9 @@ package hl_tb_pkg;
         fail($sformatf("MODEL %0d transfers no legal bank state explains", model.inconsistencies));
       $display("INFO cycles %0d csi beats %0d rx beats %0d (%0d tree) llr beats %0d (%0d error) admission checks %0d",
                cycle, csi_count, rx_count, tree_count, llr_count, llr_err_count, admit_checks);
+      $display("INFO bank states checked in %0d cycles, entered: writing %0d, ready %0d, reading %0d, draining %0d, free %0d",
+               bank_cycles, bank_changes[`HL_BANK_WRITING], bank_changes[`HL_BANK_READY],
+               bank_changes[`HL_BANK_READING], bank_changes[`HL_BANK_DRAINING], bank_changes[`HL_BANK_FREE]);
       $display("INFO irq checked in %0d cycles, high in %0d, %0d falls; compared with the model STATUS in %0d idle cycles, high in %0d",
                irq_checks, irq_highs, irq_falls, irq_idle_checks, irq_idle_highs);
       finish_now();
