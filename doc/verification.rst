@@ -140,7 +140,10 @@ build.
      - Channels at condition numbers 100 to 1,000, read by all detectors.
    * - ``corners``, ``corners_b``
      - Rank-deficient H, zero columns, noise variance zero and full scale,
-       clamped sigma, saturated samples with single-stream BPSK.
+       saturated samples with single-stream BPSK. Full-scale noise on H
+       from full scale down to zero, around the clamp boundaries (e = 1 with
+       M = 4095, e = 2 with M = 1023 and 1024). CSI_CLAMP must equal the
+       count that the normalization rule gives and be above zero.
    * - ``sigma_range``
      - Channel amplitudes down to 2^-16 of full scale and extreme noise
        codes, read by all detectors, registers compared after every set.
@@ -166,7 +169,8 @@ build.
      - 4096-QAM at K = 4, high SNR and SCALE 0, so every nonzero lane is a
        bit without counter-hypothesis, checked against the transmitted bit.
    * - ``corners_tree``
-     - Degenerate channels, extreme noise and saturated BPSK in tree mode.
+     - Degenerate channels, extreme noise and saturated BPSK in tree mode,
+       and the clamp tones of ``corners``.
    * - ``edges_tree_ties``, ``edges_tree_ties_small``
      - Residuals aimed exactly between two levels, on inner and outermost
        levels and just outside, every modulation, K = 4 and ``K_MAX``.
@@ -190,6 +194,17 @@ build.
        frees the other in every case.
    * - ``drain_busy``
      - A bank with vectors in flight cannot be claimed until they leave.
+   * - ``drain_meets_claim``, ``drain_meets_claim_small``
+     - The first beat of a set presented from three cycles before to two
+       cycles after the drain of the only bank it can take completes. The
+       claim comes no earlier than the first free cycle, and at least one
+       beat must be presented in the completion cycle.
+   * - ``completion_meets_swap``,
+       ``completion_meets_swap_small``
+     - A first beat without ``swap`` admitted from three cycles before to
+       two after its set turns ready. It is an error vector under rule 4
+       up to the completion cycle and takes the set under rule 2 after it.
+       At least one beat must be admitted in the completion cycle.
    * - ``cover_banks``
      - Every way a rule-3 wait ends, and both banks ready with one set id.
    * - ``wait_long``
@@ -217,6 +232,10 @@ build.
      - A ``sop`` beat after a truncated symbol applies its mode and set.
    * - ``err_mix``, ``err_mix_small``
      - Error vectors of every cause in traffic of both classes with stalls.
+   * - ``range_clamp_256``, ``range_clamp_small``
+     - Tones at or above ``BANK_TONES`` whose sigma clamps, alone and
+       among written tones, and a set above the build size. Only written
+       tones count in CSI_CLAMP and set SIGMA_CLAMP.
    * - ``limits_small``
      - KSEL above ``K_MAX`` refused, sets above the build (``CSI_GEOM``),
        tones at and above 256, CONFIG.

@@ -155,6 +155,86 @@ package hl_test_pkg;
       return hl_gen::make_set(id, nss, nrx, tone_pick(ntones, 0, bank_tones - 1), kind_pct);
     endfunction
 
+    // SIGMA CLAMP
+    // Clamp flag of a tone by the normalization rule: N = M << (20 + 2e - E) is 2^34 or more, with
+    // e the tone exponent of the used entries.
+    static function bit sigma_clamps(hl_tone_channel h, bit [15:0] code, int nss, int nrx);
+      int     peak;
+      int     e;
+      int     v;
+      longint n;
+      peak = 0;
+      for (int r = 0; r < nrx; r++)
+        for (int c = 0; c < nss; c++) begin
+          v    = (h.hr[r][c] < -32767) ? 32767 : (h.hr[r][c] < 0 ? -h.hr[r][c] : h.hr[r][c]);
+          peak = (v > peak) ? v : peak;
+          v    = (h.hi[r][c] < -32767) ? 32767 : (h.hi[r][c] < 0 ? -h.hi[r][c] : h.hi[r][c]);
+          peak = (v > peak) ? v : peak;
+        end
+      e = 15;
+      if (peak != 0) begin
+        e = 0;
+        while ((peak << e) < (1 << 14)) e++;
+      end
+      n = longint'(code[11:0]) << (20 + 2 * e - int'(code[15:12]));
+      return n >= (longint'(1) << 34);
+    endfunction
+
+    // H with every entry at +-(32767 >> shift), all zero from shift 15 on
+    static function hl_tone_channel scaled_channel(int shift);
+      hl_tone_channel h;
+      int             v;
+      h = new;
+      v = (shift >= 15) ? 0 : 32767 >> shift;
+      for (int r = 0; r < 4; r++)
+        for (int c = 0; c < 4; c++) begin
+          h.hr[r][c] = chance(50) ? v : -v;
+          h.hi[r][c] = chance(50) ? v : -v;
+        end
+      return h;
+    endfunction
+
+    // Eight tones from first on with full-scale noise on channels from half scale down, and the
+    // boundaries of the clamp: e = 1 with M = 4095 stays below 2^34, e = 2 reaches it from M = 1024.
+    function void add_clamp_tones(hl_channel_set s, int first);
+      int        shifts[8];
+      bit [15:0] codes[8];
+      shifts = '{1, 2, 2, 2, 3, 8, 15, 0};
+      codes  = '{16'h0FFF, 16'h0FFF, 16'h0400, 16'h03FF, 16'h1FFF, 16'h0FFF, 16'h0FFF, 16'h8FFF};
+      foreach (shifts[i]) begin
+        s.tones.push_back(first + i);
+        s.h[first+i]    = scaled_channel(shifts[i]);
+        s.code[first+i] = codes[i];
+      end
+    endfunction
+
+    // CSI_CLAMP and SIGMA_CLAMP after a set that was loaded with both cleared
+    task expect_clamps(hl_channel_set s, string label, output int seen);
+      bit [31:0] count;
+      bit [31:0] status;
+      int        want;
+      want = 0;
+      foreach (s.tones[i])
+        if (s.tones[i] < bank_tones && s.nss <= max_streams && s.nrx <= max_rx &&
+            sigma_clamps(s.h[s.tones[i]], s.code[s.tones[i]], s.nss, s.nrx))
+          want++;
+      env.read(`HL_REG_CNT_CLAMP, count, 1);
+      env.read(`HL_REG_STATUS, status, 1);
+      $display("INFO %s: CSI_CLAMP %0d, SIGMA_CLAMP %0d, %0d written tones clamp by the normalization rule", label,
+               count, status[`HL_ST_SIGMA_CLAMP], want);
+      if (count != want)
+        fail($sformatf("CLAMP %s: CSI_CLAMP reads %0d, %0d written tones clamp", label, count, want));
+      if (status[`HL_ST_SIGMA_CLAMP] != (want != 0))
+        fail($sformatf("CLAMP %s: SIGMA_CLAMP reads %0d with %0d clamped tones", label, status[`HL_ST_SIGMA_CLAMP],
+                       want));
+      seen = int'(count);
+    endtask
+
+    task clear_clamps();
+      env.write_ok(`HL_REG_CNT_CLAMP, 0);
+      env.write_ok(`HL_REG_STATUS, 32'(1 << `HL_ST_SIGMA_CLAMP));
+    endtask
+
     // MODES
     task wait_disarmed();
       bit [31:0] d;
@@ -617,6 +697,7 @@ package hl_test_pkg;
       hl_channel_set s;
       hl_mode        m;
       hl_rx_item     first;
+      int            clamped;
       bit [15:0]     codes[4];
       codes = '{16'h0000, 16'h0FFF, 16'hF001, 16'h0800};
 
@@ -643,17 +724,24 @@ package hl_test_pkg;
         packet(s, 1 + nrx, 2, 8, m, 0, 40, first);
       end
 
-      // full-scale channel with full-scale noise clamps sigma
+      // Full-scale channel with full-scale noise. A full-scale H has e = 0 and cannot clamp, so
+      // eight tones with smaller H and the same noise follow, most of which clamp.
       s = hl_gen::make_set(7, 2, 4, tone_range(200, 8), 100, 0.0);
       foreach (s.tones[i]) begin
         s.h[s.tones[i]]    = hl_gen::channel(2, 4, 0.1);
         s.code[s.tones[i]] = 16'h0FFF;
       end
+      add_clamp_tones(s, 208);
+      env.wait_idle();
+      clear_clamps();
       load(s);
       env.wait_bank(7);
+      expect_clamps(s, "corners full-scale noise", clamped);
+      if (clamped == 0) fail("CLAMP corners: no sigma clamped under full-scale noise");
       m = hl_mode::make(`HL_DET_MMSE, 3, 3, 0, 0);
       commit(m);
       packet(s, 7, 2, 8, m, 0, 10, first);
+      packet(s, 7, 1, 16, m, 0, 10, first);
       env.finish_test();
     endtask
 

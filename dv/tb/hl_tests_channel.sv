@@ -7,6 +7,7 @@ class hl_channel_tests;
     found = 1;
     case (name)
       "corner_channels": corner_channels(t);
+      "range_clamp":     range_clamp(t);
       default:           found = 0;
     endcase
   endtask
@@ -115,6 +116,104 @@ class hl_channel_tests;
     end
     t.env.figure("corner_channels", $sformatf("CSI_CLAMP %0d, RANK %0d, SAT_IN %0d, SAT_LLR %0d", counts[0],
                                                counts[1], counts[2], counts[3]), "each above zero and equal to hl_model");
+    t.env.finish_test();
+  endtask
+
+  // Tones at or above BANK_TONES whose sigma clamps are framed but not written, so they count in
+  // neither CSI_CLAMP nor RANK and leave SIGMA_CLAMP clear. Each set is loaded with the counter and
+  // the status bit cleared: out-of-range tones alone (one of them on the tlast beat), out-of-range
+  // tones among written ones that clamp and ones that do not, and on a build with fewer than four
+  // streams a set above the build size, whose tones are not written either. Every set is then read,
+  // its out-of-range tones as error vectors.
+  static task range_clamp(hl_tests t);
+    hl_channel_set s;
+    hl_mode        m;
+    hl_rx_item     first;
+    int_q          tones;
+    int_q          high;
+    bit [31:0]     d;
+    string         label;
+    int            id;
+    int            nss;
+    int            nrx;
+    int            clamped;
+    int            cases;
+    int            outside;
+    if (t.bank_tones >= 2048) begin
+      fail("range_clamp needs a build with BANK_TONES below 2048");
+      t.env.finish_now();
+    end
+    t.gap_pct = 0;
+    id        = 0;
+    cases     = 0;
+    outside   = 0;
+    for (int k = 0; k < 4; k++) begin
+      if (k == 3 && t.max_streams == 4) break;
+      id   = id % 15 + 1;
+      high = t.tone_pick(5, t.bank_tones, 2047);
+      case (k)
+        0: begin
+          label = "out-of-range tones only";
+          tones = '{urange(0, t.bank_tones - 1)};
+          foreach (high[i]) tones.push_back(high[i]);
+          nss = 1;
+          nrx = 1;
+        end
+        1: begin
+          label = "out-of-range tones among written ones";
+          tones = t.tone_pick(6, 0, t.bank_tones - 1);
+          foreach (high[i]) tones.insert(urange(0, tones.size()), high[i]);
+          nss = t.max_streams;
+          nrx = t.max_rx;
+        end
+        2: begin
+          label = "out-of-range tones on the first and last beats";
+          tones = t.tone_pick(4, 0, t.bank_tones - 1);
+          tones.push_front(high[0]);
+          tones.push_back(high[1]);
+          nss = urange(1, t.max_streams);
+          nrx = urange(nss, t.max_rx);
+        end
+        default: begin
+          label = "set above the build size";
+          tones = t.tone_pick(4, 0, t.bank_tones - 1);
+          tones.push_back(high[0]);
+          nss = t.max_streams + 1;
+          nrx = nss;
+        end
+      endcase
+      s = hl_gen::make_set(id, nss, nrx, tones, 0, 20.0);
+
+      // full-scale noise on H at a quarter of full scale or less clamps every out-of-range tone and
+      // every second written one
+      foreach (tones[i]) begin
+        if (tones[i] >= t.bank_tones || i % 2) begin
+          s.h[tones[i]]    = hl_tests::scaled_channel(tones[i] >= t.bank_tones ? urange(2, 15) : urange(3, 15));
+          s.code[tones[i]] = 16'h0FFF;
+        end
+        if (tones[i] >= t.bank_tones) begin
+          outside++;
+          if (!hl_tests::sigma_clamps(s.h[tones[i]], s.code[tones[i]], nss, nrx))
+            fail($sformatf("CLAMP %s: out-of-range tone %0d built without a clamp", label, tones[i]));
+        end
+      end
+
+      t.env.wait_idle();
+      t.clear_clamps();
+      t.env.write_ok(`HL_REG_STATUS, 32'(1 << `HL_ST_CSI_RANGE));
+      t.load(s);
+      t.env.wait_bank(id);
+      t.expect_clamps(s, label, clamped);
+      t.env.read(`HL_REG_STATUS, d, 1);
+      if (!d[`HL_ST_CSI_RANGE]) fail($sformatf("CLAMP %s: CSI_RANGE clear after out-of-range tones", label));
+      cases++;
+
+      m = hl_mode::random(k % 3);
+      t.commit(m);
+      t.symbol(s, id, tones, m, 1, 1, 0, first);
+    end
+    t.env.figure("range_clamp", $sformatf("%0d sets, %0d clamping tones at or above BANK_TONES", cases, outside),
+                 "CSI_CLAMP counts only written tones, SIGMA_CLAMP only with such a count");
     t.env.finish_test();
   endtask
 

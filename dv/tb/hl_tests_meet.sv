@@ -9,6 +9,8 @@ class hl_meet_tests;
       "commit_meets_sop":   commit_meets_sop(t);
       "status_meets_event": status_meets_event(t);
       "claim_after_free":   claim_after_free(t);
+      "completion_meets_swap": completion_meets_swap(t);
+      "drain_meets_claim":     drain_meets_claim(t);
       default:              found = 0;
     endcase
   endtask
@@ -407,6 +409,224 @@ class hl_meet_tests;
     t.env.figure("claim_after_free", $sformatf("%0d of 5 claims in the first cycle after the discard with the beat presented",
                                                 next_cycle),
                  "never in the discard cycle, every m_llr beat equal to hl_model");
+    t.env.finish_test();
+  endtask
+
+  // A symbol whose first beat names a set without swap, admitted from three cycles before to two
+  // cycles after the first cycle the set is ready. In the cycle its set completes and before, the
+  // beat sees the bank as writing and is an error vector under rule 4, and from the first ready
+  // cycle on rule 2 takes the set. Half of the cases have another set reading. The completion cycle
+  // is planned from the delay of a first set from its tlast to its first ready cycle, and the test
+  // fails when no case meets it. The first tone of the symbol is the last record of its set.
+  static task completion_meets_swap(hl_tests t);
+    hl_channel_set reading;
+    hl_channel_set s;
+    hl_mode        m;
+    hl_rx_item     first;
+    hl_rx_item     beats[$];
+    hl_csi_item    csi_beats[$];
+    int            offsets[10];
+    int_q          tones;
+    int_q          lead;
+    string         label;
+    longint        delay;
+    longint        plan;
+    longint        ready_at;
+    int            log_at;
+    int            beat;
+    int            at;
+    int            id;
+    int            nss;
+    int            seen;
+    bit            err;
+    int            met;
+    int            taken;
+    offsets         = '{-1, -3, -2, -1, 0, 1, 2, -1, 0, -1};
+    t.gap_pct       = 0;
+    t.env.keep_bank = 1;
+    t.env.keep_llr  = 1;
+    met             = 0;
+    taken           = 0;
+    delay           = -1;
+    id              = 1;
+    for (int k = -1; k < 10; k++) begin
+      t.env.wait_idle();
+      t.env.pulse_reset(2);
+      t.env.clocks(2);
+      m = hl_mode::random(k < 0 ? 0 : k % 3);
+      t.commit(m);
+
+      // another set reading in bank 0 for odd cases
+      if (k >= 0 && k % 2) begin
+        reading = hl_gen::make_set(15, urange(1, t.max_streams), t.max_rx, t.tone_pick(4, 0, t.bank_tones - 1), 0,
+                                   25.0);
+        t.load(reading);
+        t.env.wait_bank(15);
+        t.symbol(reading, 15, reading.tones, m, 1, 1, 0, first);
+        t.env.wait_rx_sent();
+        t.env.clocks(`HL_GAP_TREE_LIN);
+      end
+
+      // the set, and the planned completion from its tlast
+      id    = id % 14 + 1;
+      nss   = urange(1, t.max_streams);
+      tones = hl_hazard_tests::set_tones(t, urange(1, 6), k < 0 ? 0 : k % 5);
+      s     = hl_gen::make_set(id, nss, urange(nss, t.max_rx), tones, 3);
+      csi_beats.delete();
+      hl_gen::set_beats(s, csi_beats, 0, 0, 4);
+      log_at = t.env.bank_log_value.size();
+      foreach (csi_beats[i]) t.env.csi_q.push_back(csi_beats[i]);
+      while (!csi_beats[$].accepted) t.env.clocks(1);
+      if (k < 0) begin
+        t.env.wait_bank(id);
+        delay = hl_hazard_tests::ready_cycle(t, log_at, id) - csi_beats[$].xfer_cycle;
+        $display("INFO a set is ready %0d cycles after its tlast", delay);
+        continue;
+      end
+      plan  = csi_beats[$].xfer_cycle + delay + offsets[k];
+      label = $sformatf("case %0d, planned %0d cycles from the first ready cycle%s", k, offsets[k],
+                        k % 2 ? ", another set reading" : "");
+
+      // first beat without swap, with sop in two of three cases, then a symbol that swaps
+      at = t.env.rx_q.size();
+      lead = '{tones[$], tones[0]};
+      t.symbol(s, id, lead, m, k % 3 != 2, 0, 0, first);
+      t.symbol(s, id, t.symbol_tones(s, 3), m, 0, 1, 0, first);
+      beats.delete();
+      while (t.env.rx_q.size() > at) beats.push_front(t.env.rx_q.pop_back());
+      beat = t.env.llr_user_log.size();
+      hl_corner_tests::wait_cycle(t, plan, label);
+      foreach (beats[i]) t.env.rx_q.push_back(beats[i]);
+      t.env.wait_rx_sent();
+      t.env.wait_bank(id);
+
+      // outcome by the rules, besides the scoreboard
+      ready_at = hl_hazard_tests::ready_cycle(t, log_at, id);
+      seen     = int'(beats[0].xfer_cycle - ready_at);
+      err      = t.env.llr_user_log[beat][`HL_OUT_ERR_BIT];
+      $display("INFO %s: set %0d tlast in %0d, ready from %0d, first beat presented in %0d and admitted in %0d, err %0d",
+               label, id, csi_beats[$].xfer_cycle, ready_at, beats[0].present_cycle, beats[0].xfer_cycle, err);
+      if (ready_at < 0) fail($sformatf("MEET %s: set %0d never shown ready", label, id));
+      else if (err != (seen < 0))
+        fail($sformatf("MEET %s: first beat admitted %0d cycles from the first ready cycle left with err %0d", label,
+                       seen, err));
+      else begin
+        if (seen == -1) met++;
+        if (seen == 0) taken++;
+      end
+    end
+    t.env.figure("completion_meets_swap",
+                 $sformatf("%0d rule-4 beats admitted in the completion cycle, %0d rule-2 beats in the first ready cycle",
+                           met, taken),
+                 "at least one of each, error vector exactly when admitted before the first ready cycle");
+    if (met == 0) fail("MEET no rule-4 beat was admitted in the cycle its set completed");
+    if (taken == 0) fail("MEET no beat without swap was admitted in the first ready cycle of its set");
+    t.env.finish_test();
+  endtask
+
+  // The first beat of a new set waits on s_csi while the only bank it can take drains. Bank 0 reads
+  // a set whose vectors the sink holds, a swap to the set of bank 1 makes bank 0 draining, and the
+  // sink then lets exactly the old vectors go, the last of them in a planned cycle. The first case
+  // presents the s_csi beat early and measures the cycles from that last vector to the first free
+  // cycle. Later cases present the beat from three cycles before to two after the first free cycle,
+  // three of them in the cycle the drain completes. The claim sees the bank states at the start of
+  // its cycle, so it may take the bank from the first free cycle and never earlier, and the test
+  // fails when no beat is presented in the completion cycle.
+  static task drain_meets_claim(hl_tests t);
+    hl_channel_set old_set;
+    hl_channel_set next;
+    hl_channel_set waiting;
+    hl_mode        m;
+    hl_rx_item     first;
+    hl_rx_item     swap;
+    hl_csi_item    csi_beats[$];
+    int            offsets[7];
+    string         label;
+    longint        open_at;
+    longint        last_old;
+    longint        present;
+    longint        free_at;
+    longint        delay;
+    int            old_count;
+    int            log_at;
+    int            met;
+    int            prompt;
+    offsets         = '{-20, -1, -3, -1, 0, 1, 2};
+    t.gap_pct       = 0;
+    t.env.keep_bank = 1;
+    met             = 0;
+    prompt          = 0;
+    delay           = -1;
+    foreach (offsets[k]) begin
+      t.env.wait_idle();
+      t.env.pulse_reset(2);
+      t.env.clocks(2);
+      m = hl_mode::random(k % 3);
+      t.commit(m);
+
+      // bank 0 reading with its vectors held, bank 1 ready
+      old_set = hl_gen::make_set(1, urange(1, t.max_streams), t.max_rx, t.tone_pick(8, 0, t.bank_tones - 1), 0,
+                                 25.0);
+      next    = hl_gen::make_set(2, urange(1, t.max_streams), t.max_rx, t.tone_pick(4, 0, t.bank_tones - 1), 0,
+                                 25.0);
+      waiting = hl_gen::make_set(3, urange(1, t.max_streams), t.max_rx, t.tone_pick(6, 0, t.bank_tones - 1), 3);
+      t.load(old_set);
+      t.load(next);
+      t.env.wait_bank(1);
+      t.env.wait_bank(2);
+      t.env.force_stall = 1;
+      old_count         = t.env.rx_count + 12;
+      t.symbol(old_set, 1, t.symbol_tones(old_set, 12), m, 1, 1, 0, first);
+      t.symbol(next, 2, next.tones, m, 0, 1, 0, swap);
+      t.env.wait_accepted(swap);
+
+      // exactly the old vectors leave, from the first cycle all are due
+      open_at  = swap.xfer_cycle + (m.det == `HL_DET_KBEST ? `HL_LAT_TREE : `HL_LAT_LIN) + 4;
+      last_old = open_at + 11;
+      hl_corner_tests::plan(t, open_at, 12, 1);
+      log_at = t.env.bank_log_value.size();
+      hl_gen::set_beats(waiting, csi_beats, 0, 0, 4);
+      present = (delay < 0) ? last_old + offsets[k] : last_old + delay + offsets[k];
+      label   = $sformatf("case %0d, s_csi beat planned %0d cycles from the first free cycle", k, offsets[k]);
+      hl_corner_tests::wait_cycle(t, present, label);
+      foreach (csi_beats[i]) t.env.csi_q.push_back(csi_beats[i]);
+      t.env.wait_csi_sent();
+      t.env.force_stall = 0;
+      t.env.wait_rx_sent();
+
+      // drain completion and claim
+      free_at = hl_flight_tests::state_cycle(t, log_at, 0, `HL_BANK_FREE);
+      $display("INFO %s: old vectors sent in %0d to %0d (planned %0d to %0d), bank 0 free from %0d, s_csi beat presented in %0d, accepted in %0d",
+               label, t.env.llr_cycles[old_count - 12], t.env.llr_cycles[old_count - 1], open_at, last_old, free_at,
+               present, csi_beats[0].xfer_cycle);
+      if (t.env.llr_cycles[old_count - 1] != last_old || t.env.llr_cycles[old_count - 12] != open_at)
+        fail($sformatf("MEET %s: old vectors sent in %0d to %0d, planned %0d to %0d", label,
+                       t.env.llr_cycles[old_count - 12], t.env.llr_cycles[old_count - 1], open_at, last_old));
+      if (free_at < 0) fail($sformatf("MEET %s: bank 0 never free", label));
+      else if (csi_beats[0].xfer_cycle < free_at)
+        fail($sformatf("MEET %s: set 3 claimed in %0d, bank 0 free from %0d", label, csi_beats[0].xfer_cycle,
+                       free_at));
+      else begin
+        if (delay < 0) begin
+          delay = free_at - last_old;
+          $display("INFO a drained bank is free %0d cycles after its last vector", delay);
+        end
+        if (present == free_at - 1) met++;
+        if (csi_beats[0].xfer_cycle == ((present > free_at) ? present : free_at)) prompt++;
+      end
+
+      // the new set reads as written
+      m = hl_mode::random(urange(0, 2));
+      t.commit(m);
+      t.packet(waiting, 3, 1, 6, m, 0, 0, first);
+      t.env.wait_rx_sent();
+      csi_beats.delete();
+    end
+    t.env.figure("drain_meets_claim",
+                 $sformatf("%0d s_csi beats presented in the drain completion cycle, %0d of 7 claims in the first cycle possible",
+                           met, prompt),
+                 "at least one meeting, never a claim before the first free cycle");
+    if (met == 0) fail("MEET no s_csi beat was presented in the cycle the drain completed");
     t.env.finish_test();
   endtask
 

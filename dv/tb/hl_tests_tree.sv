@@ -429,6 +429,7 @@ class hl_tree_tests;
     hl_channel_set s;
     hl_mode        m;
     hl_rx_item     first;
+    int            clamped;
     bit [15:0]     codes[4];
     codes = '{16'h0000, 16'h0FFF, 16'hF001, 16'h0800};
 
@@ -470,18 +471,25 @@ class hl_tree_tests;
       t.packet(s, 2 + nrx, 2, 8, m, 0, 40, first);
     end
 
-    // full-scale channel with full-scale noise clamps sigma
+    // Full-scale channel with full-scale noise. A full-scale H has e = 0 and cannot clamp, so
+    // eight tones with smaller H and the same noise follow, most of which clamp.
     s = hl_gen::make_set(8, 2, 4, t.tone_range(200, 8), 100, 0.0);
     foreach (s.tones[i]) begin
       s.h[s.tones[i]]    = hl_gen::channel(2, 4, 0.1);
       s.code[s.tones[i]] = 16'h0FFF;
     end
+    t.add_clamp_tones(s, 208);
+    t.env.wait_idle();
+    t.clear_clamps();
     t.load(s);
     t.env.wait_bank(8);
+    t.expect_clamps(s, "corners_tree full-scale noise", clamped);
+    if (clamped == 0) fail("CLAMP corners_tree: no sigma clamped under full-scale noise");
     m      = hl_mode::make(`HL_DET_KBEST, 3, 3, 0, 0);
     m.ksel = 2;
     t.commit(m);
     t.packet(s, 8, 2, 8, m, 0, 10, first);
+    t.packet(s, 8, 1, 16, m, 0, 10, first);
     t.env.finish_test();
   endtask
 
