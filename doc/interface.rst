@@ -595,7 +595,8 @@ error vector keeps its place in order, leaves with ``err`` set and every LLR
 zero, counts in ``ERR_VEC`` and sets status bit ``RX_ERR_VEC``.
 
 A draining bank becomes free once every vector admitted against it has left
-on ``m_llr``. A set never starts on a bank that a vector can still read, and
+on ``m_llr``. A reading bank that a swap leaves with no vector in flight goes
+straight to free, without a draining cycle. A set never starts on a bank that a vector can still read, and
 no vector reads a bank that is being written.
 
 Registers

@@ -171,6 +171,11 @@ build.
    * - ``corners_tree``
      - Degenerate channels, extreme noise and saturated BPSK in tree mode,
        and the clamp tones of ``corners``.
+   * - ``corner_channels_small``
+     - Rank-deficient and all-zero H, zero columns, noise variance at zero
+       and full scale, saturated single-stream BPSK and a bit without
+       counter-hypothesis on the reduced build. Fails when a corner is not
+       reached.
    * - ``edges_tree_ties``, ``edges_tree_ties_small``
      - Residuals aimed exactly between two levels, on inner and outermost
        levels and just outside, every modulation, K = 4 and ``K_MAX``.
@@ -181,6 +186,11 @@ build.
      -
    * - ``mode_swap_b2b``, ``mode_swap_b2b_b``
      - Mode changes and bank swaps at back-to-back boundaries under stalls.
+   * - ``swap_stall``, ``swap_stall_small``
+     - A mode change and a bank swap at a back-to-back boundary with the
+       sink held low on purpose, for every class change, twice with the
+       swap waiting under rule 3. The old bank frees only after its last
+       vector.
    * - ``mode_swap_tree``, ``mode_swap_tree_b``, ``mode_swap_tree_c``
      - The same with tree packets, alone and mixed with linear ones.
    * - ``two_sets``
@@ -207,6 +217,9 @@ build.
        At least one beat must be admitted in the completion cycle.
    * - ``cover_banks``
      - Every way a rule-3 wait ends, and both banks ready with one set id.
+   * - ``claim_after_free``, ``claim_after_free_small``
+     - A rule-3 discard meeting a waiting set claim at five offsets. The
+       claim comes after the discard cycle.
    * - ``wait_long``
      - A 70,000-cycle rule-3 wait. The count stops at its top value.
    * - ``age_window``, ``age_window_small``
@@ -246,6 +259,12 @@ build.
      - A reset between a set and its packet, whose swap then waits.
    * - ``reset_stress``, ``reset_stress_small``
      - Resets at random times in random traffic of both classes.
+   * - ``reset_flight``, ``reset_flight_small``
+     - Resets with a channel set in flight at five points (input, QR
+       pipeline, record writes, last write, first ready cycle), alone and
+       with a stalled packet. Every port transfers in the first accepting
+       cycle after reset, the dropped set's tones leave as error vectors
+       and the other bank stays free.
    * - **Registers**
      -
    * - ``regs``
@@ -257,6 +276,14 @@ build.
    * - ``write_meets_sop``, ``write_meets_sop_small``
      - A mode write is refused up to and in the cycle of the ``sop`` beat
        that takes the armed set, and taken after it.
+   * - ``commit_meets_sop``, ``commit_meets_sop_small``
+     - COMMIT, CANCEL and both from three cycles before to three after a
+       ``sop`` admission, armed and idle. CTRL, the active set and the LLRs
+       are checked.
+   * - ``status_meets_event``, ``status_meets_event_small``
+     - A STATUS clear one cycle before, in and after the cycle of an
+       ``RX_ERR_VEC``, ``RX_FLAG`` or ``SIGMA_CLAMP`` event, found from
+       ``irq``.
    * - **Output buffer**
      -
    * - ``out_buffer_read``, ``out_buffer_read_small``
