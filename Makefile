@@ -68,11 +68,6 @@ coverage:
 # Targets synth, synth-unit and pnr run the OpenROAD flow scripts; not part of CI.
 include syn/synth.mk
 
-# Self-test of the layout report (syn/report.py) on synthetic run folders
-.PHONY: syn-selftest
-syn-selftest:
-	python3 syn/test_report.py
-
 # GATE LEVEL
 # make gls runs the reduced netlist in simulation; not part of CI.
 include syn/gls.mk
