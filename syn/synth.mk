@@ -133,7 +133,7 @@ $(addprefix $(SYN_STAMP)/,$(SYN_BLOCKS)): $(SYN_STAMP)/%: $(SYN_SRC)
 # A layout run takes PNR_CORES threads, fewer than synthesis, because it
 # shares the machine with other runs. Each flow step is kept, so a stopped
 # run goes on from its last finished step. make pnr-report prints one row per
-# partition from the reports of the last runs.
+# partition and per block from the reports of the last runs.
 PNR_CORES ?= 2
 PNR_ORFS = $(SYN_ORFS) NUM_CORES=$(PNR_CORES) FLOW_VARIANT=pnr $(SYN_PARAMS_reduced)
 PNR_RESULTS = $(SYN_DIR)/results/asap7/$(1)/pnr
