@@ -499,8 +499,8 @@ and formal jobs are named by their proof file and task in ``make formal``.
        grown.
      - low
      - ``make pnr-report`` prints, per corner, the earliest and latest clock
-       arrival of the routed tree against the hold launch, setup launch and
-       output capture of the SDC, so that a figure that has become optimistic
+       arrival of the routed tree against the hold launch and the output
+       capture of the SDC, so that a figure that has become optimistic
        shows as a negative offset. It reports and does not fail on one.
      - ``make pnr-report``
    * - DR45

@@ -51,8 +51,8 @@ make lint test elab
 `make test` builds every testbench with Verilator 5.052 from random initial
 state with assertions on, runs `dv/tests.txt`, prints every measured figure
 and ends with an `N passed, N failed` line. `.ci/run` runs the CI set
-(`make test`, `make coverage`, `make mutants` and `make syn-selftest`,
-with `make formal`, `make lint` and `make elab` beside them) and ends with
+(`make test`, `make coverage` and `make mutants`, with `make formal`,
+`make lint` and `make elab` beside them) and ends with
 the combined `N passed, N failed` line.
 
 | target | what it does |
@@ -68,7 +68,6 @@ the combined `N passed, N failed` line.
 | `make synth-unit UNIT=<module>` | one module through synthesis and timing at full size |
 | `make synth-join` | the top level timed against the timing models of the unit runs |
 | `make pnr`, `make pnr-block`, `make pnr-report` | layout of the units at the reduced size, of one block, and the table of results |
-| `make syn-selftest` | the layout report script on made-up run folders, clean and faulty |
 | `make pnr-clock PNR_UNIT=<unit> [PNR_BLOCK=<block>]` | a partition through clock tree synthesis, and the clock figures of its interface for `syn/config.mk` |
 | `make gls`, `make gls-top`, `make gls-reset` | the reduced netlist under Icarus Verilog, replaying a top-level test and starting from X |
 
@@ -102,7 +101,7 @@ that `make pnr-clock` measured (`doc/physical.rst`).
 | CI wall time | half an hour (aim), two hours at most | 59 min 40 s on 2 cores and 25 min 22 s on 8 cores beside layout runs, the same RTL and tests before the layout report self-test; with it, 29 min 33 s on 4 cores beside two layout runs | `.ci/run` |
 
 The accuracy points use one seed each and at least 200 bit errors of the
-exhaustive detector. The reduced build runs 35 top-level tests (`*_small`).
+exhaustive detector. The reduced build runs 38 top-level tests (`*_small`).
 Every synthesis and layout figure is in `doc/physical.rst`.
 
 ## Documents
@@ -147,9 +146,11 @@ Every synthesis and layout figure is in `doc/physical.rst`.
   estimate, and the routed tree of the `hl_llr` glue came out about 40 %
   shorter than its estimate, so its hold launch lies 67.3 ps (WC) behind
   the earliest routed pin and its output capture 171.3 ps (BC) behind it.
-  In `hl_qrd_post` the setup launch lies 20.7 ps (WC) ahead of the latest
-  routed pin.
   `make pnr-report` names such a part and does not fail on it.
+- In `hl_qrd_post` the setup launch lies 20.7 ps (WC) ahead of the latest
+  routed pin. `make pnr-report` compares only the hold launch and the
+  output capture with the routed tree, so it does not show the setup
+  launch.
 - Clock tree synthesis needed help in two units: in `hl_qrd_post` it left
   the register-file clock pins on one unbuffered 150 um net (repaired to
   80 um afterwards, `HL_CLOCK_MAX_WIRE_hl_qrd_post`), and in `hl_llr` it
