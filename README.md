@@ -211,3 +211,11 @@ Every synthesis and layout figure is in `doc/physical.rst`.
   netlist and one short test, so they check function and reset and not
   timing or the layout netlists. `make gls` of both steps at once has not
   run, and neither step has run on the RTL with the registered read side.
+- The testbench accepts a bank turning ready in any cycle after its set's
+  `tlast`, because the specification gives no cycle, so a bank that turns
+  ready before its last record is written shows only when a vector reads
+  that record. No bound is checked on how long a bank stays writing or
+  draining, beyond the cycle watchdog and the end-of-test BANK compare.
+- The eqy proofs of the two waived planted faults take the parameters of
+  their instances as written in `dv/eqy`, so a change of those parameters
+  in the RTL needs the proofs changed by hand.
