@@ -252,7 +252,7 @@ block                     cells   instances     WC setup  WC hold  BC setup  BC 
 ``hl_llr_bias``           18,351  49,009        +502.6    +45.7    +1,405.5  +29.7    0    31 min    5.8 GB   ``make pnr-block``
 ``hl_llr`` glue           21,914  115,915       +81.5     +46.8    +1,068.0  +26.3    0    69 min    14.9 GB  ``make pnr PARTS=hl_llr``
 ``hl_enum_child`` x 2     19,578  52,385        +1,434.9  +38.7    +2,140.3  +30.8    0    37 min    6.3 GB   ``make pnr-block``
-``hl_kbest_const``        37,910  not laid out                                                                ``make pnr-block``
+``hl_kbest_const``        37,910  94,427        +1,143.9  +64.4    +1,714.5  +30.6    0    73 min    12.5 GB  ``make pnr-block``
 ``hl_enum_window`` x 2    3,366   10,212        +838.5    +39.5    +1,561.0  +44.7    0    8 min     1.9 GB   ``make pnr-block``
 ``hl_kbest_merge``        8,775   25,070        +784.4    +50.8    +1,501.6  +29.3    0    18 min    3.6 GB   ``make pnr-block``
 ``hl_kbest_resid`` x 2    4,843   12,936        +743.5    +31.8    +1,518.3  +36.8    0    10 min    3.5 GB   ``make pnr-block``
@@ -292,7 +292,7 @@ partition              estimate,    estimate,    routed,       routed,      hold
 ``hl_llr_axis``        241.2-287.4  162.6-202.9  169.7-202.2   106.0-130.1  0.6 / 0.7        -7.7 / +56.0
 ``hl_llr_bias``        192.1-228.1  121.0-152.0  149.4-171.4   89.7-104.2   7.3 / 3.3        -28.4 / +31.3
 ``hl_enum_child``      198.6-232.7  129.1-155.5  159.0-180.9   96.6-113.7   0.2 / 0.2        -30.0 / +32.4
-``hl_kbest_const``     249.2-318.9  167.8-230.3  not laid out
+``hl_kbest_const``     249.2-318.9  167.8-230.3  180.3-224.7   112.4-151.0  3.0 / 2.3        -13.3 / +54.6
 ``hl_enum_window``     137.7-166.7  73.0-96.1    129.0-149.6   68.5-80.9    0.1 / 0.1        -57.0 / +3.5
 ``hl_kbest_merge``     147.7-179.2  93.0-120.4   123.0-152.6   72.8-96.8    0.8 / 1.0        -30.0 / +20.2
 ``hl_kbest_resid``     126.1-162.5  78.9-107.5   108.2-132.4   59.2-77.1    0.1 / 0.0        -30.2 / +18.8
