@@ -260,7 +260,7 @@ block                     cells   instances     WC setup  WC hold  BC setup  BC 
 ``hl_cordic_rot`` x 16    14,893  39,006        +555.9    +36.5    +1,419.0  +39.7    0    24 min    4.7 GB   ``make pnr-block``
 ``hl_cordic_vec`` x 4     12,883  37,216        +204.9    +95.9    +816.9    +46.2    0    23 min    4.6 GB   ``make pnr-block``
 ``hl_qrd_step0``          31,380  not laid out                                                                ``make pnr-block``
-``hl_qrd_step1``          26,214  not laid out                                                                ``make pnr-block``
+``hl_qrd_step1``          26,214  79,034        +173.1    +78.1    +728.0    +8.1     0    60 min    10.9 GB  ``make pnr-block``
 ``hl_qrd_core`` glue      21,134  not laid out                                                                ``make pnr PARTS=hl_qrd_core``
 ========================  ======  ============  ========  =======  ========  =======  ===  ========  =======  ==============================
 
@@ -299,7 +299,7 @@ partition              estimate,    estimate,    routed,       routed,      hold
 ``hl_cordic_rot``      163.2-210.0  105.2-143.9  126.3-157.1   76.3-98.9    0.2 / 0.4        -21.3 / +28.7
 ``hl_cordic_vec``      159.3-190.9  103.5-130.6  120.0-139.4   72.7-87.4    2.3 / 2.1        -17.0 / +30.3
 ``hl_qrd_step0``       303.5-414.4  212.6-297.7  not laid out
-``hl_qrd_step1``       282.9-364.5  179.1-251.9  not laid out
+``hl_qrd_step1``       282.9-364.5  179.1-251.9  231.0-278.9   140.7-176.4  37.3 / 25.2      -52.0 / +38.3
 =====================  ===========  ===========  ============  ===========  ===============  ================
 
 The routed trees of the flat units are 5 to 36 % shorter than the estimate
