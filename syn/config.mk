@@ -170,6 +170,12 @@ HL_CLOCK_PIN_hl_llr    = on_q_reg[5]$$_DFFE_PP_/CLK
 HL_CLOCK_SPREAD_hl_llr = 221
 HL_CLOCK_EARLY_hl_llr  = 367
 
+# hl_kbest: 450.7 to 767.4 ps and 323.6 to 559.1 ps. The pin is the read
+# clock of a register file.
+HL_CLOCK_PIN_hl_kbest    = g_gzero_line.u_gzero_rdelay.u_ram.g_macro[0].u_rf/rclk
+HL_CLOCK_SPREAD_hl_kbest = 296
+HL_CLOCK_EARLY_hl_kbest  = 323
+
 # Ideal clock edge in synthesis and in the clock measurement
 export HL_CLOCK_PIN    = $(if $(filter pnr,$(FLOW_VARIANT)),$(HL_CLOCK_PIN_$(DESIGN_NAME)))
 export HL_CLOCK_SPREAD = $(HL_CLOCK_SPREAD_$(DESIGN_NAME))
