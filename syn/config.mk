@@ -295,4 +295,7 @@ export SKIP_INCREMENTAL_REPAIR = $(or $(HL_SKIP_INCREMENTAL_REPAIR_$(DESIGN_NAME
 # legalizer's default window (DPL-0036). At 60 um, 132 hold buffers on the
 # staged write data find no site.
 HL_DPL_MAX_DISPLACEMENT_hl_tbuf = 150
+# hl_kbest: the hold repair after CTS put 4,162 buffers on 1,125 endpoints,
+# and 121 of them found no site within the default window (DPL-0036).
+HL_DPL_MAX_DISPLACEMENT_hl_kbest = 150
 export HL_DPL_MAX_DISPLACEMENT = $(HL_DPL_MAX_DISPLACEMENT_$(DESIGN_NAME))

@@ -98,7 +98,7 @@ that `make pnr-clock` measured (`doc/physical.rst`).
 | layout at 320 MHz, reduced size | every net routed, no DRC violation, no negative slack | the six flat units (`hl_ctl`, `hl_csi`, `hl_out`, `hl_tbuf`, `hl_rot`, `hl_lin`), and `hl_llr` and `hl_qrd_post` with their blocks, routed with DRC 0 and positive setup and hold slack at WC and BC, hold +9.4 ps (WC) and +12.7 ps (BC) at the least; `hl_kbest` and `hl_qrd_core` not laid out whole with the current constraints | `make pnr`, `make pnr-report` |
 | reduced netlist in a top-level test | matches | 1,897 cycles compared at every output port, 136 LLR beats, no mismatch, on the RTL before the registered read side | `make gls-top` |
 | reduced netlist started from X | every control output known after reset | 138 checked bits known for 300 cycles after a 1-cycle and an 8-cycle reset, on the RTL before the registered read side | `make gls-reset` |
-| CI wall time | half an hour (aim), two hours at most | 59 min 40 s on 2 cores and 25 min 22 s on 8 cores beside layout runs, the same RTL and tests before the layout report self-test; with it, 29 min 33 s on 4 cores beside two layout runs | `.ci/run` |
+| CI wall time | half an hour (aim), two hours at most | 37 min 41 s on 6 cores beside two layout runs, 151 passed, 0 failed; 59 min 40 s on 2 cores before the tests and proofs added since | `.ci/run` |
 
 The accuracy points use one seed each and at least 200 bit errors of the
 exhaustive detector. The reduced build runs 38 top-level tests (`*_small`).
