@@ -193,8 +193,10 @@ Every synthesis and layout figure is in `doc/physical.rst`.
   pairs by shape (port lists, test set-up blocks, STA loops in two tools,
   the Q and R read-request registers of `hl_tbuf`, the global power
   connections of the unit and block grid scripts).
-- `.ci/run` takes 59 min 40 s on two cores, twice the aim of half an hour,
-  because `make test` and `make mutants` need about two hours of CPU time.
+- `.ci/run` is over the aim of half an hour (59 min 40 s on two cores
+  before the latest tests, 37 min 41 s on six cores beside two layout
+  runs), because `make test` and `make mutants` need about two hours of
+  CPU time.
 - Coverage is measured on the full-size builds and the unit testbenches,
   so the tests of the reduced build add nothing to it.
 - BC hold is up to -2.3 ps before clock tree synthesis in `make synth`,
