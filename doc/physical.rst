@@ -308,6 +308,11 @@ units stays 2 to 75 ps behind the latest routed pin, and that of
 ``hl_qrd_post`` lies 20.7 ps ahead of it at WC (against +794.4 ps of slack).
 The WC output capture of ``hl_qrd_post`` was not read.
 
+In ``hl_qrd_step1`` the reference pin, the read clock of a register file,
+lies 37.3 ps (WC) and 25.2 ps (BC) behind the earliest routed pin, the most
+of any partition. Its worst input hold path has 83.4 ps (WC) and 60.7 ps
+(BC) of slack, more than that difference.
+
 Flow settings
 -------------
 
@@ -360,10 +365,13 @@ partition          setting                     reason
 ``hl_qrd_post``    repair limit 100 %          A ceiling, kept from runs against a fixed launch. The current run inserted 2,640 hold buffers.
 ``hl_kbest``       clock pin at the left edge  In a corner of the 339 um die, ``clk`` had 277 ps of wire (BC) to the tree root, and at the left
                                                edge 117 ps.
+``hl_kbest``       legalizer window 150 um     The hold repair after clock tree synthesis put 4,162 buffers on 1,125 endpoints, and 121 of them
+                                               found no site within the default window (DPL-0036).
 ``hl_qrd_core``    utilization 60 %            The 22 blocks (147,290 um2) and the glue cells (4,205 um2) give a die of about 500 um. The figure
                                                follows ``hl_llr``.
 ``hl_qrd_step0``   repair limit 35 %           About 2,100 input bits are registered off the ports. Against a fixed launch the default limit
-                                               stopped the repair at 6,729 buffers. ``hl_qrd_step1`` has the same limit.
+                                               stopped the repair at 6,729 buffers. ``hl_qrd_step1`` has the same limit. Under the interface
+                                               clock the repairs inserted 406 and 235 buffers.
 ``hl_qrd_step0``   incremental repair off      The repair after global routing put a buffer on a register-file read address, and the incremental
                                                routing of that net stopped on a router fault (GRT-0183). Those endpoints keep only the margin of
                                                the repair after clock tree synthesis (``HL_SKIP_INCREMENTAL_REPAIR``).
