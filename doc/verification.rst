@@ -1,14 +1,13 @@
 Verification
 ============
 
-The block is checked against one bit-exact transaction-level model,
+The block is checked against a bit-exact transaction-level model,
 ``hl_model`` in ``dv/model/``, written in SystemVerilog classes from
 ``doc/interface.rst`` without reference to the RTL. The top-level testbench
 drives every port of ``hl_mimo``, hands each transfer to the model and
-compares every ``m_llr`` beat with the model's prediction. Unit testbenches
-exist where a unit is hard to reach from the top or where an error figure is
-measured. A seeded NumPy model in ``dv/py/`` gives the floating-point
-references.
+compares every ``m_llr`` beat with its prediction. Unit testbenches cover the
+units that are hard to reach from the top or whose error figure is measured,
+and a seeded NumPy model in ``dv/py/`` gives the floating-point references.
 
 Everything below runs in ``make test`` unless it says otherwise. Every build
 uses Verilator 5.052 with ``--assert``, ``--x-initial unique`` and
@@ -25,41 +24,41 @@ The environment ``hl_env`` contains:
 * drivers for ``s_csi``, ``s_rx`` and APB with random gaps, and a reset
   driver. An ``s_rx`` beat can be held back until BANK shows its set ready.
 * an ``m_llr`` sink with random stalls, long bursts and planned patterns.
-* a monitor at every falling edge, which hands each transfer to the
-  untimed model together with BANK as it was at the start of the cycle. A
-  transfer that no legal bank state of the model explains fails.
+* a monitor at every falling edge, which hands each transfer to the untimed
+  model with BANK as it was at the start of the cycle. A transfer that no
+  legal bank state of the model explains fails.
 * the scoreboard, which compares every ``m_llr`` beat (data, ``tuser``,
-  ``tlast``) and every register read with the model, and status and
-  counters once the block is idle at the end of each test. A beat with
-  nothing expected or an expected beat that never leaves fails.
-* a bank transition check in every cycle. Each change of a bank state or
-  set id in BANK must follow from the events of the cycle before: a claim
-  makes a free bank writing, a rule-2 swap makes a ready bank reading and
-  the reading bank draining, a ``discard`` beat or a rule-3 wait frees a
-  ready bank, and a reset frees both with set id 0. Since the specification
-  gives no cycle for the other two, a writing bank may turn ready in any
-  cycle after the ``tlast`` of its set, and a draining bank free in any
-  cycle after its last vector was sent. A reading bank whose vectors have
-  all been sent may also go straight to free at a swap.
-* an admission predictor, which computes ``s_rx_tready`` in every cycle from
-  the flow-control rules of the specification (reset, the two-cycle slot,
-  the outstanding count, the class gap, the bank rules and ``SWAP_WAIT``).
+  ``tlast``) and register read with the model, and status and counters at
+  the idle end of the test. An unexpected or missing beat fails.
+* a bank transition check. Each change of a bank state or set id in BANK
+  must follow from the cycle before: a claim makes a free bank writing, a
+  rule-2 swap makes a ready bank reading and the reading bank draining (or
+  free, once all its vectors are sent), a ``discard`` beat or a rule-3 wait
+  frees a ready bank, and a reset frees both with set id 0. A writing bank
+  may turn ready in any cycle after its ``tlast`` and a draining bank free
+  in any cycle after its last vector, since the specification gives no
+  cycle for these two.
+* an admission predictor of ``s_rx_tready`` in every cycle from the
+  specification's flow-control rules (reset, the two-cycle slot, the
+  outstanding count, the class gap, the bank rules and ``SWAP_WAIT``).
 * a latency check. No vector may leave before its class latency (44 cycles
   linear, 127 tree), and one admitted while ``m_llr_tready`` stays high must
   leave at exactly that latency.
-* an ``irq`` check in every cycle outside reset. ``irq`` is never high after
-  a cycle with IRQ_ENABLE zero, falls only two cycles after a write to
-  STATUS or IRQ_ENABLE, equals the enabled bits of a STATUS read in the
-  cycle after it, and equals the model after 32 idle cycles.
+* an ``irq`` check outside reset. ``irq`` is never high after a cycle with
+  IRQ_ENABLE zero, falls only two cycles after a write to STATUS or
+  IRQ_ENABLE, equals the enabled bits of a STATUS read in the next cycle,
+  and equals the model after 32 idle cycles.
 * a watchdog of 50,000 cycles without progress.
 
 Three builds are used: the full size (four streams, four receive chains,
 ``K_MAX`` 16, 2,048-tone banks), the full size with 256-tone banks, and the
 reduced layout build (two streams, two receive chains, ``K_MAX`` 4, 256-tone
 banks). The size arguments on a line of ``dv/tests.txt`` choose the build,
-and a test run on a build of another size fails.
+and a test run on a build of another size fails. ``malformed_csi``,
+``unwritten`` and the ``_256`` lines run on the 256-tone build and the
+``_small`` lines on the reduced build.
 
-Bound checkers run in every top-level test (``dv/checkers/``), beside the
+Bound checkers in ``dv/checkers/`` run in every top-level test, beside the
 SVA twins of the formal properties:
 
 * ``hl_axis_checker`` on each stream: payload held, no transfer in reset.
@@ -79,38 +78,27 @@ SVA twins of the formal properties:
 Reference models
 ----------------
 
-``hl_model`` is stepped by transfers and holds:
+``hl_model`` is stepped by transfers. It holds the registers (pending and
+active mode set, STATUS, IRQ_ENABLE, SWAP_WAIT, counters, ``PSLVERR``
+rules), set framing and the two banks. It computes every tone's record bit
+for bit (normalization, the sorted CORDIC QR of [H; sigma I], the back-end
+values) and for every received vector the rotation, MMSE, MMSE-SIC, the
+K-best search (``tree_children``, ``tree_list``), LLR scaling and clipping,
+error vectors and the expected ``m_llr`` beats in order.
 
-* the registers (pending and active mode set, STATUS, IRQ_ENABLE,
-  SWAP_WAIT, counters, ``PSLVERR`` rules), set framing and the two banks,
-* every tone's record, bit for bit: normalization, the sorted CORDIC QR of
-  [H; sigma I] and the back-end values,
-* every received vector: rotation, MMSE, MMSE-SIC, the K-best search
-  (``tree_children``, ``tree_list``), LLR scaling and clipping, error
-  vectors, and the expected ``m_llr`` beats in order.
-
-The NumPy model is seeded:
-
-* ``hl_float.py``: Gray-labelled constellations, Rayleigh channels and
-  channels of a chosen condition number or rank, the float sorted
-  MMSE-extended QR, ``numpy.linalg.qr`` of the permuted extended matrix,
-  exhaustive max-log detection, MMSE, MMSE-SIC and the float K-best search.
-* ``hl_fixed.py`` and ``hl_qr_cases.py``: an integer CORDIC sorted QR and
-  the QR case list, on which the QR and detection unit tests build.
-* the pre and post steps of the accuracy and SINR tests, and
-  ``kbest_study.py`` for ``make study``.
-
-The NumPy post steps hold the error bounds: the BER ratio of 1.3 in
-``ber_report.py`` and the QR element error of 2^-12 up to condition number
-1,000 in ``dv/unit/qrd/post.py``.
+In the NumPy model, ``hl_float.py`` holds Gray-labelled constellations,
+Rayleigh channels and channels of a chosen condition number or rank, the
+float sorted MMSE-extended QR, ``numpy.linalg.qr`` of the permuted extended
+matrix, exhaustive max-log detection, MMSE, MMSE-SIC and the float K-best
+search. ``hl_fixed.py`` (an integer CORDIC sorted QR) and ``hl_qr_cases.py``
+feed the QR and detection unit tests. The pre and post steps of the accuracy
+and SINR tests and ``kbest_study.py`` for ``make study`` complete it.
 
 Top-level tests
 ---------------
 
-Every line of ``dv/tests.txt`` appears once below. A suffix ``_b`` to ``_d``
-names a further seed. ``malformed_csi``, ``unwritten`` and the ``_256``
-lines run on the 256-tone build and the ``_small`` lines on the reduced
-build.
+Every line of ``dv/tests.txt`` appears once below, and a suffix ``_b`` to
+``_d`` names a further seed.
 
 .. list-table::
    :header-rows: 1
@@ -118,8 +106,6 @@ build.
 
    * - test
      - what it checks
-   * - **Linear detection**
-     -
    * - ``smoke``, ``smoke_small``
      - One 16-QAM set and one MMSE packet.
    * - ``random_linear``, ``random_linear_b``, ``random_linear_c``,
@@ -127,101 +113,82 @@ build.
        ``random_linear_small_b``, ``random_linear_small_c``
      - Many sets and packets, one to four streams, mixed modulations, MMSE
        and MMSE-SIC, random gaps and stalls.
-   * - ``latency``, ``latency_small``
-     - 100,000 MMSE vectors (20,000 reduced) with ``m_llr_tready`` high.
-       Latency constant and at most 48, throughput 0.5 vectors per cycle.
-   * - ``stall_release``
-     - Admission stops at 32 outstanding vectors under a decoder stall, and
-       the latency holds after the release.
-   * - ``cover_modes``, ``cover_modes_small``
-     - Every ``nss`` and ``nrx``, every modulation on every stream, MMSE and
-       MMSE-SIC.
-   * - ``coupled``, ``coupled_b``, ``coupled_small``
-     - Channels at condition numbers 100 to 1,000, read by all detectors.
-   * - ``corners``, ``corners_b``
-     - Rank-deficient H, zero columns, noise variance zero and full scale,
-       saturated samples with single-stream BPSK. Full-scale noise on H
-       from full scale down to zero, around the clamp boundaries (e = 1 with
-       M = 4095, e = 2 with M = 1023 and 1024). CSI_CLAMP must equal the
-       count that the normalization rule gives and be above zero.
-   * - ``sigma_range``
-     - Channel amplitudes down to 2^-16 of full scale and extreme noise
-       codes, read by all detectors, registers compared after every set.
-   * - **K-best detection**
-     -
    * - ``random_tree``, ``random_tree_b``, ``random_tree_c``,
        ``random_tree_256``, ``random_tree_small``, ``random_tree_small_b``,
        ``random_tree_small_c``
-     - Every K, preselection on and off, BPSK to 4096-QAM, one to four
-       streams, constant latency on the packets without stalls.
+     - K-best at every K, preselection on and off, BPSK to 4096-QAM, one to
+       four streams, constant latency on the packets without stalls.
    * - ``random_mixed``, ``random_mixed_b``, ``random_mixed_c``,
        ``random_mixed_small``, ``random_mixed_small_b``
      - All three detectors in random order with bank swaps in between.
-   * - ``latency_tree``, ``latency_tree_small``
-     - 100,000 vectors (20,000 reduced) of 4096-QAM at ``K_MAX`` on every
-       stream. Latency constant and at most 128, throughput 0.5.
+   * - ``cover_modes``, ``cover_modes_small``
+     - Every ``nss`` and ``nrx``, every modulation on every stream, MMSE and
+       MMSE-SIC.
+   * - ``latency``, ``latency_small``, ``latency_tree``,
+       ``latency_tree_small``
+     - 100,000 vectors (20,000 reduced) with ``m_llr_tready`` high, MMSE or
+       4096-QAM at ``K_MAX`` on every stream. Latency constant and at most
+       48 linear and 128 tree, throughput 0.5 vectors per cycle.
    * - ``throughput_tree``
      - Rate at K = 16 and 4, no gap over two cycles across a linear-to-tree
        change, the 85-cycle gap back to linear.
-   * - ``stall_tree``, ``stall_tree_small``
-     - Tree admission stops at 64 outstanding vectors under a stall.
+   * - ``stall_release``, ``stall_tree``, ``stall_tree_small``
+     - Admission stops at 32 outstanding linear and 64 tree vectors under a
+       decoder stall. The linear latency holds after the release.
+   * - ``corners``, ``corners_b``, ``corners_tree``,
+       ``corner_channels_small``
+     - Rank-deficient H, zero columns, noise variance zero and full scale,
+       saturated single-stream BPSK, and full-scale noise on H from full
+       scale down to zero around the clamp boundaries (e = 1 with M = 4095,
+       e = 2 with M = 1023 and 1024). CSI_CLAMP must equal the count that
+       the normalization rule gives and be above zero. ``corners_tree`` runs
+       these in tree mode. The reduced-build test adds all-zero H and a bit
+       without counter-hypothesis, and fails when a corner is not reached.
+   * - ``coupled``, ``coupled_b``, ``coupled_small``, ``sigma_range``
+     - Channels at condition numbers 100 to 1,000, and channel amplitudes
+       down to 2^-16 of full scale with extreme noise codes and registers
+       compared after every set, read by all detectors.
    * - ``no_counter``
      - 4096-QAM at K = 4, high SNR and SCALE 0, so every nonzero lane is a
        bit without counter-hypothesis, checked against the transmitted bit.
-   * - ``corners_tree``
-     - Degenerate channels, extreme noise and saturated BPSK in tree mode,
-       and the clamp tones of ``corners``.
-   * - ``corner_channels_small``
-     - Rank-deficient and all-zero H, zero columns, noise variance at zero
-       and full scale, saturated single-stream BPSK and a bit without
-       counter-hypothesis on the reduced build. Fails when a corner is not
-       reached.
    * - ``edges_tree_ties``, ``edges_tree_ties_small``
-     - Residuals aimed exactly between two levels, on inner and outermost
-       levels and just outside, every modulation, K = 4 and ``K_MAX``.
+     - Residuals exactly between two levels, on inner and outermost levels
+       and just outside, every modulation, K = 4 and ``K_MAX``.
    * - ``edges_tree_far``, ``edges_tree_far_small``
      - Points far outside the constellation, so that residuals pass the
        distance cap and child windows are partly and wholly capped.
-   * - **Mode changes and banks**
-     -
-   * - ``mode_swap_b2b``, ``mode_swap_b2b_b``
-     - Mode changes and bank swaps at back-to-back boundaries under stalls.
+   * - ``mode_swap_b2b``, ``mode_swap_b2b_b``, ``mode_swap_tree``,
+       ``mode_swap_tree_b``, ``mode_swap_tree_c``
+     - Mode changes and bank swaps at back-to-back boundaries under stalls,
+       with tree packets alone and mixed with linear ones in ``_tree``.
    * - ``swap_stall``, ``swap_stall_small``
      - A mode change and a bank swap at a back-to-back boundary with the
-       sink held low on purpose, for every class change, twice with the
-       swap waiting under rule 3. The old bank frees only after its last
-       vector.
-   * - ``mode_swap_tree``, ``mode_swap_tree_b``, ``mode_swap_tree_c``
-     - The same with tree packets, alone and mixed with linear ones.
-   * - ``two_sets``
-     - Two sets loaded before the first packet, which names the second.
-   * - ``unused_set``
-     - A set that is never read keeps its bank until the next swap.
-   * - ``discard``
-     - A dropped packet's set stays ready until a ``discard`` beat frees it.
+       sink held low, for every class change, twice with the swap waiting
+       under rule 3. The old bank frees only after its last vector.
+   * - ``two_sets``, ``unused_set``, ``discard``
+     - Two sets loaded before the first packet, which names the second, a set
+       never read, which keeps its bank until the next swap, and a dropped
+       packet's set, which stays ready until a ``discard`` beat frees it.
    * - ``discard_swap``, ``discard_swap_small``
      - ``discard`` at nine offsets around a swap to one of two ready sets
        frees the other in every case.
-   * - ``drain_busy``
-     - A bank with vectors in flight cannot be claimed until they leave.
-   * - ``drain_meets_claim``, ``drain_meets_claim_small``
-     - The first beat of a set presented from three cycles before to two
-       cycles after the drain of the only bank it can take completes. The
-       claim comes no earlier than the first free cycle, and at least one
-       beat must be presented in the completion cycle.
-   * - ``completion_meets_swap``,
-       ``completion_meets_swap_small``
+   * - ``drain_busy``, ``drain_meets_claim``, ``drain_meets_claim_small``
+     - A bank with vectors in flight cannot be claimed until they leave. The
+       first beat of a set comes from three cycles before to two after the
+       drain of the only bank it can take completes, and the claim no earlier
+       than the first free cycle. At least one beat is presented in the
+       completion cycle.
+   * - ``completion_meets_swap``, ``completion_meets_swap_small``
      - A first beat without ``swap`` admitted from three cycles before to
-       two after its set turns ready. It is an error vector under rule 4
-       up to the completion cycle and takes the set under rule 2 after it.
-       At least one beat must be admitted in the completion cycle.
-   * - ``cover_banks``
-     - Every way a rule-3 wait ends, and both banks ready with one set id.
+       two after its set turns ready. It is an error vector under rule 4 up
+       to the completion cycle and takes the set under rule 2 after it. At
+       least one beat must be admitted in the completion cycle.
    * - ``claim_after_free``, ``claim_after_free_small``
      - A rule-3 discard meeting a waiting set claim at five offsets. The
        claim comes after the discard cycle.
-   * - ``wait_long``
-     - A 70,000-cycle rule-3 wait. The count stops at its top value.
+   * - ``cover_banks``, ``wait_long``
+     - Every way a rule-3 wait ends, both banks ready with one set id, and a
+       70,000-cycle wait whose count stops at its top value.
    * - ``age_window``, ``age_window_small``
      - A swap to Y + d with Y ready. Y is freed for d up to 8 and kept above.
    * - ``csi_b2b``, ``csi_b2b_small``
@@ -232,65 +199,51 @@ build.
    * - ``bank_read_corners``, ``bank_read_corners_small``
      - Resets with vectors in flight, transfers in the first cycle after
        reset, back-to-back swapping symbols.
-   * - **Errors, framing and reset**
-     -
-   * - ``malformed_csi``
+   * - ``malformed_csi``, ``missing_tlast``, ``sop_truncated``
      - Bad tone on ``tlast``, tone and geometry changes inside a set, early
-       ``tlast``, ``nrx`` below ``nss``, each followed by a good set.
-   * - ``unwritten``, ``unwritten_wide``
-     - Tones the set did not write, from random memory, at both bank sizes.
-   * - ``missing_tlast``
-     - A symbol and a set without ``tlast``. Later packets are correct.
-   * - ``sop_truncated``
-     - A ``sop`` beat after a truncated symbol applies its mode and set.
+       ``tlast`` and ``nrx`` below ``nss``, each followed by a good set. A
+       symbol and a set without ``tlast``, with later packets correct, and a
+       ``sop`` beat after a truncated symbol, which applies its mode and set.
    * - ``err_mix``, ``err_mix_small``
      - Error vectors of every cause in traffic of both classes with stalls.
+   * - ``unwritten``, ``unwritten_wide``
+     - Tones the set did not write, from random memory, at both bank sizes.
    * - ``range_clamp_256``, ``range_clamp_small``
-     - Tones at or above ``BANK_TONES`` whose sigma clamps, alone and
-       among written tones, and a set above the build size. Only written
-       tones count in CSI_CLAMP and set SIGMA_CLAMP.
+     - Tones at or above ``BANK_TONES`` whose sigma clamps, alone and among
+       written tones, and a set above the build size. Only written tones
+       count in CSI_CLAMP and set SIGMA_CLAMP.
    * - ``limits_small``
      - KSEL above ``K_MAX`` refused, sets above the build (``CSI_GEOM``),
        tones at and above 256, CONFIG.
-   * - ``reset_mid``
-     - Reset in mid-symbol. Each port transfers in the first accepting
-       cycle after it, and the next packet is correct.
-   * - ``reset_csi_then_packet``
-     - A reset between a set and its packet, whose swap then waits.
-   * - ``reset_stress``, ``reset_stress_small``
-     - Resets at random times in random traffic of both classes.
-   * - ``reset_flight``, ``reset_flight_small``
-     - Resets with a channel set in flight at five points (input, QR
-       pipeline, record writes, last write, first ready cycle), alone and
+   * - ``reset_csi_then_packet``, ``reset_stress``, ``reset_stress_small``
+     - A reset between a set and its packet, whose swap then waits, and
+       resets at random times in random traffic of both classes.
+   * - ``reset_mid``, ``reset_flight``, ``reset_flight_small``
+     - Reset in mid-symbol, and with a set in flight at five points (input,
+       QR pipeline, record writes, last write, first ready cycle), alone and
        with a stalled packet. Every port transfers in the first accepting
-       cycle after reset, the dropped set's tones leave as error vectors
-       and the other bank stays free.
-   * - **Registers**
-     -
+       cycle after reset and the next packet is correct. The dropped set's
+       tones leave as error vectors and the other bank stays free.
    * - ``regs``
      - Reset values, every ``PSLVERR`` case, W1C, counters, COMMIT, CANCEL.
    * - ``mode_race``, ``mode_race_small``, ``mode_race_nowr``,
        ``mode_race_nowr_small``
      - Mode writes, COMMIT and CANCEL racing one-symbol packets. In the
        ``_nowr`` tests a write while armed becomes a read.
-   * - ``write_meets_sop``, ``write_meets_sop_small``
+   * - ``write_meets_sop``, ``write_meets_sop_small``, ``commit_meets_sop``,
+       ``commit_meets_sop_small``
      - A mode write is refused up to and in the cycle of the ``sop`` beat
-       that takes the armed set, and taken after it.
-   * - ``commit_meets_sop``, ``commit_meets_sop_small``
-     - COMMIT, CANCEL and both from three cycles before to three after a
-       ``sop`` admission, armed and idle. CTRL, the active set and the LLRs
-       are checked.
+       that takes the armed set, and taken after it. COMMIT, CANCEL and both
+       from three cycles before to three after a ``sop`` admission, armed
+       and idle, with CTRL, the active set and the LLRs checked.
    * - ``status_meets_event``, ``status_meets_event_small``
-     - A STATUS clear one cycle before, in and after the cycle of an
-       ``RX_ERR_VEC``, ``RX_FLAG`` or ``SIGMA_CLAMP`` event, found from
-       ``irq``.
-   * - **Output buffer**
-     -
+     - A STATUS clear one cycle before, in and after an ``RX_ERR_VEC``,
+       ``RX_FLAG`` or ``SIGMA_CLAMP`` event, found from ``irq``.
    * - ``out_buffer_read``, ``out_buffer_read_small``
      - Reads right behind writes, and a buffer holding 60 or more vectors
        while over 64 pass through.
    * - ``out_ready_edges``, ``out_ready_edges_small``
-     - Ready pulses at the arrival of the first vectors in an empty buffer.
+     - Ready pulses as the first vectors reach an empty buffer.
    * - ``out_fill_levels``, ``out_fill_levels_small``
      - Release at 1, 2, limit - 1 and limit vectors of one class.
    * - ``out_class_change``, ``out_class_change_small``
@@ -298,15 +251,11 @@ build.
    * - ``out_latency_hold``, ``out_latency_hold_small``
      - Random stalls of 1 to 90 cycles. At least 200 vectors per class
        leave at exactly their latency.
-   * - **Accuracy and LLR scale**
-     -
    * - ``ber_4x4_16qam_1e-2``, ``ber_4x4_16qam_1e-3``,
        ``ber_3x3_64qam_1e-2``, ``ber_3x3_64qam_1e-3``
      - BER of K-best against exhaustive max-log, below.
    * - ``sinr_cap``, ``sinr_cap_small``
      - LLR scale of 4096-QAM from 30 to 60 dB, below.
-   * - **Random stress**
-     -
    * - ``stress``, ``stress_small``, ``stress_small_b``
      - Long random traffic with every legal mode, refused writes, unused
        sets, discards, framing errors, unwritten tones and stall profiles.
@@ -316,31 +265,32 @@ Accuracy and LLR scale
 
 Each ``ber_*`` test is one point of the specification's accuracy target at
 K = 16 on i.i.d. Rayleigh channels. The pre step (``ber_stim.py``) finds the
-SNR where the exhaustive float max-log detector reaches the target BER and
-draws vectors, each with its own channel sent on ``s_csi``, until that
-detector has made 200 bit errors. The block reads every set with K-best at
-K = 16 with and without preselection, then with MMSE and MMSE-SIC. The post
-step (``ber_report.py``) counts a zero LLR and every lane of an error vector
-as a wrong bit and fails when either K-best BER is above 1.3 times the
-exhaustive one. Other geometries and modulations, K below 16, the 256-tone
-build, a second seed, correlated channels and a coded BER have not run.
+SNR where exhaustive float max-log reaches the target BER and draws vectors,
+each with its own channel on ``s_csi``, until that detector has made 200 bit
+errors. The block reads every set with K-best at K = 16 with and without
+preselection, then with MMSE and MMSE-SIC. The post step (``ber_report.py``)
+counts a zero LLR and every lane of an error vector as a wrong bit and fails
+when either K-best BER is above 1.3 times the exhaustive one. Other
+geometries and modulations, K below 16, the 256-tone build, a second seed,
+correlated channels and a coded BER have not run.
 
-The SINR field of the record stops at about 42.1 dB and isig2 at 2^24 - 1 in
-Q16.8, and above either cap the LLRs of the detector that uses it come out
+The record's SINR field stops at about 42.1 dB and isig2 at 2^24 - 1 in
+Q16.8, and above either cap the LLRs of the detector that uses it are
 smaller than max-log gives. The specification sets no bound on that loss, so
 ``sinr_cap`` fails only on a mismatch with the model, a lost or error vector,
-or too few lanes for a figure. On random unitary channels with a fixed gain,
-one seed, ``sinr_report.py`` prints per SNR the ratio of the block's LLRs to
-float max-log for MMSE and for K-best at ``K_MAX``, beside the ratio that
-the field caps alone predict.
+or too few lanes for a figure. On random unitary channels with a fixed gain
+and one seed, ``sinr_report.py`` prints per SNR the ratio of the block's
+LLRs to float max-log for MMSE and for K-best at ``K_MAX``, beside the ratio
+that the field caps alone predict.
 
 Unit tests
 ----------
 
-The Python and testbench references of the unit tests were written by the
+The unit references, in Python and in the testbenches, were written by the
 unit's designer from the specification. They catch coding slips, and the
 top-level comparison with ``hl_model`` catches a misreading shared with the
-RTL.
+RTL. A test listed in ``dv/known_failures.txt`` is reported as ``KNOWN`` and
+does not fail ``make test``.
 
 .. list-table::
    :header-rows: 1
@@ -353,8 +303,7 @@ RTL.
    * - ``unit_recip``
      - The reciprocal against integer division for every input.
    * - ``unit_csi``
-     - Framing and its errors, normalization, sigma, tone spacing, claims
-       of a bank.
+     - Framing and its errors, normalization, sigma, tone spacing, claims.
    * - ``unit_qrd_core``, ``unit_qrd_post``
      - The CORDIC QR and the record back end, every bit against Python,
        the rate, idle gaps and resets with tones in flight.
@@ -364,11 +313,13 @@ RTL.
        the block's own Q, rebuilt from its CORDIC directions, within 2^-12
        of the permuted extended matrix up to condition number 1,000.
    * - ``unit_qrd_rank``
-     - The same on 432 tones with the weakest pivot just above the rank
-       threshold.
+     - The same on 432 tones, the weakest pivot just above the threshold.
    * - ``unit_qrd_worst``
      - The same with R also checked against ``numpy.linalg.qr`` on the worst
-       couplings. A known failure, below.
+       couplings. A known failure. The block's R (magnitudes of R and roff)
+       differs from it by up to 1.08e-3 near the coupling bound at condition
+       number 1,000, above the 2^-11 limit of this check. Q R with the
+       block's own factors stays within 2.87e-5 in every row.
    * - ``unit_tbuf``
      - Every bank transition and meeting of the specification's table,
        reads in the first ready cycle and beside writes to the other bank.
@@ -378,8 +329,7 @@ RTL.
      - Both linear detectors and the LLRs, every bit against Python, and the
        list LLRs at ``K_MAX`` 4 to 16 against the model.
    * - ``unit_enum``
-     - The enumerator at 4 to 16 children, against a full sort and the
-       model's ``tree_children``.
+     - The enumerator at 4 to 16 children against a sort and ``tree_children``.
    * - ``unit_kbest``
      - The tree search at ``K_MAX`` 16 and 4 against ``tree_list``.
    * - ``unit_out``
@@ -399,20 +349,13 @@ RTL.
        below ``hl_rot``, ``hl_lin``, ``hl_kbest``, ``hl_llr`` and ``hl_out``
        at full and reduced size, read by Yosys without proc or opt passes.
 
-``dv/known_failures.txt`` lists one test, which is reported as ``KNOWN`` and
-does not fail ``make test``. In ``unit_qrd_worst`` the block's R (magnitudes
-of R and roff) differs from the R of ``numpy.linalg.qr`` by up to 1.08e-3
-near the coupling bound at condition number 1,000, above the 2^-11 limit of
-that forward check. Q R with the block's own factors stays within 2.87e-5 in
-every row.
-
 Formal proofs
 -------------
 
 ``make formal`` runs SymbiYosys on five units at small sizes, two tasks at a
-time and at most an hour each. Only ``PASS`` counts. Every proved property
-is also a concurrent assertion in ``dv/formal/*_sva.sv``, bound into every
-top-level test.
+time and at most an hour each, and counts only ``PASS``. Every proved
+property is also a concurrent assertion in ``dv/formal/*_sva.sv``, bound
+into every top-level test.
 
 .. list-table::
    :header-rows: 1
@@ -430,11 +373,11 @@ top-level test.
    * - ``hl_tbuf`` count with ``hl_rot``, smtbmc yices, depth 60
      - the same for R reads, a draining bank frees only with no vector in
        flight, no claim of a bank with vectors in flight
-   * - ``hl_out`` order, smtbmc bitwuzla, depth 53
+   * - ``hl_out`` order, smtbmc bitwuzla, depth 53, and late, abc bmc3,
+       depth 50
      - every written vector presented once, in order, never early, and at
-       t0 + 44 once every earlier vector has left, writes up to t0 + 38
-   * - ``hl_out`` late, abc bmc3, depth 50
-     - the same with writes up to t0 + 43, the cycle before the beat
+       t0 + 44 once every earlier vector has left, with writes up to t0 + 38
+       (order) or t0 + 43, the cycle before the beat (late)
    * - ``hl_out`` data, abc bmc3, depth 46
      - the 384-bit payload held until the handshake
    * - ``hl_ctl`` prove, abc pdr, unbounded
@@ -447,36 +390,32 @@ top-level test.
        list is full and it comes after the last entry
 
 The banks have 256 tones, ``hl_ctl`` runs at ``K_MAX`` 8 and the merge at
-``K_MAX`` 4 over two chained levels. Each unit also has a cover task
-(smtbmc yices, depth 12 to 100) that reaches the cases of interest, so the
-proofs are not vacuous.
+``K_MAX`` 4 over two chained levels. A cover task per unit (smtbmc yices,
+depth 12 to 100) reaches the cases of interest, so no proof is vacuous.
 
 In the ``hl_tbuf`` prove task a stand-in for ``hl_out`` returns vectors in
-any order from 8 cycles after admission, which contains the real 44 and 127
-cycles. The count task uses the real 44 cycles, so within depth 60 a bank
-drains fewer times than in the cover task, and the ``hl_out`` tasks do not
-wrap the 64-entry buffer (step 173 at the earliest). Deeper runs and pdr
-did not finish on these tasks, and the invariants for an induction proof
-are not written.
+any order from 8 cycles after admission, which contains the real 44 and 127.
+The count task uses the real 44 cycles, so within depth 60 a bank drains
+fewer times than in the cover task, and the ``hl_out`` tasks do not wrap the
+64-entry buffer (step 173 at the earliest). Deeper runs and pdr did not
+finish on these tasks, and no invariants for induction are written.
 
 The merge proof keeps metrics, parent indices and child ranks free over
 their full width, back-to-back vectors included, with a lemma per network
 stage. It leaves out ``K_MAX`` 8 and 16, assumes the child order and metric
-ranges that ``hl_enum`` delivers (checked by ``hl_enum_checker`` in
-simulation only), and models the gather, so the KSEL cut and the path
-gather are checked in simulation only.
+ranges that ``hl_enum`` delivers and models the gather, so these and the
+KSEL cut are checked in simulation only (``hl_enum_checker``).
 
 Coverage
 --------
 
 ``make coverage`` reports the data of the last ``make test COVERAGE=1``,
-which must come from the current sources, from the unit tests with RTL and the
-two full-size top-level builds, less the known failure. The tests of the
-reduced build are not measured. It fails below 90 percent line or branch
-coverage of ``rtl/``, on a cover point never hit or missing, and on an
-exclusion without a reason or that matches nothing. Verilator measures
-procedural code only, so continuous assignments are not in the figure.
-
+which must come from the current sources, from the unit tests with RTL and
+the two full-size top-level builds, less the known failure. The reduced
+build is not measured. It fails below 90 percent line or branch coverage of
+``rtl/``, on a cover point never hit or missing, and on an exclusion without
+a reason or that matches nothing. Verilator measures procedural code only,
+so continuous assignments are not in the figure. The exclusion file
 ``dv/coverage_exclusions.txt`` takes ``<path>[:<line>[-<line>]] <reason>``
 lines and holds none today, so every line and branch of ``rtl/`` counts.
 
@@ -491,36 +430,35 @@ The 89 cover points of ``dv/tb/hl_cover.sv`` are:
   ``nss``, 4x4 4096-QAM at K = 16, an error vector and a bit without
   counter-hypothesis,
 * each cause of an error vector, ``sop`` not after ``tlast``, ``swap`` not
-  on the first beat,
-* each counter read nonzero, a rising ``irq`` and each cause of
-  ``PSLVERR``.
+  on the first beat, each counter read nonzero, a rising ``irq`` and each
+  cause of ``PSLVERR``.
 
 Planted faults
 --------------
 
-``dv/mutants.tsv`` holds 35 deliberate test bugs of one RTL line each, 21 in
+``dv/mutants.tsv`` holds 35 deliberate bugs of one RTL line each, 21 in
 control logic and 14 in data, with the old text, the new text and the unit
-test that must catch each. The lines were drawn with ``shuf`` across the
-units by ``scripts/mutants.py``, each fault from a fixed list of operators,
+test that must catch each. ``scripts/mutants.py`` drew the lines with
+``shuf`` across the units and each fault from a fixed list of operators,
 except M48, written by hand in the wait compare of ``hl_rot_admit``. A row
 leaves the table only when it does not build or its line is gone.
+
 ``make mutants`` applies each row to a copy of the tree, never to the tree
 itself, and runs its test there. A row is caught when its test fails,
-including by the testbench's cycle watchdog. A build failure or a
-wall-clock time-out of the runner is no catch. ``make mutants`` passes only
-when every row is caught or waived, at most two are waived, and none fails
-to build, times out or has lost its line.
+including by the testbench's cycle watchdog. A build failure or a wall-clock
+time-out of the runner is no catch. ``make mutants`` passes only when every
+row is caught or waived, at most two are waived, and none fails to build,
+times out or has lost its line.
 
 M32 (``<=`` for ``<`` against ``X_MIN`` in ``hl_lin_est``) and M43 (``<=``
 for ``<`` in ``clip_count`` of ``hl_enum_window``) survive their tests and
 are waived in ``dv/mutants_waived.tsv``, each naming its eqy proofs in
-``dv/eqy``. For a waived row ``make mutants`` runs these proofs on the
-mutant's copy of the tree instead of the test, with the unmutated file as
-gold, and accepts the row only when every proof passes. A missing ``eqy`` or
-proof file, a crash, a time-out (600 s) or a partition left unproved fails
-the row. Each proof takes the module at the parameters of its instances,
-which are copied by hand from the instantiating units, and uses the ``sat``
-strategy at depth 5.
+``dv/eqy``. These run on the mutant's copy instead of the test, with the
+unmutated file as gold, and the row is accepted only when every proof
+passes. A missing ``eqy`` or proof file, a crash, a time-out (600 s) or a
+partition left unproved fails the row. Each proof uses the ``sat`` strategy
+at depth 5 on the module at the parameters of its instances, copied by
+hand from the instantiating units.
 
 .. list-table::
    :header-rows: 1
@@ -552,15 +490,15 @@ CI run
 
 ``.ci/run`` installs what is missing (make, g++, python3, Verilator, Yosys,
 ccache and NumPy) and fails at once when a tool is still missing or
-Verilator is not 5.052. It starts ``make formal`` in the background, and
-``make lint`` and ``make elab`` at the lowest CPU priority. ``make elab``
-reads the three builds into Yosys and fails on a latch, a combinational
-loop, an undriven or multiply driven net, or a divide on signals. Meanwhile
-it runs ``make test COVERAGE=1 PRUNE=1`` on every core, so each measured
-test runs once on its coverage build, then ``make coverage`` on that data
-and ``make mutants COVERAGE=1``. It ends with the CPU time of each step, its
-wall time and the combined ``N passed, N failed`` line, with one count per
-test and per other step.
+Verilator is not 5.052. It starts ``make formal`` in the background and
+``make lint`` and ``make elab`` at the lowest CPU priority, where ``make
+elab`` reads the three builds into Yosys and fails on a latch, a
+combinational loop, an undriven or multiply driven net, or a divide on
+signals. Meanwhile ``make test COVERAGE=1 PRUNE=1`` runs on every core, so
+each measured test runs once on its coverage build, followed by ``make
+coverage`` and ``make mutants COVERAGE=1``. It ends with the CPU and wall
+time of each step and one ``N passed, N failed`` line that counts each test
+and each other step once.
 
 On fresh clones ``.ci/run`` took 59 min 40 s on two cores with the other six
 idle (7,128 s of CPU time in its steps) and 25 min 22 s on eight cores beside
@@ -572,20 +510,20 @@ about a third.
 Gate-level checks
 -----------------
 
-``make gls`` runs the joined netlist of ``make synth SYN_SIZE=reduced`` in
-Icarus Verilog with the ASAP7 cell models of the flow scripts and the macro
-models of ``rtl/sim/``, and is not part of CI. The cells have zero delays,
+``make gls``, outside CI, runs the joined netlist of ``make synth
+SYN_SIZE=reduced`` in Icarus Verilog with the ASAP7 cell models of the flow
+scripts and the macro models of ``rtl/sim/``. The cells have zero delays,
 so it checks function and reset, not timing. A missing or stale netlist,
-probe or net, a failed build or run, or less than ``GLS_MEMORY`` (7 GB) free
-fails it.
+probe or net, a failed build or run, or less than ``GLS_MEMORY`` (7 GB)
+free fails it.
 
 * ``make gls-top`` runs ``gls_mixed_small`` (``dv/gls/tests.txt``, MMSE,
   MMSE-SIC and K-best packets) on the reduced RTL with
-  ``hl_gls_recorder.sv`` bound in, which records every port in every cycle.
+  ``hl_gls_recorder.sv`` bound in to record every port in every cycle.
   ``tb_gls_replay.v`` drives the recorded inputs into the netlist and
-  compares every output bit in every cycle after reset, and the vector count
-  of each detector. The ``dv/tb/`` testbench is not built on the netlist,
-  because Verilator would need about 17 GB for it.
+  compares every output bit in every cycle after reset and the vector count
+  of each detector. Verilator would need about 17 GB to build the
+  ``dv/tb/`` testbench on the netlist.
 * ``make gls-reset`` starts every flop and memory at X and holds ``rst_n``
   low for one cycle, and in a second run for eight, with idle inputs. Every
   bit of ``dv/gls/reset_nets.txt`` (the control outputs and the valids,
@@ -593,8 +531,8 @@ fails it.
   300 cycles, and the flow-control outputs low in and just after reset.
 
 Both passed on the RTL before the registered read side of ``hl_out`` and
-``hl_tbuf`` (1,897 cycles and 136 beats compared, 138 bits known), and
-neither has run since, nor ``make gls`` with both steps in one run. The
-checks leave out timing, the full-size and layout netlists, the unit
-checkers, more than one short test, X on the inputs, internal nets in the
-replay, and a reset in mid-traffic.
+``hl_tbuf`` (1,897 cycles and 136 beats compared, 138 bits known). Neither
+has run since, nor has ``make gls`` with both steps in one run. Timing, the
+full-size and layout netlists, the unit checkers, more than one short test,
+X on the inputs, internal nets in the replay and a reset in mid-traffic are
+left out.
