@@ -22,7 +22,7 @@ The testbench in ``dv/tb/`` is built from plain classes in ``hl_tb_pkg``.
 The environment ``hl_env`` contains:
 
 * drivers for ``s_csi``, ``s_rx`` and APB with random gaps, and a reset
-  driver. An ``s_rx`` beat can be held back until BANK shows its set ready.
+  driver. An ``s_rx`` beat can wait until BANK shows its set ready.
 * an ``m_llr`` sink with random stalls, long bursts and planned patterns.
 * a monitor at every falling edge, which hands each transfer to the untimed
   model with BANK as it was at the start of the cycle. A transfer that no
@@ -64,12 +64,12 @@ SVA twins of the formal properties:
 * ``hl_axis_checker`` on each stream: payload held, no transfer in reset.
 * ``hl_apb_checker``: APB4 phases, stable address and data.
 * ``hl_mimo_checker``: vectors leave in admission order, none lost or
-  duplicated, one ``s_rx`` transfer in two cycles at most, at most 64
-  outstanding, no read of a writing or free bank, one bank reading at most.
+  duplicated, one ``s_rx`` transfer in two cycles and 64 outstanding at
+  most, no read of a writing or free bank, one bank reading at most.
 * ``hl_out_checker``: buffer writes two cycles apart at least, none into a
   full buffer, no beat without a stored vector, sequence numbers in order.
 * ``hl_tbuf_checker``: reads, swaps, frees and record writes only in the
-  bank states that allow them, at the request and at the macros.
+  allowed bank states, at the request and at the macros.
 * ``hl_enum_checker``: live children a prefix, partial metrics in order.
 * ``hl_kbest_checker``: the list 103 cycles after its vector, live entries
   a prefix of at most K, metrics in order.
@@ -151,12 +151,12 @@ Every line of ``dv/tests.txt`` appears once below, and a suffix ``_b`` to
    * - ``no_counter``
      - 4096-QAM at K = 4, high SNR and SCALE 0, so every nonzero lane is a
        bit without counter-hypothesis, checked against the transmitted bit.
-   * - ``edges_tree_ties``, ``edges_tree_ties_small``
-     - Residuals exactly between two levels, on inner and outermost levels
-       and just outside, every modulation, K = 4 and ``K_MAX``.
-   * - ``edges_tree_far``, ``edges_tree_far_small``
-     - Points far outside the constellation, so that residuals pass the
-       distance cap and child windows are partly and wholly capped.
+   * - ``edges_tree_ties``, ``edges_tree_ties_small``, ``edges_tree_far``,
+       ``edges_tree_far_small``
+     - Residuals exactly between two levels (inner, outermost and just
+       outside), every modulation, K = 4 and ``K_MAX``, and points far
+       outside the constellation, so that residuals pass the distance cap
+       and child windows are partly and wholly capped.
    * - ``mode_swap_b2b``, ``mode_swap_b2b_b``, ``mode_swap_tree``,
        ``mode_swap_tree_b``, ``mode_swap_tree_c``
      - Mode changes and bank swaps at back-to-back boundaries under stalls,
@@ -242,12 +242,12 @@ Every line of ``dv/tests.txt`` appears once below, and a suffix ``_b`` to
    * - ``out_buffer_read``, ``out_buffer_read_small``
      - Reads right behind writes, and a buffer holding 60 or more vectors
        while over 64 pass through.
-   * - ``out_ready_edges``, ``out_ready_edges_small``
-     - Ready pulses as the first vectors reach an empty buffer.
-   * - ``out_fill_levels``, ``out_fill_levels_small``
-     - Release at 1, 2, limit - 1 and limit vectors of one class.
-   * - ``out_class_change``, ``out_class_change_small``
-     - Class changes while the sink is low.
+   * - ``out_ready_edges``, ``out_ready_edges_small``, ``out_fill_levels``,
+       ``out_fill_levels_small``, ``out_class_change``,
+       ``out_class_change_small``
+     - Ready pulses as the first vectors reach an empty buffer, release at 1,
+       2, limit - 1 and limit vectors of one class, class changes with the
+       sink low.
    * - ``out_latency_hold``, ``out_latency_hold_small``
      - Random stalls of 1 to 90 cycles. At least 200 vectors per class
        leave at exactly their latency.
@@ -264,33 +264,33 @@ Accuracy and LLR scale
 ~~~~~~~~~~~~~~~~~~~~~~
 
 Each ``ber_*`` test is one point of the specification's accuracy target at
-K = 16 on i.i.d. Rayleigh channels. The pre step (``ber_stim.py``) finds the
-SNR where exhaustive float max-log reaches the target BER and draws vectors,
-each with its own channel on ``s_csi``, until that detector has made 200 bit
-errors. The block reads every set with K-best at K = 16 with and without
-preselection, then with MMSE and MMSE-SIC. The post step (``ber_report.py``)
-counts a zero LLR and every lane of an error vector as a wrong bit and fails
-when either K-best BER is above 1.3 times the exhaustive one. Other
-geometries and modulations, K below 16, the 256-tone build, a second seed,
-correlated channels and a coded BER have not run.
+K = 16 on i.i.d. Rayleigh channels. ``ber_stim.py`` finds the SNR where
+exhaustive float max-log reaches the target BER and draws vectors, each with
+its own channel, until that detector has made 200 bit errors. The block
+reads every set with K-best at K = 16 with and without preselection, then
+with MMSE and MMSE-SIC. ``ber_report.py`` counts a zero LLR and every lane
+of an error vector as a wrong bit and fails when either K-best BER is above
+1.3 times the exhaustive one. Other geometries and modulations, K below 16,
+the 256-tone build, a second seed, correlated channels and a coded BER have
+not run.
 
 The record's SINR field stops at about 42.1 dB and isig2 at 2^24 - 1 in
-Q16.8, and above either cap the LLRs of the detector that uses it are
-smaller than max-log gives. The specification sets no bound on that loss, so
-``sinr_cap`` fails only on a mismatch with the model, a lost or error vector,
-or too few lanes for a figure. On random unitary channels with a fixed gain
-and one seed, ``sinr_report.py`` prints per SNR the ratio of the block's
-LLRs to float max-log for MMSE and for K-best at ``K_MAX``, beside the ratio
-that the field caps alone predict.
+Q16.8, and above either cap the LLRs of the detector using it fall below
+max-log. The specification sets no bound on that loss, so ``sinr_cap``
+fails only on a model mismatch, a lost or error vector, or too few lanes
+for a figure. On random unitary channels with a fixed gain and one seed,
+``sinr_report.py`` prints per SNR the ratio of the block's LLRs to float
+max-log for MMSE and for K-best at ``K_MAX``, beside the ratio that the
+field caps alone predict.
 
 Unit tests
 ----------
 
-The unit references, in Python and in the testbenches, were written by the
-unit's designer from the specification. They catch coding slips, and the
-top-level comparison with ``hl_model`` catches a misreading shared with the
-RTL. A test listed in ``dv/known_failures.txt`` is reported as ``KNOWN`` and
-does not fail ``make test``.
+The unit references (Python and testbench) were written by the unit's
+designer from the specification. They catch coding slips, and the top-level
+comparison with ``hl_model`` a misreading shared with the RTL. A test listed
+in ``dv/known_failures.txt`` is reported as ``KNOWN`` and does not fail
+``make test``.
 
 .. list-table::
    :header-rows: 1
@@ -316,10 +316,10 @@ does not fail ``make test``.
      - The same on 432 tones, the weakest pivot just above the threshold.
    * - ``unit_qrd_worst``
      - The same with R also checked against ``numpy.linalg.qr`` on the worst
-       couplings. A known failure. The block's R (magnitudes of R and roff)
-       differs from it by up to 1.08e-3 near the coupling bound at condition
-       number 1,000, above the 2^-11 limit of this check. Q R with the
-       block's own factors stays within 2.87e-5 in every row.
+       couplings. A known failure: the block's R (magnitudes of R and roff)
+       is off by up to 1.08e-3 near the coupling bound at condition number
+       1,000, above the 2^-11 limit of this check, while Q R with the block's
+       own factors stays within 2.87e-5 in every row.
    * - ``unit_tbuf``
      - Every bank transition and meeting of the specification's table,
        reads in the first ready cycle and beside writes to the other bank.
@@ -429,9 +429,9 @@ The 89 cover points of ``dv/tb/hl_cover.sv`` are:
   detector, and in tree mode every K, preselection on and off, every
   ``nss``, 4x4 4096-QAM at K = 16, an error vector and a bit without
   counter-hypothesis,
-* each cause of an error vector, ``sop`` not after ``tlast``, ``swap`` not
-  on the first beat, each counter read nonzero, a rising ``irq`` and each
-  cause of ``PSLVERR``.
+* each cause of an error vector and of ``PSLVERR``, ``sop`` not after
+  ``tlast``, ``swap`` not on the first beat, each counter read nonzero and
+  a rising ``irq``.
 
 Planted faults
 --------------
@@ -490,32 +490,30 @@ CI run
 
 ``.ci/run`` installs what is missing (make, g++, python3, Verilator, Yosys,
 ccache and NumPy) and fails at once when a tool is still missing or
-Verilator is not 5.052. It starts ``make formal`` in the background and
-``make lint`` and ``make elab`` at the lowest CPU priority, where ``make
-elab`` reads the three builds into Yosys and fails on a latch, a
-combinational loop, an undriven or multiply driven net, or a divide on
-signals. Meanwhile ``make test COVERAGE=1 PRUNE=1`` runs on every core, so
-each measured test runs once on its coverage build, followed by ``make
-coverage`` and ``make mutants COVERAGE=1``. It ends with the CPU and wall
-time of each step and one ``N passed, N failed`` line that counts each test
-and each other step once.
+Verilator is not 5.052. It starts ``make formal`` in the background, and
+``make lint`` and ``make elab`` at the lowest CPU priority. ``make elab``
+reads the three builds into Yosys and fails on a latch, a combinational
+loop, an undriven or multiply driven net, or a divide on signals. Meanwhile
+``make test COVERAGE=1 PRUNE=1`` runs on every core, so each measured test
+runs once on its coverage build, then ``make coverage`` and ``make mutants
+COVERAGE=1``. It ends with the CPU and wall time of each step and one ``N
+passed, N failed`` line that counts each test and each other step once.
 
 On fresh clones ``.ci/run`` took 59 min 40 s on two cores with the other six
 idle (7,128 s of CPU time in its steps) and 25 min 22 s on eight cores beside
-layout runs (8,064 s), both with 134 passed and 0 failed, and in its latest
-run 29 min 33 s on four cores beside two layout runs. The aim is half an
-hour. ``make test`` takes about half of the CPU time and ``make mutants``
-about a third.
+layout runs (8,064 s), both with 134 passed and 0 failed, and last 29 min
+33 s on four cores beside two layout runs, against an aim of half an hour.
+``make test`` takes about half of the CPU time and ``make mutants`` a third.
 
 Gate-level checks
 -----------------
 
-``make gls``, outside CI, runs the joined netlist of ``make synth
-SYN_SIZE=reduced`` in Icarus Verilog with the ASAP7 cell models of the flow
-scripts and the macro models of ``rtl/sim/``. The cells have zero delays,
-so it checks function and reset, not timing. A missing or stale netlist,
-probe or net, a failed build or run, or less than ``GLS_MEMORY`` (7 GB)
-free fails it.
+``make gls``, outside CI, runs the joined netlist of
+``make synth SYN_SIZE=reduced`` in Icarus Verilog with the ASAP7 cell models
+of the flow scripts and the macro models of ``rtl/sim/``. With zero cell
+delays it checks function and reset, not timing. A missing or stale
+netlist, probe or net, a failed build or run, or less than ``GLS_MEMORY``
+(7 GB) free fails it.
 
 * ``make gls-top`` runs ``gls_mixed_small`` (``dv/gls/tests.txt``, MMSE,
   MMSE-SIC and K-best packets) on the reduced RTL with
