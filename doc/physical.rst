@@ -230,12 +230,14 @@ unit             layout  instances     WC setup  WC hold  BC setup  BC hold  DRC
 ``hl_tbuf``      flat    55,374        +1,156.0  +25.1    +1,622.3  +12.7    0    41 min    ``make pnr PARTS=hl_tbuf``
 ``hl_qrd_post``  blocks  262,201       +406.1    +9.4     +1,357.8  +24.6    0    197 min   ``make pnr PARTS=hl_qrd_post``
 ``hl_llr``       blocks  335,249       +81.5     +34.8    +1,068.0  +26.3    0    151 min   ``make pnr PARTS=hl_llr``
-``hl_kbest``     blocks  not laid out                                                       ``make pnr PARTS=hl_kbest``
+``hl_kbest``     blocks  not routed                                                         ``make pnr PARTS=hl_kbest``
 ``hl_qrd_core``  blocks  not laid out                                                       ``make pnr PARTS=hl_qrd_core``
 ===============  ======  ============  ========  =======  ========  =======  ===  ========  ==============================
 
-``hl_kbest`` and ``hl_qrd_core`` have no layout of the whole unit under the
-current SDC yet, and their blocks are being laid out again. Cells are of
+Every block of ``hl_kbest`` and ``hl_qrd_core`` is routed clean under the
+current SDC, but neither unit is routed. ``hl_kbest`` stopped in both of its
+runs, see `The hl_kbest unit`_, and ``hl_qrd_core`` has not been laid out
+whole. Cells are of
 synthesis (see `Partitions`_), instances of one block layout, and the glue
 counts a block instance as one. Peaks are of the steps of the run, two
 threads each, and for the glue of its detailed routing. The run time of the
@@ -256,13 +258,29 @@ block                     cells   instances     WC setup  WC hold  BC setup  BC 
 ``hl_enum_window`` x 2    3,366   10,212        +838.5    +39.5    +1,561.0  +44.7    0    8 min     1.9 GB   ``make pnr-block``
 ``hl_kbest_merge``        8,775   25,070        +784.4    +50.8    +1,501.6  +29.3    0    18 min    3.6 GB   ``make pnr-block``
 ``hl_kbest_resid`` x 2    4,843   12,936        +743.5    +31.8    +1,518.3  +36.8    0    10 min    3.5 GB   ``make pnr-block``
-``hl_kbest`` glue         39,502  not laid out                                                                ``make pnr PARTS=hl_kbest``
+``hl_kbest`` glue         39,502  not routed                                                                  ``make pnr PARTS=hl_kbest``
 ``hl_cordic_rot`` x 16    14,893  39,006        +555.9    +36.5    +1,419.0  +39.7    0    24 min    4.7 GB   ``make pnr-block``
 ``hl_cordic_vec`` x 4     12,883  37,216        +204.9    +95.9    +816.9    +46.2    0    23 min    4.6 GB   ``make pnr-block``
-``hl_qrd_step0``          31,380  not laid out                                                                ``make pnr-block``
+``hl_qrd_step0``          31,380  91,970        +336.3    +56.0    +782.6    +11.7    0    69 min    12.6 GB  ``make pnr-block``
 ``hl_qrd_step1``          26,214  79,034        +173.1    +78.1    +728.0    +8.1     0    60 min    10.9 GB  ``make pnr-block``
 ``hl_qrd_core`` glue      21,134  not laid out                                                                ``make pnr PARTS=hl_qrd_core``
 ========================  ======  ============  ========  =======  ========  =======  ===  ========  =======  ==============================
+
+The hl_kbest unit
+~~~~~~~~~~~~~~~~~
+
+``make pnr-clock PNR_UNIT=hl_kbest`` measured the unit over its routed
+blocks at 450.7 to 767.4 ps (WC) and 323.6 to 559.1 ps (BC), with the read
+clock of a register file as the earliest pin. In the layout run the hold
+repair after clock tree synthesis found 1,125 endpoints and inserted 4,162
+buffers, and 121 of them found no site within the default legalizer window
+(DPL-0036). With a window of 150 um the run went on and global routing
+failed with congestion (GRT-0116, total overflow 3,368 at 10 % average
+usage). Almost all of the overflow lies within 20 um of the left edge,
+between y = 200 and 337 um, on input port nets and their hold buffers, next
+to the clock pin that ``syn/io_clk_left.tcl`` places at the middle of that
+edge. The unit has no routed layout, and the two runs are its two attempts
+under the current SDC.
 
 Interface clock
 ~~~~~~~~~~~~~~~
@@ -298,7 +316,7 @@ partition              estimate,    estimate,    routed,       routed,      hold
 ``hl_kbest_resid``     126.1-162.5  78.9-107.5   108.2-132.4   59.2-77.1    0.1 / 0.0        -30.2 / +18.8
 ``hl_cordic_rot``      163.2-210.0  105.2-143.9  126.3-157.1   76.3-98.9    0.2 / 0.4        -21.3 / +28.7
 ``hl_cordic_vec``      159.3-190.9  103.5-130.6  120.0-139.4   72.7-87.4    2.3 / 2.1        -17.0 / +30.3
-``hl_qrd_step0``       303.5-414.4  212.6-297.7  not laid out
+``hl_qrd_step0``       303.5-414.4  212.6-297.7  238.3-282.1   146.3-184.1  1.8 / 17.9       -26.3 / +65.7
 ``hl_qrd_step1``       282.9-364.5  179.1-251.9  231.0-278.9   140.7-176.4  37.3 / 25.2      -52.0 / +38.3
 =====================  ===========  ===========  ============  ===========  ===============  ================
 
