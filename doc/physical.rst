@@ -277,9 +277,8 @@ buffers, and 121 of them found no site within the default legalizer window
 (DPL-0036). With a window of 150 um the run went on and global routing
 failed with congestion (GRT-0116, total overflow 3,368 at 10 % average
 usage). Almost all of the overflow lies within 20 um of the left edge,
-between y = 200 and 337 um, on input port nets and their hold buffers, next
-to the clock pin that ``syn/io_clk_left.tcl`` places at the middle of that
-edge. The unit has no routed layout, and the two runs are its two attempts
+between y = 200 and 337 um (the upper half of the edge), on input port nets
+and the nets of hold buffers. The unit has no routed layout, and the two runs are its two attempts
 under the current SDC.
 
 Interface clock
