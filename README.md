@@ -95,7 +95,7 @@ that `make pnr-clock` measured (`doc/physical.rst`).
 | line and branch coverage of `rtl/` | 90 % | 93.0 % and 92.0 %, every cover point hit | `make coverage` |
 | planted faults | every one caught or proved equivalent | 33 of 35 caught, 2 proved equivalent by eqy and waived | `make mutants` |
 | synthesis at 320 MHz, full size | every path met | every unit met at WC (two of them unbuffered), the joined top +494.5 ps of setup and +2.4 ps of BC hold before clock tree synthesis, 4,068,378 cells, on earlier RTL (`doc/physical.rst` lists the changes since) | `make synth` |
-| layout at 320 MHz, reduced size | every net routed, no DRC violation, no negative slack | the six flat units (`hl_ctl`, `hl_csi`, `hl_out`, `hl_tbuf`, `hl_rot`, `hl_lin`), and `hl_llr` and `hl_qrd_post` with their blocks, routed with DRC 0 and positive setup and hold slack at WC and BC, hold +9.4 ps (WC) and +12.7 ps (BC) at the least; `hl_kbest` and `hl_qrd_core` not laid out whole with the current constraints | `make pnr`, `make pnr-report` |
+| layout at 320 MHz, reduced size | every net routed, no DRC violation, no negative slack | the six flat units (`hl_ctl`, `hl_csi`, `hl_out`, `hl_tbuf`, `hl_rot`, `hl_lin`), and `hl_llr` and `hl_qrd_post` with their blocks, routed with DRC 0 and positive setup and hold slack at WC and BC, hold +9.4 ps (WC) and +8.1 ps (BC) at the least; every block of `hl_kbest` and `hl_qrd_core` routed clean in the same way; the `hl_kbest` unit not routed in two attempts and `hl_qrd_core` not laid out whole (known issues) | `make pnr`, `make pnr-report` |
 | reduced netlist in a top-level test | matches | 1,897 cycles compared at every output port, 136 LLR beats, no mismatch, on the RTL before the registered read side | `make gls-top` |
 | reduced netlist started from X | every control output known after reset | 138 checked bits known for 300 cycles after a 1-cycle and an 8-cycle reset, on the RTL before the registered read side | `make gls-reset` |
 | CI wall time | half an hour (aim), two hours at most | 37 min 41 s on 6 cores beside two layout runs, 151 passed, 0 failed; 59 min 40 s on 2 cores before the tests and proofs added since | `.ci/run` |
@@ -127,17 +127,22 @@ Every synthesis and layout figure is in `doc/physical.rst`.
   comparators. A cut needs an architectural change.
 - `hl_qrd_core` keeps 73 rotation units at full size. Merging Givens steps m
   and m + 2 would save three (about 3 %), and is not built.
-- `hl_kbest` and `hl_qrd_core` have no layout of the whole unit with the
-  current constraints, so `make pnr-report` fails on their rows. Of their
-  blocks, four of the five of `hl_kbest` and the two CORDIC blocks of
-  `hl_qrd_core` are routed clean.
-  `hl_kbest_const`, `hl_qrd_step0` and `hl_qrd_step1` have clock figures
-  and no layout under the current constraints; the detailed routing of
-  `hl_kbest_const` was stopped for memory.
-- The block `hl_qrd_step0` was routed only under the earlier constraints,
-  where it missed BC hold by 8.3 ps with the repair after global routing
-  skipped around a router fault (GRT-0183). Its grid now reaches the M4
-  pins of its register files (`check_power_grid` passes).
+- The `hl_kbest` unit is not routed after two attempts under the current
+  constraints, so `make pnr-report` fails on its row. The first stopped in
+  clock tree synthesis, where 121 of 4,162 hold buffers found no site
+  (DPL-0036). The second, with a 150 um legalizer window, stopped in
+  global routing with congestion (GRT-0116, total overflow 3,368) within
+  20 um of the upper half of the left edge, on input port nets and hold
+  buffers. Its five blocks are routed clean. A run with the pins spread
+  over more edges or a larger die has not been made.
+- The `hl_qrd_core` unit is not laid out whole, so `make pnr-report` fails
+  on its row. Its four blocks are routed clean, but its clock measurement
+  (`make pnr-clock PNR_UNIT=hl_qrd_core`) stopped at the power grid of the
+  floorplan, where a 2.6 um channel between two block macros on M2 could
+  not be repaired (PDN-0179).
+- The block `hl_qrd_step0` skips the hold repair after global routing,
+  around a router fault (GRT-0183) seen under the earlier constraints. Its
+  routed BC hold slack is +11.7 ps.
 - In a unit with blocks the interface clock counts a block clock pin with
   the earliest and latest arrival inside the block's routed layout, and
   the reference pin of `hl_qrd_post` is such a pin, with the hold launch
@@ -172,7 +177,9 @@ Every synthesis and layout figure is in `doc/physical.rst`.
   to 36 % shorter.
   The reference pin then lies up to 17.7 ps behind the earliest routed
   clock pin (hold) and the output capture up to 65.5 ps behind it at BC
-  (setup). `make pnr-report` names such a part and does not fail on it.
+  (setup). Of the blocks, `hl_qrd_step1` has its reference pin 37.3 ps
+  (WC) behind the earliest routed pin, against 83.4 ps of input hold
+  slack. `make pnr-report` names such a part and does not fail on it.
 - The block timing models leave out paths inside a block, slew, pin limits,
   crosstalk and tree variation, so the timing of a unit at its block pins
   is approximate.
