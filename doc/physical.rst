@@ -281,6 +281,14 @@ between y = 200 and 337 um (the upper half of the edge), on input port nets
 and the nets of hold buffers. The unit has no routed layout, and the two runs are its two attempts
 under the current SDC.
 
+The hl_qrd_core unit
+~~~~~~~~~~~~~~~~~~~~
+
+All four blocks of ``hl_qrd_core`` are routed clean. ``make pnr-clock
+PNR_UNIT=hl_qrd_core`` stopped at the power grid of the unit floorplan,
+where a channel of 2.6 um between two block macros on M2 could not be
+repaired (PDN-0179), so the unit has no clock figures and no layout run.
+
 Interface clock
 ~~~~~~~~~~~~~~~
 
