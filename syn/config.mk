@@ -25,7 +25,10 @@ export SDC_FILE            = $(HL_ROOT)/syn/constraints.sdc
 HL_MACROS = fakeram7_2048x39 fakeram7_256x34 fakeregfile_64x64
 export ADDITIONAL_LEFS  = $(foreach m,$(HL_MACROS),$(PLATFORM_DIR)/lef/$(m).lef)
 export ADDITIONAL_LIBS  = $(foreach m,$(HL_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(m).lib)
-export MACRO_PLACE_HALO = 2 2
+# hl_qrd_core: with 4 um between block macros the power grid leaves a piece of
+# standard-cell row in a corner between four blocks unconnected (PDN-0179)
+HL_MACRO_PLACE_HALO_hl_qrd_core = 3 3
+export MACRO_PLACE_HALO = $(or $(HL_MACRO_PLACE_HALO_$(DESIGN_NAME)),2 2)
 export GDS_ALLOW_EMPTY  = fake.*
 
 # HIERARCHICAL UNITS
