@@ -32,12 +32,11 @@ The environment ``hl_env`` contains:
   the idle end of the test. An unexpected or missing beat fails.
 * a bank transition check. Each change of a bank state or set id in BANK
   must follow from the cycle before: a claim makes a free bank writing, a
-  rule-2 swap makes a ready bank reading and the reading bank draining (or
-  free, once all its vectors are sent), a ``discard`` beat or a rule-3 wait
-  frees a ready bank, and a reset frees both with set id 0. A writing bank
-  may turn ready in any cycle after its ``tlast`` and a draining bank free
-  in any cycle after its last vector, since the specification gives no
-  cycle for these two.
+  rule-2 swap a ready bank reading and the reading bank draining (or free
+  with no vector in flight), a ``discard`` beat or a rule-3 wait frees a
+  ready bank, and a reset frees both with set id 0. A writing bank may turn
+  ready in any cycle after its ``tlast`` and a draining bank free in any
+  cycle after its last vector, as the specification gives no cycle.
 * an admission predictor of ``s_rx_tready`` in every cycle from the
   specification's flow-control rules (reset, the two-cycle slot, the
   outstanding count, the class gap, the bank rules and ``SWAP_WAIT``).
@@ -55,8 +54,8 @@ Three builds are used: the full size (four streams, four receive chains,
 reduced layout build (two streams, two receive chains, ``K_MAX`` 4, 256-tone
 banks). The size arguments on a line of ``dv/tests.txt`` choose the build,
 and a test run on a build of another size fails. ``malformed_csi``,
-``unwritten`` and the ``_256`` lines run on the 256-tone build and the
-``_small`` lines on the reduced build.
+``unwritten`` and the ``_256`` lines run on the 256-tone build, and the 44
+lines with ``_small`` in their name on the reduced build.
 
 Bound checkers in ``dv/checkers/`` run in every top-level test, beside the
 SVA twins of the formal properties:
@@ -89,10 +88,9 @@ error vectors and the expected ``m_llr`` beats in order.
 In the NumPy model, ``hl_float.py`` holds Gray-labelled constellations,
 Rayleigh channels and channels of a chosen condition number or rank, the
 float sorted MMSE-extended QR, ``numpy.linalg.qr`` of the permuted extended
-matrix, exhaustive max-log detection, MMSE, MMSE-SIC and the float K-best
-search. ``hl_fixed.py`` (an integer CORDIC sorted QR) and ``hl_qr_cases.py``
-feed the QR and detection unit tests. The pre and post steps of the accuracy
-and SINR tests and ``kbest_study.py`` for ``make study`` complete it.
+matrix, and exhaustive max-log, MMSE, MMSE-SIC and float K-best detection.
+``hl_fixed.py`` (an integer CORDIC sorted QR) and ``hl_qr_cases.py`` feed
+the QR and detection unit tests.
 
 Top-level tests
 ---------------
@@ -125,13 +123,12 @@ Every line of ``dv/tests.txt`` appears once below, and a suffix ``_b`` to
      - Every ``nss`` and ``nrx``, every modulation on every stream, MMSE and
        MMSE-SIC.
    * - ``latency``, ``latency_small``, ``latency_tree``,
-       ``latency_tree_small``
+       ``latency_tree_small``, ``throughput_tree``
      - 100,000 vectors (20,000 reduced) with ``m_llr_tready`` high, MMSE or
        4096-QAM at ``K_MAX`` on every stream. Latency constant and at most
-       48 linear and 128 tree, throughput 0.5 vectors per cycle.
-   * - ``throughput_tree``
-     - Rate at K = 16 and 4, no gap over two cycles across a linear-to-tree
-       change, the 85-cycle gap back to linear.
+       48 linear and 128 tree, throughput 0.5 vectors per cycle. The rate at
+       K = 16 and 4, no gap over two cycles across a linear-to-tree change,
+       and the 85-cycle gap back to linear.
    * - ``stall_release``, ``stall_tree``, ``stall_tree_small``
      - Admission stops at 32 outstanding linear and 64 tree vectors under a
        decoder stall. The linear latency holds after the release.
@@ -148,29 +145,28 @@ Every line of ``dv/tests.txt`` appears once below, and a suffix ``_b`` to
      - Channels at condition numbers 100 to 1,000, and channel amplitudes
        down to 2^-16 of full scale with extreme noise codes and registers
        compared after every set, read by all detectors.
-   * - ``no_counter``
-     - 4096-QAM at K = 4, high SNR and SCALE 0, so every nonzero lane is a
-       bit without counter-hypothesis, checked against the transmitted bit.
    * - ``edges_tree_ties``, ``edges_tree_ties_small``, ``edges_tree_far``,
-       ``edges_tree_far_small``
+       ``edges_tree_far_small``, ``no_counter``
      - Residuals exactly between two levels (inner, outermost and just
        outside), every modulation, K = 4 and ``K_MAX``, and points far
        outside the constellation, so that residuals pass the distance cap
-       and child windows are partly and wholly capped.
+       and child windows are partly and wholly capped. 4096-QAM at K = 4,
+       high SNR and SCALE 0, where every nonzero lane is a bit without
+       counter-hypothesis, checked against the transmitted bit.
    * - ``mode_swap_b2b``, ``mode_swap_b2b_b``, ``mode_swap_tree``,
-       ``mode_swap_tree_b``, ``mode_swap_tree_c``
+       ``mode_swap_tree_b``, ``mode_swap_tree_c``, ``swap_stall``,
+       ``swap_stall_small``
      - Mode changes and bank swaps at back-to-back boundaries under stalls,
-       with tree packets alone and mixed with linear ones in ``_tree``.
-   * - ``swap_stall``, ``swap_stall_small``
-     - A mode change and a bank swap at a back-to-back boundary with the
-       sink held low, for every class change, twice with the swap waiting
-       under rule 3. The old bank frees only after its last vector.
-   * - ``two_sets``, ``unused_set``, ``discard``
+       with tree packets alone and mixed with linear ones in ``_tree``. In
+       ``swap_stall`` the sink is held low at every class change, twice with
+       the swap waiting under rule 3, and the old bank frees only after its
+       last vector.
+   * - ``two_sets``, ``unused_set``, ``discard``,
+       ``discard_swap``, ``discard_swap_small``
      - Two sets loaded before the first packet, which names the second, a set
        never read, which keeps its bank until the next swap, and a dropped
        packet's set, which stays ready until a ``discard`` beat frees it.
-   * - ``discard_swap``, ``discard_swap_small``
-     - ``discard`` at nine offsets around a swap to one of two ready sets
+       ``discard`` at nine offsets around a swap to one of two ready sets
        frees the other in every case.
    * - ``drain_busy``, ``drain_meets_claim``, ``drain_meets_claim_small``
      - A bank with vectors in flight cannot be claimed until they leave. The
@@ -186,19 +182,18 @@ Every line of ``dv/tests.txt`` appears once below, and a suffix ``_b`` to
    * - ``claim_after_free``, ``claim_after_free_small``
      - A rule-3 discard meeting a waiting set claim at five offsets. The
        claim comes after the discard cycle.
-   * - ``cover_banks``, ``wait_long``
-     - Every way a rule-3 wait ends, both banks ready with one set id, and a
-       70,000-cycle wait whose count stops at its top value.
-   * - ``age_window``, ``age_window_small``
-     - A swap to Y + d with Y ready. Y is freed for d up to 8 and kept above.
+   * - ``cover_banks``, ``wait_long``, ``age_window``, ``age_window_small``
+     - Every way a rule-3 wait ends, both banks ready with one set id, a
+       70,000-cycle wait whose count stops at its top value, and a swap to
+       Y + d with Y ready, where Y is freed for d up to 8 and kept above.
    * - ``csi_b2b``, ``csi_b2b_small``
      - Sets at the full ``s_csi`` rate with decoy records, tone pacing.
-   * - ``bank_ready_read``, ``bank_ready_read_small``
-     - A swap to a set whose last record is its first tone is admitted in
-       the first cycle BANK shows the set ready, under rule 2 or 3.
-   * - ``bank_read_corners``, ``bank_read_corners_small``
-     - Resets with vectors in flight, transfers in the first cycle after
-       reset, back-to-back swapping symbols.
+   * - ``bank_ready_read``, ``bank_ready_read_small``,
+       ``bank_read_corners``, ``bank_read_corners_small``
+     - A swap to a set whose last record is its first tone, admitted in the
+       first cycle BANK shows the set ready under rule 2 or 3. Resets with
+       vectors in flight, transfers in the first cycle after reset, and
+       back-to-back swapping symbols.
    * - ``malformed_csi``, ``missing_tlast``, ``sop_truncated``
      - Bad tone on ``tlast``, tone and geometry changes inside a set, early
        ``tlast`` and ``nrx`` below ``nss``, each followed by a good set. A
@@ -206,10 +201,10 @@ Every line of ``dv/tests.txt`` appears once below, and a suffix ``_b`` to
        ``sop`` beat after a truncated symbol, which applies its mode and set.
    * - ``err_mix``, ``err_mix_small``
      - Error vectors of every cause in traffic of both classes with stalls.
-   * - ``unwritten``, ``unwritten_wide``
+   * - ``unwritten``, ``unwritten_wide``, ``range_clamp_256``,
+       ``range_clamp_small``
      - Tones the set did not write, from random memory, at both bank sizes.
-   * - ``range_clamp_256``, ``range_clamp_small``
-     - Tones at or above ``BANK_TONES`` whose sigma clamps, alone and among
+       Tones at or above ``BANK_TONES`` whose sigma clamps, alone and among
        written tones, and a set above the build size. Only written tones
        count in CSI_CLAMP and set SIGMA_CLAMP.
    * - ``limits_small``
@@ -239,18 +234,17 @@ Every line of ``dv/tests.txt`` appears once below, and a suffix ``_b`` to
    * - ``status_meets_event``, ``status_meets_event_small``
      - A STATUS clear one cycle before, in and after an ``RX_ERR_VEC``,
        ``RX_FLAG`` or ``SIGMA_CLAMP`` event, found from ``irq``.
-   * - ``out_buffer_read``, ``out_buffer_read_small``
-     - Reads right behind writes, and a buffer holding 60 or more vectors
-       while over 64 pass through.
-   * - ``out_ready_edges``, ``out_ready_edges_small``, ``out_fill_levels``,
+   * - ``out_buffer_read``, ``out_buffer_read_small``, ``out_ready_edges``,
+       ``out_ready_edges_small``, ``out_fill_levels``,
        ``out_fill_levels_small``, ``out_class_change``,
-       ``out_class_change_small``
-     - Ready pulses as the first vectors reach an empty buffer, release at 1,
-       2, limit - 1 and limit vectors of one class, class changes with the
-       sink low.
-   * - ``out_latency_hold``, ``out_latency_hold_small``
-     - Random stalls of 1 to 90 cycles. At least 200 vectors per class
-       leave at exactly their latency.
+       ``out_class_change_small``, ``out_latency_hold``,
+       ``out_latency_hold_small``
+     - Reads right behind writes, and a buffer holding 60 or more vectors
+       while over 64 pass through. Ready pulses as the first vectors reach
+       an empty buffer, release at 1, 2, limit - 1 and limit vectors of one
+       class, and class changes with the sink low. Random stalls of 1 to 90
+       cycles, after which at least 200 vectors per class leave at exactly
+       their latency.
    * - ``ber_4x4_16qam_1e-2``, ``ber_4x4_16qam_1e-3``,
        ``ber_3x3_64qam_1e-2``, ``ber_3x3_64qam_1e-3``
      - BER of K-best against exhaustive max-log, below.
@@ -286,8 +280,8 @@ field caps alone predict.
 Unit tests
 ----------
 
-The unit references (Python and testbench) were written by the unit's
-designer from the specification. They catch coding slips, and the top-level
+The unit references (Python and testbench) were written together with the
+units from the specification. They catch coding slips, and the top-level
 comparison with ``hl_model`` a misreading shared with the RTL. A test listed
 in ``dv/known_failures.txt`` is reported as ``KNOWN`` and does not fail
 ``make test``.
@@ -307,19 +301,17 @@ in ``dv/known_failures.txt`` is reported as ``KNOWN`` and does not fail
    * - ``unit_qrd_core``, ``unit_qrd_post``
      - The CORDIC QR and the record back end, every bit against Python,
        the rate, idle gaps and resets with tones in flight.
-   * - ``unit_qrd``, ``unit_qrd_small``
+   * - ``unit_qrd``, ``unit_qrd_small``, ``unit_qrd_rank``
      - Every record bit against the model, pivot order, rank flags, latency,
        rate, no field saturated at condition numbers 100 to 1,000. Q R with
        the block's own Q, rebuilt from its CORDIC directions, within 2^-12
-       of the permuted extended matrix up to condition number 1,000.
-   * - ``unit_qrd_rank``
-     - The same on 432 tones, the weakest pivot just above the threshold.
+       of the permuted extended matrix up to condition number 1,000. The
+       rank test runs 432 tones with the weakest pivot just above the
+       threshold.
    * - ``unit_qrd_worst``
      - The same with R also checked against ``numpy.linalg.qr`` on the worst
-       couplings. A known failure: the block's R (magnitudes of R and roff)
-       is off by up to 1.08e-3 near the coupling bound at condition number
-       1,000, above the 2^-11 limit of this check, while Q R with the block's
-       own factors stays within 2.87e-5 in every row.
+       couplings, a known failure. The block's R is off by up to 1.08e-3 at
+       condition number 1,000, above the 2^-11 limit of this check.
    * - ``unit_tbuf``
      - Every bank transition and meeting of the specification's table,
        reads in the first ready cycle and beside writes to the other bank.
@@ -331,7 +323,8 @@ in ``dv/known_failures.txt`` is reported as ``KNOWN`` and does not fail
    * - ``unit_enum``
      - The enumerator at 4 to 16 children against a sort and ``tree_children``.
    * - ``unit_kbest``
-     - The tree search at ``K_MAX`` 16 and 4 against ``tree_list``.
+     - The tree search at ``K_MAX`` 16, 8 (three streams) and 4 (four and
+       two streams) against ``tree_list``, and its latency of 103 cycles.
    * - ``unit_out``
      - Exact latency under random ready, stalls with 64 held, reset in
        flight, every write delay up to the cycle before the beat.
@@ -391,14 +384,14 @@ into every top-level test.
 
 The banks have 256 tones, ``hl_ctl`` runs at ``K_MAX`` 8 and the merge at
 ``K_MAX`` 4 over two chained levels. A cover task per unit (smtbmc yices,
-depth 12 to 100) reaches the cases of interest, so no proof is vacuous.
+depth 12 to 100) reaches the cases of interest under the same assumptions.
 
 In the ``hl_tbuf`` prove task a stand-in for ``hl_out`` returns vectors in
 any order from 8 cycles after admission, which contains the real 44 and 127.
 The count task uses the real 44 cycles, so within depth 60 a bank drains
 fewer times than in the cover task, and the ``hl_out`` tasks do not wrap the
-64-entry buffer (step 173 at the earliest). Deeper runs and pdr did not
-finish on these tasks, and no invariants for induction are written.
+64-entry buffer (step 173 at the earliest). These tasks are bounded, because
+no invariants for induction are written.
 
 The merge proof keeps metrics, parent indices and child ranks free over
 their full width, back-to-back vectors included, with a lemma per network
@@ -421,9 +414,9 @@ lines and holds none today, so every line and branch of ``rtl/`` counts.
 
 The 89 cover points of ``dv/tb/hl_cover.sv`` are:
 
-* each bank rule and each end of a rule-3 wait, sets freed by a wait and by
+* each bank rule and end of a rule-3 wait, sets freed by a wait and by
   ``discard``, a swap while draining, a claim blocked by vectors in flight,
-* both admission limits, a stall at 32, the class gap held and ended,
+  both admission limits, a stall at 32, the class gap held and ended,
   back-to-back packets of both class changes,
 * every modulation on every stream (28), every ``nss`` and ``nrx``, each
   detector, and in tree mode every K, preselection on and off, every
@@ -443,12 +436,11 @@ test that must catch each. ``scripts/mutants.py`` drew the lines with
 except M48, written by hand in the wait compare of ``hl_rot_admit``. A row
 leaves the table only when it does not build or its line is gone.
 
-``make mutants`` applies each row to a copy of the tree, never to the tree
-itself, and runs its test there. A row is caught when its test fails,
-including by the testbench's cycle watchdog. A build failure or a wall-clock
-time-out of the runner is no catch. ``make mutants`` passes only when every
-row is caught or waived, at most two are waived, and none fails to build,
-times out or has lost its line.
+``make mutants`` applies each row to a copy of the tree and runs its test
+there. A row is caught when its test fails, also by the cycle watchdog, and
+a build failure or a time-out of the runner is no catch. ``make mutants``
+passes only when every row is caught or waived, at most two are waived, and
+none fails to build, times out or has lost its line.
 
 M32 (``<=`` for ``<`` against ``X_MIN`` in ``hl_lin_est``) and M43 (``<=``
 for ``<`` in ``clip_count`` of ``hl_enum_window``) survive their tests and
@@ -457,80 +449,58 @@ are waived in ``dv/mutants_waived.tsv``, each naming its eqy proofs in
 unmutated file as gold, and the row is accepted only when every proof
 passes. A missing ``eqy`` or proof file, a crash, a time-out (600 s) or a
 partition left unproved fails the row. Each proof uses the ``sat`` strategy
-at depth 5 on the module at the parameters of its instances, copied by
-hand from the instantiating units.
-
-.. list-table::
-   :header-rows: 1
-
-   * - proof
-     - module and parameters
-     - instances
-   * - ``m32_lin_est.eqy``
-     - ``hl_lin_est``, T_W 36, HALF_W 6, S_W 7
-     - the estimate lanes of ``hl_lin_bsub``, both builds
-   * - ``m43_window_child.eqy``
-     - ``hl_enum_window``, R 4, HALVES 0
-     - ``hl_enum_child``, both builds
-   * - ``m43_window_root_k4.eqy``
-     - ``hl_enum_window``, R 4, HALVES 1
-     - root enumerator, reduced build
-   * - ``m43_window_root_k16.eqy``
-     - ``hl_enum_window``, R 16, HALVES 1
-     - root enumerator, full size
+at depth 5 on one module, at the parameters of its instances copied by hand
+from the instantiating units. ``m32_lin_est.eqy`` takes ``hl_lin_est`` at
+T_W 36, HALF_W 6 and S_W 7 (the estimate lanes of ``hl_lin_bsub``), and the
+M43 proofs take ``hl_enum_window`` at R 4 with HALVES 0 (``hl_enum_child``)
+and at HALVES 1 with R 4 and R 16 (the root window of the reduced and the
+full build).
 
 M32 moves t = ``X_MIN`` from the product path to the saturated product,
 which has the same value, so the first-stage registers of gold and gate
 differ. Its proof leaves them and the three sums unmatched, and the
-induction covers both register stages up to ``v``. The four proofs take 22 s
-together (``make mutants ONLY='^M(32|43)$'``).
+induction covers both register stages up to ``v``. The four proofs take
+about 23 s together (``make mutants ONLY='^M(32|43)$'``).
 
 CI run
 ------
 
-``.ci/run`` installs what is missing (make, g++, python3, Verilator, Yosys,
-ccache and NumPy) and fails at once when a tool is still missing or
-Verilator is not 5.052. It starts ``make formal`` in the background, and
-``make lint`` and ``make elab`` at the lowest CPU priority. ``make elab``
-reads the three builds into Yosys and fails on a latch, a combinational
-loop, an undriven or multiply driven net, or a divide on signals. Meanwhile
-``make test COVERAGE=1 PRUNE=1`` runs on every core, so each measured test
-runs once on its coverage build, then ``make coverage`` and ``make mutants
-COVERAGE=1``. It ends with the CPU and wall time of each step and one ``N
-passed, N failed`` line that counts each test and each other step once.
+``.ci/run`` installs missing tools and fails at once when one is still missing
+or Verilator is not 5.052. ``make formal``, ``make lint`` and ``make elab``
+run beside ``make test COVERAGE=1 PRUNE=1``, which runs each measured test
+once on its coverage build, and ``make coverage`` and ``make mutants
+COVERAGE=1`` follow. ``make elab`` reads the three builds into Yosys and fails
+on a latch, a combinational loop, an undriven or multiply driven net, or a
+divide on signals. The run ends with the CPU and wall time of each step and
+one ``N passed, N failed`` line that counts each test and each other step
+once.
 
-On fresh clones ``.ci/run`` took 59 min 40 s on two cores with the other six
-idle (7,128 s of CPU time in its steps) and 25 min 22 s on eight cores beside
-layout runs (8,064 s), both with 134 passed and 0 failed, and last 29 min
-33 s on four cores beside two layout runs, against an aim of half an hour.
-``make test`` takes about half of the CPU time and ``make mutants`` a third.
+On the current tests ``.ci/run`` takes 37 min 41 s on six cores beside two
+layout runs, against an aim of half an hour, and ends with 151 passed and 0
+failed. Of its 9,518 s of CPU time ``make test`` takes 5,129 s, ``make
+mutants`` 2,056 s and ``make formal`` 2,040 s.
 
 Gate-level checks
 -----------------
 
-``make gls``, outside CI, runs the joined netlist of
-``make synth SYN_SIZE=reduced`` in Icarus Verilog with the ASAP7 cell models
-of the flow scripts and the macro models of ``rtl/sim/``. With zero cell
-delays it checks function and reset, not timing. A missing or stale
-netlist, probe or net, a failed build or run, or less than ``GLS_MEMORY``
-(7 GB) free fails it.
+``make gls``, outside CI, runs the joined netlist of ``make synth
+SYN_SIZE=reduced`` in Icarus Verilog with the ASAP7 cell models of the flow
+scripts, zero cell delays and the macro models of ``rtl/sim/``. A missing or
+stale netlist, probe or net, a failed build or run, or less than
+``GLS_MEMORY`` (7 GB) free fails it.
 
-* ``make gls-top`` runs ``gls_mixed_small`` (``dv/gls/tests.txt``, MMSE,
-  MMSE-SIC and K-best packets) on the reduced RTL with
-  ``hl_gls_recorder.sv`` bound in to record every port in every cycle.
-  ``tb_gls_replay.v`` drives the recorded inputs into the netlist and
-  compares every output bit in every cycle after reset and the vector count
-  of each detector. Verilator would need about 17 GB to build the
-  ``dv/tb/`` testbench on the netlist.
+* ``make gls-top`` runs ``gls_mixed_small`` of ``dv/gls/tests.txt`` on the
+  reduced RTL with ``hl_gls_recorder.sv`` bound in. ``tb_gls_replay.v``
+  drives the recorded inputs into the netlist and compares every output bit
+  in every cycle after reset and the vector count of each detector.
 * ``make gls-reset`` starts every flop and memory at X and holds ``rst_n``
   low for one cycle, and in a second run for eight, with idle inputs. Every
-  bit of ``dv/gls/reset_nets.txt`` (the control outputs and the valids,
-  strobes, bank state and mode registers between units) must be known for
-  300 cycles, and the flow-control outputs low in and just after reset.
+  bit of ``dv/gls/reset_nets.txt`` must be known for 300 cycles, and the
+  flow-control outputs low in and just after reset.
 
 Both passed on the RTL before the registered read side of ``hl_out`` and
-``hl_tbuf`` (1,897 cycles and 136 beats compared, 138 bits known). Neither
-has run since, nor has ``make gls`` with both steps in one run. Timing, the
-full-size and layout netlists, the unit checkers, more than one short test,
-X on the inputs, internal nets in the replay and a reset in mid-traffic are
-left out.
+``hl_tbuf`` (1,897 cycles and 136 beats compared, 138 bits known), and
+neither has run on the current RTL or with the other in one ``make gls``.
+Timing, the full-size and layout netlists, the unit checkers, more than one
+short test, X on the inputs, internal nets in the replay and a reset in
+mid-traffic are left out.
