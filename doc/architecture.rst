@@ -28,32 +28,34 @@ variance with a digit-recurrence unit (``hl_isqrt``). A tone leaves at most
 once every four cycles, and ``tlast`` closes the set also when its beat is
 dropped.
 
-``hl_qrd`` is two pipelines. ``hl_qrd_core`` runs the four column steps of
-the sorted CORDIC QR, one pipeline section (``hl_qrd_step``) per step. Each
-step has a module name of its own (``hl_qrd_step0`` to ``hl_qrd_step3``), and
-its CORDIC units are instances of ``hl_qrd_core`` wired to the step, so that
-the layout can place every step and every CORDIC unit as a block. A
-vectoring unit hands its flip and direction bits to the rotation units of its
-row, so no angle is formed. Each step has one vectoring unit for its phase
-steps and one for its Givens steps, whose four Givens operations are spaced
-13 cycles apart so that they fall on different cycles of the tone. Every
-rotation unit handles one real pair per cycle over the four cycles of a tone,
-which makes 73 CORDIC units in all, because a unit whose inputs are always
-zero (the identity block of B in the first steps) is not built. Columns stay
-in slots in index order, the pivot moves to slot 0 and R is reordered by
-column at the output. The core has a fixed latency of 328 cycles and the
-back end 37.
-``hl_qrd_post`` forms the record values that the receive path needs without
-a divider: 1/r_ii, the normalized R, S = sigma R^-1, the SINR and unbias
-factors of both linear detectors and 1/sigma^2. Every reciprocal comes from
-``hl_recip``: a seed interpolated from a 64-entry table, one Newton step and
-a remainder correction that makes the result exact, in ten pipeline stages.
-Above 25 quotient bits (``rinv`` has 28) the correction may add up to three.
-The rounded ``qh`` and ``roff`` of a tone wait for the record in a register
-file. Their word, address and write enable are registered in the glue before
-it, so every pin of its macros comes straight from a flop. The write lands in
-cycle 1 of the tone and the read is in cycle 36, so the stage costs no
-latency and needs no bypass.
+``hl_qrd`` is two pipelines. ``hl_qrd_core`` runs the four column steps of the
+sorted CORDIC QR, one pipeline section (``hl_qrd_step``) per step. Each step
+has a module name of its own (``hl_qrd_step0`` to ``hl_qrd_step3``), and its
+CORDIC units (``hl_cordic_vec`` and ``hl_cordic_rot``) are instantiated in
+``hl_qrd_core`` and wired to the step, so that the layout can place every step
+and every CORDIC unit as a block. A vectoring unit hands its flip and
+direction bits to the rotation units of its row, so no angle is formed. Each
+step has one vectoring unit for its phase steps and one for its Givens steps,
+whose four Givens operations are spaced 13 cycles apart so that they fall on
+different cycles of the tone. Every rotation unit handles one real pair per
+cycle over the four cycles of a tone, which makes 73 CORDIC units in all (8
+vectoring, 65 rotation), because a unit whose inputs are always zero (the
+identity block of B in the first steps) is not built. Columns stay in slots in
+index order, the pivot moves to slot 0 and R is reordered by column at the
+output. The core has a fixed latency of 328 cycles and the back end 37
+(``unit_qrd_core`` and ``unit_qrd_post`` in ``make test``).
+
+``hl_qrd_post`` forms the record values that the receive path needs without a
+divider: 1/r_ii, the normalized R, S = sigma R^-1, the SINR and unbias factors
+of both linear detectors and 1/sigma^2. Every reciprocal comes from
+``hl_recip``: a seed interpolated from a 64-entry table, one Newton step and a
+remainder correction that makes the result exact, in ten pipeline stages
+(``unit_recip``). Above 25 quotient bits (``rinv`` has 28) the correction may
+add up to three. The rounded ``qh`` and ``roff`` of a tone wait for the record
+in a register file. Their word, address and write enable are registered in the
+glue before it, so every pin of its macros comes straight from a flop. The
+write lands in cycle 1 of the tone and the read is in cycle 36, so the stage
+costs no latency and needs no bypass.
 
 ``hl_tbuf`` keeps the two banks, their states, set ids, stream and chain
 counts, written maps and drain counts. Each bank stores the Q group and the
@@ -226,17 +228,18 @@ Memories
      - 38 ``fakeregfile_64x64``
 
 The wrappers ``hl_ram_sp`` and ``hl_ram_1r1w`` tile the macros. The 256-tone
-layout build uses ``fakeram7_256x34``. Behavioural models of the three macros,
+layout build uses ``fakeram7_256x34``. ``unit_tbuf`` in ``make test`` prints
+the bank macro counts of every build. Behavioural models of the three macros,
 written from their pin lists, are used in simulation only.
 
 Repeated code
 -------------
 
-The duplicates tool still reports repeated code. We have factored the
-saturation functions, the strobe, the repeated runs of ``hl_qrd_post_smat``,
-the RAM padding, the macro models, the repeated test blocks, and the port
-lists of the output checker and of the ``hl_rot`` port map. What it still
-reports pairs by shape and is kept:
+The saturation functions, the strobe, the repeated runs of
+``hl_qrd_post_smat``, the RAM padding, the macro models, the repeated test
+blocks, and the port lists of the output checker and of the ``hl_rot`` port
+map are shared. The duplicates tool still reports code that pairs by shape,
+and this is kept:
 
 * In the RTL, ``hl_rot`` and ``hl_rot_admit`` share only the port
   declarations that ``hl_rot`` passes through to its ``hl_rot_admit``

@@ -594,10 +594,10 @@ at or above ``BANK_TONES`` or was not written by the set of its bank. An
 error vector keeps its place in order, leaves with ``err`` set and every LLR
 zero, counts in ``ERR_VEC`` and sets status bit ``RX_ERR_VEC``.
 
-A draining bank becomes free once every vector admitted against it has left
-on ``m_llr``. A reading bank that a swap leaves with no vector in flight goes
-straight to free, without a draining cycle. A set never starts on a bank that a vector can still read, and
-no vector reads a bank that is being written.
+A draining bank becomes free once every vector admitted against it has left on
+``m_llr``. A reading bank that a swap leaves with no vector in flight goes
+straight to free, without a draining cycle. A set never starts on a bank that
+a vector can still read, and no vector reads a bank that is being written.
 
 Registers
 ---------
@@ -633,7 +633,7 @@ address name           access   fields
 0x044   SAT_ROT        RO/WC    vectors with a saturation in normalization or rotation
 0x048   SAT_LLR        RO/WC    vectors with a clipped LLR
 0x04C   CSI_CLAMP      RO/WC    tones whose sigma was clamped
-0x050   RANK           RO/WC    tones with a pivot below the rank threshold
+0x050   RANK           RO/WC    tones with a pivot at or below the rank threshold
 0x054   ERR_VEC        RO/WC    error vectors
 ======= ============== ======== ============================================================
 
@@ -642,8 +642,8 @@ Reset values are MODE 0, MODULATION 0x249 (QPSK on every stream), LLR
 and counters. The active set resets to the pending reset values.
 
 Counters are 32 bits and stop at 2^32 - 1. A write of any value with any
-strobe, also none, to a counter clears it. A count in the same cycle as the clearing
-write is lost.
+strobe, also none, to a counter clears it. A count in the same cycle as the
+clearing write is lost.
 
 **Mode sets.** MODE, MODULATION and LLR form the pending set. Writing 1 to
 COMMIT arms it. When a ``sop`` beat is admitted while the set is armed, the
@@ -671,7 +671,7 @@ bit name             set by
 6   RX_FLAG          ``sop`` or ``swap`` not on the first beat of a symbol
 7   SAT              a count in SAT_IN, SAT_ROT or SAT_LLR
 8   SIGMA_CLAMP      a sigma was clamped
-9   RANK             a pivot below the rank threshold
+9   RANK             a pivot at or below the rank threshold
 10  SWAP_GIVEUP      a rule-3 wait ended with an error vector
 11  CSI_GEOM         a channel set with ``nss`` above ``MAX_STREAMS`` or ``nrx`` above ``MAX_RX``
 === ================ ==================================================
@@ -707,10 +707,10 @@ Reset
 
 ``rst_n`` low for one or more cycles clears every control register, counter,
 status bit, bank state, written map and mode register, and drops every vector
-in flight and every unfinished channel set. Credits return to 64, no set
-is reading, and the tree-to-linear gap ends, so a linear beat can be
-admitted in the first accepting cycle whatever class came before the reset. While ``rst_n`` is low and in the first cycle after it rises,
-``s_csi_tready``, ``s_rx_tready``, ``m_llr_tvalid`` and ``s_apb_pready`` are
-low. The next cycle is the first that can accept a transfer. Memories are
-not reset, and no output depends on them until they are written. There is
-one reset domain.
+in flight and every unfinished channel set. Credits return to 64, no set is
+reading, and the tree-to-linear gap ends, so a linear beat can be admitted in
+the first accepting cycle whatever class came before the reset. While
+``rst_n`` is low and in the first cycle after it rises, ``s_csi_tready``,
+``s_rx_tready``, ``m_llr_tvalid`` and ``s_apb_pready`` are low. The next cycle
+is the first that can accept a transfer. Memories are not reset, and no output
+depends on them until they are written. There is one reset domain.
