@@ -220,15 +220,25 @@ Memories
    * - output buffer
      - 64 x 400 bits
      - 7 ``fakeregfile_64x64``
+   * - QR core delay lines
+     - register file delay lines
+     - 31 ``fakeregfile_64x64``
    * - QR back end record wait
      - register file delay line
      - 13 ``fakeregfile_64x64``
+   * - linear detector delay lines
+     - register file delay lines
+     - 5 ``fakeregfile_64x64``
    * - tree search constants, parent metrics and paths
      - register file delay lines, ``K_MAX`` = 16
      - 38 ``fakeregfile_64x64``
+   * - LLR stage delay lines
+     - register file delay lines
+     - 5 ``fakeregfile_64x64``
 
-The wrappers ``hl_ram_sp`` and ``hl_ram_1r1w`` tile the macros. The 256-tone
-layout build uses ``fakeram7_256x34``. ``unit_tbuf`` in ``make test`` prints
+The counts are of the full-size build. The wrappers ``hl_ram_sp`` and
+``hl_ram_1r1w`` tile the macros, and the 256-tone layout build uses
+``fakeram7_256x34``. ``unit_tbuf`` in ``make test`` prints
 the bank macro counts of every build. Behavioural models of the three macros,
 written from their pin lists, are used in simulation only.
 

@@ -2,8 +2,8 @@ Verification
 ============
 
 The block is checked against a bit-exact transaction-level model,
-``hl_model`` in ``dv/model/``, written in SystemVerilog classes from
-``doc/interface.rst`` without reference to the RTL. The top-level testbench
+``hl_model`` in ``dv/model/``, written in SystemVerilog classes from the
+interface specification without reference to the RTL. The top-level testbench
 drives every port of ``hl_mimo``, hands each transfer to the model and
 compares every ``m_llr`` beat with its prediction. Unit testbenches cover the
 units that are hard to reach from the top or whose error figure is measured,
