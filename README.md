@@ -86,22 +86,22 @@ that `make pnr-clock` measured (`doc/physical.rst`).
 | throughput | one vector every two cycles | 0.5000 vectors per cycle in both classes and across a linear-to-tree change | `make test` (`top_latency`, `top_latency_tree`, `top_throughput_tree`) |
 | BER at K = 16 over exhaustive max-log, preselection off | at most 1.3 | 4x4 16-QAM 1.023 (1e-2) and 1.025 (1e-3), 3x3 64-QAM 1.095 (1e-2) and 1.051 (1e-3) | `make test` (`top_ber_*`) |
 | the same, preselection on | at most 1.3 | 1.062, 1.050, 1.095 and 1.074 | `make test` (`top_ber_*`) |
-| QR element error, the block's own Q times its own R against the permuted extended matrix, every row | at most 2^-12 (2.4e-4) up to condition number 1,000 | 2.87e-5 over 1,599 tones (`unit_qrd`), 1.49e-5 with pivots just above the rank threshold at condition up to 943 (`unit_qrd_rank`); forward error of the sigma rows with numpy's Q, reported with no limit, up to 1.65e-3 | `make test` (`unit_qrd`, `unit_qrd_rank`) |
+| QR element error, the block's own Q times its own R against the permuted extended matrix, every row | at most 2^-12 (2.4e-4) up to condition number 1,000 | 2.87e-5 over 1,599 tones (`unit_qrd`), 1.91e-5 over the 61 of 432 small-pivot cases at condition 1,000 or less (`unit_qrd_rank`); forward error of the sigma rows with numpy's Q, reported with no limit, up to 1.65e-3 | `make test` (`unit_qrd`, `unit_qrd_rank`) |
 | QR rate | one tone every four cycles | 4.00 cycles per tone | `make test` (`unit_qrd`) |
 | record fields at condition numbers 100, 300 and 1,000 | none saturated | none saturated, largest rtil 500.0 of 1,024 | `make test` (`unit_qrd`, `unit_qrd_small`) |
 | reduced build | as at full size | 44 and 127 cycles, 0.5 vectors per cycle | `make test` (`top_latency_small`, `top_latency_tree_small`) |
-| LLR scale of 4096-QAM above the SINR cap | none in the specification | MMSE at min(1, 16,384/SINR) of float max-log (0.652 at 44 dB, 0.259 at 48 dB, 0.017 at 60 dB), K-best 0.999 to 1.000 up to 44 dB, then 0.826 at 48 dB and 0.054 at 60 dB | `make test` (`top_sinr_cap`) |
+| LLR scale of 4096-QAM above the SINR cap | none in the specification | MMSE at min(1, 16,384/SINR) of float max-log (0.652 at 44 dB, 0.259 at 48 dB, 0.017 at 60 dB), K-best 0.992 to 1.000 from 36 to 46 dB, then 0.826 at 48 dB and 0.054 at 60 dB | `make test` (`top_sinr_cap`) |
 | divide and modulo cells in the receive path | none | none in 731 (full size) and 192 (reduced) module instances | `make test` (`unit_rx_divider`) |
 | line and branch coverage of `rtl/` | 90 % | 93.0 % and 92.0 %, every cover point hit | `make coverage` |
 | planted faults | every one caught or proved equivalent | 33 of 35 caught, 2 proved equivalent by eqy and waived | `make mutants` |
 | synthesis at 320 MHz, full size | every path met | every unit met at WC (two of them unbuffered), the joined top +494.5 ps of setup and +2.4 ps of BC hold before clock tree synthesis, 4,068,378 cells, on earlier RTL (`doc/physical.rst` lists the changes since) | `make synth` |
-| layout at 320 MHz, reduced size | every net routed, no DRC violation, no negative slack | the six flat units (`hl_ctl`, `hl_csi`, `hl_out`, `hl_tbuf`, `hl_rot`, `hl_lin`), and `hl_llr` and `hl_qrd_post` with their blocks, routed with DRC 0 and positive setup and hold slack at WC and BC, hold +9.4 ps (WC) and +8.1 ps (BC) at the least; every block of `hl_kbest` and `hl_qrd_core` routed clean in the same way; the `hl_kbest` unit not routed in two attempts and `hl_qrd_core` not laid out whole (known issues) | `make pnr`, `make pnr-report` |
+| layout at 320 MHz, reduced size | every net routed, no DRC violation, no negative slack | the six flat units (`hl_ctl`, `hl_csi`, `hl_out`, `hl_tbuf`, `hl_rot`, `hl_lin`), and `hl_llr` and `hl_qrd_post` with their blocks, routed with DRC 0 and positive setup and hold slack at WC and BC; every block of `hl_kbest` and `hl_qrd_core` routed clean in the same way; the `hl_kbest` unit not routed in two attempts and `hl_qrd_core` not laid out whole (known issues) | `make pnr`, `make pnr-report` |
 | reduced netlist in a top-level test | matches | 1,897 cycles compared at every output port, 136 LLR beats, no mismatch, on the RTL before the registered read side | `make gls-top` |
 | reduced netlist started from X | every control output known after reset | 138 checked bits known for 300 cycles after a 1-cycle and an 8-cycle reset, on the RTL before the registered read side | `make gls-reset` |
 | CI wall time | half an hour (aim), two hours at most | 37 min 41 s on 6 cores beside two layout runs, 151 passed, 0 failed; 59 min 40 s on 2 cores before the tests and proofs added since | `.ci/run` |
 
 The accuracy points use one seed each and at least 200 bit errors of the
-exhaustive detector. The reduced build runs 38 top-level tests (`*_small`).
+exhaustive detector. The reduced build runs 44 top-level test lines (`_small` in the name).
 Every synthesis and layout figure is in `doc/physical.rst`.
 
 ## Documents
@@ -125,8 +125,9 @@ Every synthesis and layout figure is in `doc/physical.rst`.
 - `hl_qrd`, `hl_kbest`, `hl_llr`, `hl_lin` and `hl_rot` are over their cell
   budgets, because of their multipliers, CORDIC gain compensation and
   comparators. A cut needs an architectural change.
-- `hl_qrd_core` keeps 73 rotation units at full size. Merging Givens steps m
-  and m + 2 would save three (about 3 %), and is not built.
+- `hl_qrd_core` keeps 73 CORDIC units (65 rotation, 8 vectoring) at full
+  size. Merging Givens steps m and m + 2 would save three rotation units
+  (about 3 %), and is not built.
 - The `hl_kbest` unit is not routed after two attempts under the current
   constraints, so `make pnr-report` fails on its row. The first stopped in
   clock tree synthesis, where 121 of 4,162 hold buffers found no site
