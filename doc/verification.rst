@@ -447,20 +447,26 @@ for ``<`` in ``clip_count`` of ``hl_enum_window``) survive their tests and
 are waived in ``dv/mutants_waived.tsv``, each naming its eqy proofs in
 ``dv/eqy``. These run on the mutant's copy instead of the test, with the
 unmutated file as gold, and the row is accepted only when every proof
-passes. A missing ``eqy`` or proof file, a crash, a time-out (600 s) or a
-partition left unproved fails the row. Each proof uses the ``sat`` strategy
-at depth 5 on one module, at the parameters of its instances copied by hand
-from the instantiating units. ``m32_lin_est.eqy`` takes ``hl_lin_est`` at
-T_W 36, HALF_W 6 and S_W 7 (the estimate lanes of ``hl_lin_bsub``), and the
-M43 proofs take ``hl_enum_window`` at R 4 with HALVES 0 (``hl_enum_child``)
-and at HALVES 1 with R 4 and R 16 (the root window of the reduced and the
-full build).
+passes. Before the proofs, ``scripts/mutants.py`` elaborates ``hl_mimo``
+with slang in each build of ``syn/elab.tcl`` and collects the parameters of
+every instance of the proved module. Each proof runs once per distinct
+parameter set, written into a copy of the proof in place of
+``@PARAMETERS@``, and uses the ``sby`` strategy (smtbmc with yices,
+k-induction at depth 5). The ``sat`` strategy reported a planted real fault
+of M32 as unknown rather than not equivalent, so it is not used. A missing
+``eqy``, ``slang`` or proof file, an elaboration that fails or finds no
+instance, a crash, a time-out (600 s) or a partition left unproved fails
+the row. The current RTL gives four parameter sets: ``hl_lin_est`` at T_W
+36, HALF_W 6 and S_W 7 (the estimate lanes of ``hl_lin_bsub``, every
+build), and ``hl_enum_window`` at R 4 with HALVES 0 (``hl_enum_child``,
+every build) and at HALVES 1 with R 16 and R 4 (the root window of the
+full-size and the reduced build).
 
 M32 moves t = ``X_MIN`` from the product path to the saturated product,
 which has the same value, so the first-stage registers of gold and gate
 differ. Its proof leaves them and the three sums unmatched, and the
-induction covers both register stages up to ``v``. The four proofs take
-about 23 s together (``make mutants ONLY='^M(32|43)$'``).
+induction covers both register stages up to ``v``. The four proofs take 80 s
+and the two elaborations 16 s (``make mutants ONLY='M32|M43'``).
 
 CI run
 ------

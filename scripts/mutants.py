@@ -1,6 +1,7 @@
 #!/usr/bin/env python3
 
 import argparse
+import json
 import os
 import random
 import re
@@ -19,6 +20,14 @@ WAIVED = os.path.join(ROOT, "dv", "mutants_waived.tsv")
 HEADER = "id\tclass\tfile\tline\told\tnew\ttest\n"
 PROOF = re.compile(r"dv/eqy/[\w.-]+\.eqy")
 PROOF_SECS = 600
+# The proofs take the parameters of every instance of their module in each
+# build of make elab, as slang elaborates the top.
+BUILDS = os.path.join("syn", "elab.tcl")
+SOURCES = os.path.join("rtl", "hl_mimo_sim.f")
+TOP = "hl_mimo"
+ELAB_SECS = 300
+PARAMETERS = "@PARAMETERS@"
+VALUE = re.compile(r"-?\d+|\d*'s?[bodh][0-9a-fxz_]+|\"[^\"]*\"", re.I)
 
 # Fixed operator list, tried in a seeded order on the drawn line.
 OPERATORS = [
@@ -164,6 +173,141 @@ def mutant_verdict(row, work, coverage):
     return ident, "SURVIVED", "%s:%s against %s" % (rel, number, test)
 
 
+class ProofError(Exception):
+    pass
+
+
+def read_builds(work):
+    """The builds of make elab, each a list of (parameter, value) pairs of the top."""
+    path = os.path.join(work, BUILDS)
+    if not os.path.isfile(path):
+        raise ProofError("%s missing" % BUILDS)
+    block = re.search(r"^set builds \{\n(.*?)^\}", open(path).read(), re.M | re.S)
+    if not block:
+        raise ProofError("no build list in %s" % BUILDS)
+    builds = []
+    for line in block.group(1).splitlines():
+        if not line.strip():
+            continue
+        match = re.fullmatch(r"\s*\{([\w ]+)\}\s*", line)
+        words = match.group(1).split() if match else []
+        if not words or len(words) % 2:
+            raise ProofError("unparsed build in %s: %s" % (BUILDS, line.strip()))
+        builds.append(list(zip(words[0::2], words[1::2])))
+    if not builds:
+        raise ProofError("empty build list in %s" % BUILDS)
+    return builds
+
+
+def instance_bodies(tree, modules):
+    """Parameter sets of the instances of modules in the AST of slang. slang
+    writes a body out once and names its address at every later instance with
+    the same parameters, so those addresses are resolved at the end."""
+    bodies, later = {}, []
+    stack = [tree]
+    while stack:
+        node = stack.pop()
+        if isinstance(node, list):
+            stack.extend(node)
+            continue
+        if not isinstance(node, dict) or node.get("isUninstantiated"):
+            continue
+        body = node.get("body") if node.get("kind") == "Instance" else None
+        if isinstance(body, str):
+            address, _, name = body.partition(" ")
+            if name in modules:
+                later.append((name, address))
+            continue
+        if isinstance(body, dict) and body.get("name") in modules:
+            params = []
+            for member in body.get("members", []):
+                if member.get("kind") != "Parameter" or member.get("isLocal"):
+                    continue
+                value = str(member.get("value", ""))
+                if not VALUE.fullmatch(value):
+                    raise ProofError("parameter %s of %s has no value that chparam takes: %r"
+                                     % (member.get("name"), body["name"], value))
+                params.append((member["name"], value))
+            bodies[str(body.get("addr"))] = (body["name"], tuple(params))
+        stack.extend(v for v in node.values() if isinstance(v, (dict, list)))
+    for name, address in later:
+        if bodies.get(address, (None,))[0] != name:
+            raise ProofError("an instance of %s names a body that the AST does not hold" % name)
+    return list(dict.fromkeys(bodies.values()))
+
+
+def instance_parameters(work, modules, log):
+    """Elaborates the top in every build and returns, for each of modules, its
+    parameter sets in first-seen order, each with the builds that use it."""
+    if shutil.which("slang") is None:
+        raise ProofError("slang not found")
+    found = {module: {} for module in modules}
+    path = os.path.join(work, "build", "eqy", "elab.json")
+    os.makedirs(os.path.dirname(path), exist_ok=True)
+    for build in read_builds(work):
+        label = " ".join("%s=%s" % pair for pair in build)
+        command = ["slang", "--quiet", "-Irtl/include", "-f", SOURCES, "--top", TOP, "--ast-json", path]
+        for pair in build:
+            command += ["-G", "%s=%s" % pair]
+        try:
+            result = subprocess.run(command, cwd=work, capture_output=True, text=True, timeout=ELAB_SECS)
+        except subprocess.TimeoutExpired:
+            raise ProofError("slang timed out after %d s on build %s" % (ELAB_SECS, label))
+        if result.returncode != 0:
+            log.write(result.stdout + result.stderr)
+            raise ProofError("slang exit %d on build %s" % (result.returncode, label))
+        try:
+            with open(path) as handle:
+                tree = json.load(handle)
+        except (OSError, ValueError) as exc:
+            raise ProofError("AST of build %s not read (%s)" % (label, exc))
+        finally:
+            if os.path.exists(path):
+                os.remove(path)
+        for module, params in instance_bodies(tree, set(modules)):
+            found[module].setdefault(params, []).append(label)
+    for module in modules:
+        if not found[module]:
+            raise ProofError("no instance of %s in any build" % module)
+        for params, labels in found[module].items():
+            log.write("%s %s: builds %s\n" % (module, " ".join("%s=%s" % p for p in params) or "(none)",
+                                              ", ".join(labels)))
+    return found
+
+
+def proof_module(proof, work):
+    """The module that a proof compares, named by prep -top in gold and gate."""
+    path = os.path.join(work, proof)
+    if not os.path.isfile(path):
+        raise ProofError("%s missing" % proof)
+    text = open(path).read()
+    tops = set(re.findall(r"^\s*prep\b.*?-top\s+(\S+)", text, re.M))
+    if len(tops) != 1 or PARAMETERS not in text:
+        raise ProofError("%s needs one prep -top module and %s" % (proof, PARAMETERS))
+    return text, tops.pop()
+
+
+def write_proofs(proof, text, found, work):
+    """One copy of the proof per parameter set, with the set in place of
+    @PARAMETERS@, written under build/eqy; returns (path, label) pairs."""
+    stem = os.path.splitext(os.path.basename(proof))[0]
+    written = []
+    for params in found:
+        setting = " ".join("-set %s %s" % p for p in params)
+        if params:
+            copy = text.replace(PARAMETERS, setting)
+        else:
+            copy = re.sub(r"^.*%s.*\n" % re.escape(PARAMETERS), "", text, flags=re.M)
+        label = "%s %s" % (stem, " ".join("%s=%s" % p for p in params))
+        name = re.sub(r"\W", "", stem + "".join("_%s%s" % p for p in params))
+        path = os.path.join("build", "eqy", name + ".eqy")
+        os.makedirs(os.path.join(work, "build", "eqy"), exist_ok=True)
+        with open(os.path.join(work, path), "w") as out:
+            out.write(copy)
+        written.append((path, label.strip()))
+    return written
+
+
 def run_proof(proof, work, log):
     """Runs one eqy proof in the mutant tree and returns why it failed, or None
     on a full PASS. The proof runs in a session of its own, so a time-out also
@@ -187,8 +331,10 @@ def run_proof(proof, work, log):
 
 def proof_verdict(row, work, proofs):
     """A waived row stands only on its eqy proofs, each run on the mutant tree
-    against the unmutated file. A missing tool or file, a crash, a time-out or
-    an undecided partition leaves the row UNPROVED."""
+    against the unmutated file, once per parameter set of its module in the
+    builds. A missing tool or file, an elaboration that fails or finds no
+    instance, a crash, a time-out or an undecided partition leaves the row
+    UNPROVED."""
     ident, _, rel, number = row[:4]
     where = "%s:%s" % (rel, number)
     if not proofs:
@@ -197,17 +343,25 @@ def proof_verdict(row, work, proofs):
         return ident, "UNPROVED", "%s (eqy not found)" % where
     if not mutant_tree(row, work):
         return ident, "GONE", where
-    times = []
     with open(work + ".log", "w") as log:
-        for proof in proofs:
-            if not os.path.isfile(os.path.join(work, proof)):
-                return ident, "UNPROVED", "%s (%s missing)" % (where, proof)
+        start = time.monotonic()
+        try:
+            templates = [(proof,) + proof_module(proof, work) for proof in proofs]
+            found = instance_parameters(work, sorted({module for _, _, module in templates}), log)
+            runs = []
+            for proof, text, module in templates:
+                runs += write_proofs(proof, text, found[module], work)
+        except ProofError as exc:
+            log.write("%s\n" % exc)
+            return ident, "UNPROVED", "%s (%s)" % (where, exc)
+        times = ["elaboration %.0f s" % (time.monotonic() - start)]
+        for path, label in runs:
             start = time.monotonic()
-            failure = run_proof(proof, work, log)
+            failure = run_proof(path, work, log)
             if failure:
                 return ident, "UNPROVED", "%s (%s: %s, see %s.log)" % (
-                    where, proof, failure, os.path.relpath(work, ROOT))
-            times.append("%s %.0f s" % (proof, time.monotonic() - start))
+                    where, label, failure, os.path.relpath(work, ROOT))
+            times.append("%s %.0f s" % (label, time.monotonic() - start))
     return ident, "WAIVED", "%s proved equivalent: %s" % (where, ", ".join(times))
 
 

@@ -1,12 +1,12 @@
-# estimate lanes of hl_lin_bsub, every build
+# every hl_lin_est instance, once per parameter set of the builds
 [gold]
 read_verilog -I rtl/include build/gold/rtl/hl_lin_est.v
-chparam -set T_W 36 -set HALF_W 6 -set S_W 7 hl_lin_est
+chparam @PARAMETERS@ hl_lin_est
 prep -top hl_lin_est
 
 [gate]
 read_verilog -I rtl/include rtl/hl_lin_est.v
-chparam -set T_W 36 -set HALF_W 6 -set S_W 7 hl_lin_est
+chparam @PARAMETERS@ hl_lin_est
 prep -top hl_lin_est
 
 # The fault sends t = X_MIN down the saturation path instead of the product

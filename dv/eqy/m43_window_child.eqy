@@ -1,18 +1,0 @@
-# window of hl_enum_child, every build
-[gold]
-read_verilog -I rtl/include build/gold/rtl/hl_enum_window.v
-chparam -set R 4 -set HALVES 0 hl_enum_window
-prep -top hl_enum_window
-
-[gate]
-read_verilog -I rtl/include rtl/hl_enum_window.v
-chparam -set R 4 -set HALVES 0 hl_enum_window
-prep -top hl_enum_window
-
-# Whole nets per partition keep the count of Yosys runs low
-[collect *]
-join *
-
-[strategy sat]
-use sat
-depth 5

@@ -226,6 +226,6 @@ Every synthesis and layout figure is in `doc/physical.rst`.
   ready before its last record is written shows only when a vector reads
   that record. No bound is checked on how long a bank stays writing or
   draining, beyond the cycle watchdog and the end-of-test BANK compare.
-- The eqy proofs of the two waived planted faults take the parameters of
-  their instances as written in `dv/eqy`, so a change of those parameters
-  in the RTL needs the proofs changed by hand.
+- The eqy proofs of the two waived planted faults cover the parameter sets
+  that the three builds of `syn/elab.tcl` give the instances, so another
+  `K_MAX` (8) or stream count is not proved.
