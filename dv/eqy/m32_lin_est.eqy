@@ -17,6 +17,7 @@ gold-nomatch pos_*,neg_*,pp_*,gmax_*,sum,sum_pos,sum_neg
 [collect *]
 join *
 
-[strategy sat]
-use sat
+[strategy sby]
+use sby
 depth 5
+engine smtbmc yices

@@ -13,6 +13,7 @@ prep -top hl_enum_window
 [collect *]
 join *
 
-[strategy sat]
-use sat
+[strategy sby]
+use sby
 depth 5
+engine smtbmc yices
