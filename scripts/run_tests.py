@@ -431,6 +431,108 @@ class Scheduler:
                     threading.Thread(target=self._worker, args=(slots, fn, key, (slots,)), daemon=True).start()
 
 
+# TARGETS
+# The specification's four targets, judged on the FIGURE lines of the tests
+# that measure them. A target is judged only in a run that includes all of its
+# tests, and a figure that is missing, printed twice or not a plain number then
+# fails it as a miss does. A missed target named target_<name> in
+# dv/known_failures.txt counts as a known failure.
+LATENCY = (("linear", 48, "latency_mmse", "top_latency"), ("tree", 128, "latency_tree", "top_latency_tree"))
+SIZES = (("", ""), ("_small", "_s2r2k4"))  # test name and figure name suffixes of the reduced build
+RATES = (("top_latency", "throughput"), ("top_latency_small", "throughput_s2r2k4"),
+         ("top_latency_tree", "throughput_tree_latency_run"),
+         ("top_latency_tree_small", "throughput_tree_latency_run_s2r2k4"),
+         ("top_throughput_tree", "throughput_tree"), ("top_throughput_tree", "throughput_linear_to_tree"))
+QR_TESTS = ("unit_qrd", "unit_qrd_rank")
+QR_SUMMARY = (("unit_qrd", "qr_error_max"), ("unit_qrd", "qr_error_own_max_cond1000"),
+              ("unit_qrd_rank", "qr_small_pivot_error_max_cond1000"))
+
+
+def figure_value(figures, test, name):
+    lines = [line for line in figures.get(test, ()) if line.split()[1:2] == [name]]
+    if len(lines) != 1:
+        raise ValueError("%s printed %d %s figures" % (test, len(lines), name))
+    value = (lines[0].split() + [""])[2]
+    if not re.fullmatch(r"\d+(\.\d+)?(e[-+]\d+)?", value):
+        raise ValueError("%s: unreadable %s" % (test, lines[0]))
+    return float(value)
+
+
+def latency_target(figures):
+    parts, ok = [], True
+    for label, limit, name, test in LATENCY:
+        pairs = [(figure_value(figures, test + run, name + "_min" + size),
+                  figure_value(figures, test + run, name + size)) for run, size in SIZES]
+        low, high = min(pairs)[0], max(high for _, high in pairs)
+        constant = all(low == high for low, high in pairs)
+        ok = ok and constant and high <= limit
+        parts.append("%s %g cycles" % (label, high) if constant else "%s %g to %g cycles" % (label, low, high))
+    return ", ".join(parts), ok
+
+
+def throughput_target(figures):
+    rates = [(figure_value(figures, test, name), name) for test, name in RATES]
+    # The testbench gives the change back from tree to linear as the cycles between its two admissions.
+    rates.append((1 / figure_value(figures, "top_throughput_tree", "gap_tree_to_linear"), "gap_tree_to_linear"))
+    rate, name = min(rates)
+    cycles = figure_value(figures, "unit_qrd", "qr_rate")
+    text = "%.4f vectors per cycle (%s), hl_qrd %.2f cycles per tone" % (rate, name, cycles)
+    return text, rate >= 0.5 and cycles <= 4
+
+
+def accuracy_target(figures):
+    ratios = [(figure_value(figures, test, test[4:] + search), test[4:] + search)
+              for test in ber_tests() for search in ("_kbest", "_kbest_presel")]
+    if not ratios:
+        raise ValueError("no top_ber_ test in dv/tests.txt")
+    ratio, name = max(ratios)
+    return "%.3f (%s)" % (ratio, name), ratio <= 1.3
+
+
+def qr_target(figures):
+    for test, name in QR_SUMMARY:
+        figure_value(figures, test, name)
+    errors = [(figure_value(figures, test, line.split()[1]), line.split()[1]) for test in QR_TESTS
+              for line in figures.get(test, ()) if " target <=2^-12" in line]
+    error, name = max(errors)
+    return "%.3g (%s)" % (error, name), error <= 2.0 ** -12
+
+
+def ber_tests():
+    return [t["name"] for t in top_tests(re.compile(r"^top_ber_"))]
+
+
+TARGETS = (
+    ("latency", "at most 48 cycles linear and 128 tree, constant",
+     lambda: [test + run for _, _, _, test in LATENCY for run, _ in SIZES], latency_target),
+    ("throughput", "one vector every two cycles, one tone every four cycles through hl_qrd",
+     lambda: sorted({test for test, _ in RATES} | {"unit_qrd"}), throughput_target),
+    ("accuracy", "K = 16 bit error rate at most 1.3 times exhaustive max-log", ber_tests, accuracy_target),
+    ("qr_error", "at most 2^-12 (2.44e-4) of full scale", lambda: list(QR_TESTS), qr_target),
+)
+
+
+def judge_targets(figures, ran, known=()):
+    """Lines of the targets whose tests all ran, the names of those missed and of those not measured."""
+    lines, missed, unmeasured = [], [], []
+    for name, limit, tests, judge in TARGETS:
+        tests = tests()
+        if not set(tests) <= set(ran):
+            unmeasured.append(name)
+            continue
+        try:
+            measured, ok = judge(figures)
+            verdict = "met" if ok else "MISSED"
+        except (ValueError, ArithmeticError) as error:
+            measured, ok, verdict = "none", False, "MISSED, %s" % error
+        if not ok:
+            missed.append(name)
+            if "target_" + name in known:
+                verdict += " (known failure)"
+        lines.append("TARGET %s: limit %s; worst %s; from %s; %s" % (name, limit, measured, ", ".join(tests), verdict))
+    return lines, missed, unmeasured
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--only", default="", help="regular expression on test names")
@@ -542,6 +644,7 @@ def main():
     new_build_secs, new_run_secs = {}, {}
     printed = [0]
     passed, failed, known_failed, figures = [0], [0], [0], []
+    test_figures = {}
     for t in bad_tests:
         failed[0] += 1
         print("FAIL   %s (%s)" % (t["name"], t["size_error"]))
@@ -549,6 +652,7 @@ def main():
     def report(t, ok, reason, figs, seconds):
         figures.extend(figs)
         name = t["name"]
+        test_figures[name] = figs
         if ok:
             passed[0] += 1
             verdict = "PASS"
@@ -621,6 +725,12 @@ def main():
 
     for line in figures:
         print(line)
+    target_lines, missed, unmeasured = judge_targets(test_figures, [t["name"] for t in tests], known)
+    for name in missed:
+        if "target_" + name in known:
+            known_failed[0] += 1
+        else:
+            failed[0] += 1
     build_cpu = sum(v for k, v in cpu_seconds.items() if k[0] == "build")
     run_cpu = sum(v for k, v in cpu_seconds.items() if k[0] == "run")
     print("cpu: %.0f s in %d builds, %.0f s in %d runs" % (build_cpu, len(new_build_secs), run_cpu, len(new_run_secs)))
@@ -646,6 +756,11 @@ def main():
                        "tests": entries}, f, indent=1, sort_keys=True)
         os.replace(manifest + ".tmp", manifest)
         print("coverage data of %d tests in %s" % (len(entries), os.path.relpath(manifest, ROOT)))
+
+    for line in target_lines:
+        print(line)
+    if unmeasured:
+        print("TARGET not measured in this run: %s" % ", ".join(unmeasured))
 
     print("%d passed, %d failed" % (passed[0], failed[0]))
     return 1 if failed[0] or (passed[0] + known_failed[0]) == 0 else 0
