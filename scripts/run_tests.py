@@ -463,10 +463,13 @@ def latency_target(figures):
     for label, limit, name, test in LATENCY:
         pairs = [(figure_value(figures, test + run, name + "_min" + size),
                   figure_value(figures, test + run, name + size)) for run, size in SIZES]
-        low, high = min(pairs)[0], max(high for _, high in pairs)
-        constant = all(low == high for low, high in pairs)
-        ok = ok and constant and high <= limit
-        parts.append("%s %g cycles" % (label, high) if constant else "%s %g to %g cycles" % (label, low, high))
+        lows, highs = zip(*pairs)
+        constant = lows == highs
+        ok = ok and constant and max(highs) <= limit
+        if constant:
+            parts.append("%s %g cycles" % (label, max(highs)))
+        else:
+            parts.append("%s %g to %g cycles" % (label, min(lows), max(highs)))
     return ", ".join(parts), ok
 
 
@@ -486,7 +489,7 @@ def accuracy_target(figures):
     if not ratios:
         raise ValueError("no top_ber_ test in dv/tests.txt")
     ratio, name = max(ratios)
-    return "%.3f (%s)" % (ratio, name), ratio <= 1.3
+    return "%.3f times (%s)" % (ratio, name), ratio <= 1.3
 
 
 def qr_target(figures):
@@ -505,10 +508,11 @@ def ber_tests():
 TARGETS = (
     ("latency", "at most 48 cycles linear and 128 tree, constant",
      lambda: [test + run for _, _, _, test in LATENCY for run, _ in SIZES], latency_target),
-    ("throughput", "one vector every two cycles, one tone every four cycles through hl_qrd",
+    ("throughput", "0.5 vectors per cycle across mode changes, 4 cycles per tone through hl_qrd",
      lambda: sorted({test for test, _ in RATES} | {"unit_qrd"}), throughput_target),
     ("accuracy", "K = 16 bit error rate at most 1.3 times exhaustive max-log", ber_tests, accuracy_target),
-    ("qr_error", "at most 2^-12 (2.44e-4) of full scale", lambda: list(QR_TESTS), qr_target),
+    ("qr_error", "at most 2^-12 (2.44e-4) of full scale up to condition number 1,000",
+     lambda: list(QR_TESTS), qr_target),
 )
 
 
