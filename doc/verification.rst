@@ -286,6 +286,16 @@ comparison with ``hl_model`` a misreading shared with the RTL. A test listed
 in ``dv/known_failures.txt`` is reported as ``KNOWN`` and does not fail
 ``make test``.
 
+A run of ``make test`` that includes every test behind a target ends with one
+``TARGET`` line per target of the specification: latency (``top_latency*``,
+both sizes), throughput (the same tests, ``top_throughput_tree`` and the QR
+rate of ``unit_qrd``), accuracy (every ``top_ber_*``) and QR error
+(``unit_qrd``, ``unit_qrd_rank``). Each gives the limit, the worst figure and
+met or ``MISSED``. A missing, repeated or unreadable figure counts as a miss,
+and a miss fails the run unless ``target_<name>`` is listed in
+``dv/known_failures.txt``. Throughput is listed there, because of the gap
+from a tree packet to a linear one.
+
 .. list-table::
    :header-rows: 1
    :widths: 34 66
