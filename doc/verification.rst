@@ -248,8 +248,15 @@ Every line of ``dv/tests.txt`` appears once below, and a suffix ``_b`` to
    * - ``ber_4x4_16qam_1e-2``, ``ber_4x4_16qam_1e-3``,
        ``ber_3x3_64qam_1e-2``, ``ber_3x3_64qam_1e-3``
      - BER of K-best against exhaustive max-log, below.
-   * - ``sinr_cap``, ``sinr_cap_small``
-     - LLR scale of 4096-QAM from 30 to 60 dB, below.
+   * - ``sinr_cap``, ``sinr_cap_small``, ``sinr_cap_b``,
+       ``sinr_cap_small_b``
+     - LLR scale of 4096-QAM from 30 to 60 dB on unitary channels, below.
+   * - ``sinr_cap_cond10``, ``sinr_cap_cond10_b``,
+       ``sinr_cap_cond10_small``, ``sinr_cap_cond10_small_b``,
+       ``sinr_cap_cond100``, ``sinr_cap_cond100_b``,
+       ``sinr_cap_cond100_small``, ``sinr_cap_cond100_small_b``
+     - The same on channels of condition number 10 and 100. Known
+       failures, below.
    * - ``stress``, ``stress_small``, ``stress_small_b``
      - Long random traffic with every legal mode, refused writes, unused
        sets, discards, framing errors, unwritten tones and stall profiles.
@@ -272,10 +279,30 @@ The record's SINR field stops at about 42.1 dB and isig2 at 2^24 - 1 in
 Q16.8, and above either cap the LLRs of the detector using it fall below
 max-log. The specification sets no bound on that loss, so ``sinr_cap``
 fails only on a model mismatch, a lost or error vector, or too few lanes
-for a figure. On random unitary channels with a fixed gain and one seed,
+for a figure. On random unitary channels with a fixed gain,
 ``sinr_report.py`` prints per SNR the ratio of the block's LLRs to float
 max-log for MMSE and for K-best at ``K_MAX``, beside the ratio that the
 field caps alone predict.
+
+The lines with ``+CONDITION`` draw random channels of that condition
+number (``with_condition`` of ``hl_float.py``) at the same mean power per
+receive chain, so the SNR of a point is per chain and the stream SINRs
+spread around it. K-best starts at 40 dB there, because the weak streams
+leave too few lanes at 36 dB. The new lines (``+CHECK_BELOW_CAP``) also
+check the lanes whose field holds at least twice the float value: their
+ratio must lie within 1/16 of 1, the rounding bound of one lane at the
+floor of the figure. They print the wrong signs per point against the
+transmitted bits as well.
+
+MMSE meets this check on every class. K-best fails it on the conditioned
+channels at both sizes and both seeds (0.36 to 0.59 at condition number
+10 and -0.01 to 0.30 at 100, with many lanes of opposite sign), while
+every beat equals ``hl_model``. In seven of those eight runs K-best also
+makes more bit errors at 54 and 60 dB than float K-best and than the
+block's own MMSE. The loss therefore comes from the K-best arithmetic of
+the specification, or from a reading that the model shares with the RTL.
+The unitary channels give every stream the same diagonal of R, which may
+be why they do not show it.
 
 Unit tests
 ----------

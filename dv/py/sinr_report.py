@@ -13,6 +13,10 @@ DETECTORS = {0: "mmse", 2: "kbest"}
 FLOAT_FLOOR = 8.0
 MIN_LANES = 50
 
+# With +CHECK_BELOW_CAP, the gain over the lanes below the caps must be within this of 1. It is
+# the rounding bound of a single lane at FLOAT_FLOOR.
+BELOW_CAP_TOLERANCE = 0.5 / FLOAT_FLOOR
+
 
 def read_beats(path, sent, lanes):
     """Block LLRs per detector, (count, lanes) each, from the beat file of the test."""
@@ -46,6 +50,8 @@ def main():
     rundir = sys.argv[1]
     args = plusargs(sys.argv[2:])
     sizes = build_sizes(args)
+    stem = args.get("FIGURE", "sinr_cap")
+    check_below = args.get("CHECK_BELOW_CAP", "0") != "0"
     suffix = "" if (sizes["MAX_STREAMS"], sizes["MAX_RX"], sizes["K_MAX"]) == (4, 4, 16) else "_s%dr%dk%d" % (
         sizes["MAX_STREAMS"], sizes["MAX_RX"], sizes["K_MAX"])
     try:
@@ -62,6 +68,15 @@ def main():
                  "kbest": reference["llr_tree"] * np.maximum(reference["scale_tree"], 1)[:, None] / 16.0}
     cap = {"mmse": np.repeat(reference["cap_mmse"], per_stream, axis=1),
            "kbest": np.repeat(reference["cap_tree"][:, None], lanes, axis=1)}
+    if check_below:
+        try:
+            below = {"mmse": np.repeat(reference["below_mmse"], per_stream, axis=1),
+                     "kbest": np.repeat(reference["below_tree"][:, None], lanes, axis=1)}
+        except KeyError as error:
+            print("SINR FAIL the reference holds no lanes below the cap: %s" % error)
+            return 1
+        bits = reference["bits"]
+    checked = {name: 0 for name in DETECTORS.values()}
 
     # GAIN PER POINT
     # The gain is the block LLR over the float max-log LLR, summed over the lanes that the block
@@ -75,7 +90,7 @@ def main():
             live = finite & (np.abs(np.where(finite, ref, 0)) >= 1.0) & (np.abs(got) < CLIP)
             zeroed = int(np.sum(live & (got == 0)))
             flipped = int(np.sum(live & (got * np.where(finite, ref, 0) < 0)))
-            label = "sinr_cap_%s_%ddB%s" % (name, int(round(point)), suffix)
+            label = "%s_%s_%ddB%s" % (stem, name, int(round(point)), suffix)
             scales = np.unique(reference["scale_mmse" if name == "mmse" else "scale_tree"][rows]) / 16.0
             if np.sum(used) < MIN_LANES:
                 problems.append("%s: %d lanes to measure, fewer than %d" % (label, int(np.sum(used)), MIN_LANES))
@@ -90,6 +105,32 @@ def main():
                       label, gain, round(10 * np.log10(max(gain, 1e-9)), 1) + 0.0, predicted, float(np.sqrt(np.mean(residual ** 2))),
                       float(np.max(np.abs(residual))), int(np.sum(used)), zeroed, flipped,
                       ", ".join("%g" % v for v in scales)))
+
+            # SIGNS AND GAIN BELOW THE CAPS
+            if not check_below:
+                continue
+            wrong = (got < 0) != (bits[rows] == 1)
+            float_wrong = (np.asarray(float_llr[name][rows]) < 0) != (bits[rows] == 1)
+            print("INFO %s %d wrong signs in %d lanes (zero taken as a 0 bit), float max-log %d, %d zero lanes" % (
+                label, int(np.sum(wrong)), wrong.size, int(np.sum(float_wrong)), int(np.sum(got == 0))))
+            under = used & below[name][rows]
+            if np.sum(under) < MIN_LANES:
+                print("INFO %s_below_cap not measured, %d lanes below the cap" % (label, int(np.sum(under))))
+                continue
+            under_gain = float(np.sum(got[under] * np.sign(ref[under])) / np.sum(np.abs(ref[under])))
+            checked[name] += 1
+            print("FIGURE %s_below_cap %.3f check bound %.4f to %.4f (block LLR over float max-log on the %d of %d lanes "
+                  "whose field holds twice the float value)" % (
+                      label, under_gain, 1 - BELOW_CAP_TOLERANCE, 1 + BELOW_CAP_TOLERANCE, int(np.sum(under)),
+                      int(np.sum(used))))
+            if abs(under_gain - 1) > BELOW_CAP_TOLERANCE:
+                problems.append("%s: gain %.3f below the cap, more than %.4f from 1" % (
+                    label, under_gain, BELOW_CAP_TOLERANCE))
+
+    if check_below:
+        for name, count in checked.items():
+            if not count:
+                problems.append("%s: no point with %d lanes below the cap" % (name, MIN_LANES))
 
     if problems:
         for problem in problems:

@@ -13,7 +13,9 @@ VECTORS_PER_POINT = {4: 48, 2: 96}
 CHUNK = 24
 
 # Power per receive chain, full scale 1. The channels are a scaled unitary matrix, so every
-# stream sees the same post-detection SINR, RX_POWER over the noise variance.
+# stream sees the same post-detection SINR, RX_POWER over the noise variance. With +CONDITION
+# they are random channels of that condition number with the same mean power per chain, and the
+# SINR then differs between streams.
 RX_POWER = 0.05
 
 # SCALE codes in Q4.4, from 1.0 to 8.0. Each packet takes the largest one that keeps the upper
@@ -23,8 +25,10 @@ SCALE_ROOM = 64.0
 DET_CODE = {"mmse": 0, "kbest": 2}
 
 # At 30 dB the list of K-best holds a counter-hypothesis only for bits whose LLR is below about
-# 1.5, too small for a ratio after rounding, so K-best starts at the next point.
+# 1.5, too small for a ratio after rounding, so K-best starts at the next point. The weak streams
+# of the conditioned channels do the same at 36 dB, so there K-best starts at 40 dB.
 DET_POINTS = {"mmse": SNR_POINTS, "kbest": SNR_POINTS[1:]}
+DET_POINTS_CONDITIONED = {"mmse": SNR_POINTS, "kbest": SNR_POINTS[2:]}
 
 # LARGEST CODES OF THE RECORD FIELDS
 SINR_TOP = (1 << 24) - 1  # Q14.10
@@ -39,6 +43,13 @@ def build_sizes(args):
 def unitary(rng, size):
     q, r = np.linalg.qr(hf.rayleigh(rng, 1, size, size)[0])
     return q * (np.diag(r) / np.abs(np.diag(r)))
+
+
+def channel(rng, size, condition):
+    if condition is None:
+        return np.sqrt(RX_POWER) * unitary(rng, size)
+    h = hf.with_condition(rng, size, size, condition)
+    return h * np.sqrt(RX_POWER * size) / np.linalg.norm(h)
 
 
 # FIELDS OF THE SPECIFICATION
@@ -91,6 +102,8 @@ def main():
     args = plusargs(sys.argv[2:])
     seed = int(args.get("SEED", "1"))
     sizes = build_sizes(args)
+    condition = float(args["CONDITION"]) if "CONDITION" in args else None
+    det_points = DET_POINTS if condition is None else DET_POINTS_CONDITIONED
     nss = sizes["MAX_STREAMS"]
     k = sizes["K_MAX"]
     per_point = VECTORS_PER_POINT[nss]
@@ -101,7 +114,7 @@ def main():
     rows = []
     for snr in SNR_POINTS:
         for _ in range(per_point):
-            h = np.sqrt(RX_POWER) * unitary(rng, nss)
+            h = channel(rng, nss, condition)
             h_re, h_im = quantize(h)
             code = nvar_code(RX_POWER * 10 ** (-snr / 10))
             sigma2 = nvar_value(code)
@@ -143,7 +156,7 @@ def main():
     for first in range(0, count, set_tones):
         rows_of_set = np.arange(first, min(count, first + set_tones))
         for name in DET_CODE:
-            for point in DET_POINTS[name]:
+            for point in det_points[name]:
                 members = rows_of_set[snr[rows_of_set] == point]
                 if not len(members):
                     continue
@@ -154,9 +167,14 @@ def main():
                 scale[name][members] = code
                 packets.append((DET_CODE[name], code, int(members[0]), len(members)))
 
+    # LANES BELOW THE CAPS
+    # A lane counts as below when its field would hold at least twice its float value.
+    below_mmse = sinr <= SINR_TOP / 1024.0 / 2
+    below_tree = np.array([r["isig2"] for r in rows]) <= ISIG2_TOP // 2
+
     np.savez(os.path.join(rundir, "sinr_reference.npz"), snr=snr, sinr=sinr, llr_mmse=llr_mmse, llr_tree=llr_tree,
              cap_mmse=cap_mmse, cap_tree=cap_tree, scale_mmse=scale["mmse"], scale_tree=scale["kbest"],
-             bits=np.stack([r["bits"] for r in rows]), nss=nss, k=k)
+             bits=np.stack([r["bits"] for r in rows]), nss=nss, k=k, below_mmse=below_mmse, below_tree=below_tree)
 
     # STIMULUS FILES
     with open(os.path.join(rundir, "sinr_setup.txt"), "w") as out:
@@ -171,6 +189,10 @@ def main():
                                            lanes(r["y_re"], r["y_im"])))
     print("INFO %d vectors of %dx%d 4096-QAM at %s dB, K %d, %d packets" % (
         count, nss, nss, ", ".join("%g" % s for s in SNR_POINTS), k, len(packets)))
+    if condition is not None:
+        clipped = sum(int(np.sum(np.abs(np.concatenate([r["y_re"], r["y_im"]])) == 32767)) for r in rows)
+        print("INFO channels of condition number %g, %d received samples at full scale, stream SINR %.1f to "
+              "%.1f dB" % (condition, clipped, 10 * np.log10(sinr.min()), 10 * np.log10(sinr.max())))
 
 
 if __name__ == "__main__":
