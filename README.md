@@ -196,7 +196,19 @@ Every synthesis and layout figure is in `doc/physical.rst`.
   by up to 1.08e-3, above the 2^-11 limit of that forward check. Q R with
   the block's own factors stays within 2.87e-5 in every row.
 - LLRs of 4096-QAM come out low above about 42 dB, because the SINR field of
-  the specification caps there. Only unitary channels and one seed have run.
+  the specification caps there. On channels of condition number 10 and 100
+  MMSE caps only on the strong streams (0.90 at 48 dB and 0.12 at 60 dB at
+  condition 10, 0.95 to 1.03 at 60 dB at condition 100), and two seeds and
+  both sizes agree (`top_sinr_cap*`).
+- On 4096-QAM channels of condition number 10 and 100, K-best LLRs below the
+  SINR cap come out at -0.01 to 0.59 of float K-best max-log, with wrong
+  signs and bit errors where float K-best has none, while MMSE stays within
+  0.994 to 1.036. The block matches `hl_model`, so the loss lies in the
+  specification's K-best arithmetic or in a reading that the model and the
+  RTL share; the half spacing of a weak stream comes down to about 11 codes
+  (condition 10) and 1 code (condition 100) of its Q5.12 format, which is
+  the likely cause and is not proven. The eight `top_sinr_cap_cond*` lines
+  fail and are listed in `dv/known_failures.txt`.
 - The duplicates tool still reports repeated code, because what is left
   pairs by shape (port lists, test set-up blocks, STA loops in two tools,
   the Q and R read-request registers of `hl_tbuf`, the global power
