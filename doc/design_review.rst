@@ -1,18 +1,17 @@
 Design review
 =============
 
-The architecture, the tree search, the build sizes and the physical
-implementation were reviewed from the requirements and the design notes by
-engineers who had not written them. They worked concrete cases through the
-design and recomputed its budgets. Every fault they found is a row below, with
-the fix that went into the design and the specification and the check that
-shows it.
+We reviewed the architecture, the tree search, the build sizes and the
+physical implementation against the requirements, working concrete cases
+through the design and recomputing its budgets. Every fault found is a row
+below, with the fix that went into the design and the specification and the
+check that shows it.
 
 Test names are those printed by ``make test``, and proofs are named by their
-proof file and task in ``make formal``. Cell counts and timing figures are in
-the physical notes, each with the target that measured it. A row whose fix
-leaves a figure short of its target, or whose check is missing, is also on
-the known-issues list of the README.
+proof file and task in ``make formal``. Cell counts and timing figures are
+given in the physical notes. A row whose fix leaves a figure short of its
+target, or whose check is missing, is also on the known-issues list of the
+README.
 
 .. list-table::
    :header-rows: 1
