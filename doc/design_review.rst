@@ -44,7 +44,8 @@ README.
      - ``hl_out_checker``, bound in every top-level test, fails LLR writes
        in adjacent cycles and a missing write. ``top_mode_swap_tree`` changes
        class in both directions back to back under decoder stall.
-       ``make formal`` (``hl_rot_admit`` prove) proves the gap. Known issue.
+       ``make formal`` (``hl_rot_admit`` prove) proves the gap. The
+       throughput lost at the change is a known issue.
    * - DR3
      - medium
      - The linear and tree LLRs need 1/sigma^2, the unbias factor and the
@@ -79,8 +80,9 @@ README.
        waited for a swap that sits behind it and ``s_rx`` hung.
      - Only a first-of-symbol beat with ``swap`` waits. Other beats naming a
        set that is not reading leave as error vectors.
-     - ``top_reset_mid``, which also takes the ``s_rx``, ``s_csi`` and APB
-       transfers held through the reset in the first accepting cycle.
+     - ``top_reset_mid``, which also checks that the ``s_rx``, ``s_csi`` and
+       APB transfers held through the reset complete in the first accepting
+       cycle
    * - DR7
      - high
      - An ``s_csi`` beat with a bad tone index also carries ``tlast``. It was
@@ -102,8 +104,9 @@ README.
        reset, from random initial memory or after the tag wrapped.
      - Written map of one bit per tone and bank in flops, cleared on reset
        and on claim.
-     - ``top_unwritten`` and ``top_unwritten_wide`` (random initial state, a
-       narrow set after a wide one and after reset), ``unit_tbuf``
+     - ``top_unwritten`` and ``top_unwritten_wide`` (random initial state,
+       unwritten tones asked for after a wide set and after reset),
+       ``unit_tbuf``
    * - DR10
      - high
      - The layout partitions as planned were 170,000 and 180,000 cells, far
