@@ -200,15 +200,22 @@ Every synthesis and layout figure is in `doc/physical.rst`.
   MMSE caps only on the strong streams (0.90 at 48 dB and 0.12 at 60 dB at
   condition 10, 0.95 to 1.03 at 60 dB at condition 100), and two seeds and
   both sizes agree (`top_sinr_cap*`).
-- On 4096-QAM channels of condition number 10 and 100, K-best LLRs below the
-  SINR cap come out at -0.01 to 0.59 of float K-best max-log, with wrong
-  signs and bit errors where float K-best has none, while MMSE stays within
-  0.994 to 1.036. The block matches `hl_model`, so the loss lies in the
-  specification's K-best arithmetic or in a reading that the model and the
-  RTL share; the half spacing of a weak stream comes down to about 11 codes
-  (condition 10) and 1 code (condition 100) of its Q5.12 format, which is
-  the likely cause and is not proven. The eight `top_sinr_cap_cond*` lines
-  fail and are listed in `dv/known_failures.txt`.
+- On 4096-QAM channels of condition number 10 and 100, K-best LLRs come out
+  at -0.01 to 0.59 of float K-best max-log at 40 to 44 dB, with wrong signs
+  where float K-best has none, while MMSE stays within 0.994 to 1.036 and
+  every beat equals `hl_model` (`top_sinr_cap_cond*`, eight lines listed in
+  `dv/known_failures.txt`). Two formats of the specification cause it. The
+  LLR gain `gt = usat(rnd(isig2 * SCALE, 4), 24)` saturates once SCALE over
+  the normalized noise variance reaches 2^16, below the isig2 cap for every
+  SCALE above 1, so the test's lanes "below the cap", chosen by isig2 alone,
+  run at the gain cap. The half spacing g is rounded to Q5.12 before it is
+  multiplied by the level, so a stream whose g is below about 32 codes can
+  decide an outer 4096-QAM point on the wrong level. At condition 100 the
+  Q.16 partial metric, pj and the bias constant c add to the loss. A 28-bit
+  gt and a Q5.16 g (4 more bits in the enumerator's spacing and distance
+  paths) would cover condition 10; condition 100 needs about 8 more bits in
+  g, the metrics, pj and c. Neither change is made and its area is not
+  estimated.
 - The duplicates tool still reports repeated code, because what is left
   pairs by shape (port lists, test set-up blocks, STA loops in two tools,
   the Q and R read-request registers of `hl_tbuf`, the global power
