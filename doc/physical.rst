@@ -97,22 +97,22 @@ block must have the same parameters, so the enumerators below the root of
 
 * ``hl_llr`` (109,667 cells): two ``hl_llr_axis`` and ``hl_llr_bias``. The
   glue keeps the rest of ``hl_llr_tree``, ``hl_llr_pack`` and delay lines.
-* ``hl_qrd_post`` (82,913 cells): ``hl_qrd_post_solve``,
+* ``hl_qrd_post`` (83,351 cells): ``hl_qrd_post_solve``,
   ``hl_qrd_post_smat`` and ``hl_qrd_post_snr``. The glue keeps the input
   rounding, the tone buffers and their register file.
-* ``hl_kbest`` (201,189 cells): two ``hl_enum_child``, ``hl_kbest_const``,
+* ``hl_kbest`` (152,973 cells): two ``hl_enum_child``, ``hl_kbest_const``,
   the two ``hl_enum_window`` of the root ``hl_enum``, ``hl_kbest_merge`` and
   two ``hl_kbest_resid``. The glue keeps the rest of the root ``hl_enum`` and
   of ``hl_kbest_level``, delay lines and 13 register files.
-* ``hl_qrd_core`` (370,449 cells): 16 ``hl_cordic_rot``, 4
+* ``hl_qrd_core`` (374,718 cells): 16 ``hl_cordic_rot``, 4
   ``hl_cordic_vec``, ``hl_qrd_step0`` and ``hl_qrd_step1``. The glue keeps
   the input norms, the output assembly and delay lines.
 
-The unit cells are of the reduced ``make synth``, for ``hl_kbest`` and
-``hl_qrd_core`` on the RTL before the smaller ``hl_enum`` and before the
-CORDIC units moved up. The block cells in `Layout results`_ are of that run
-for the ``hl_qrd_post`` and CORDIC blocks and the glue of ``hl_qrd_post`` and
-``hl_kbest``, and of the layout run for the others.
+The unit cells are of the reduced ``make synth`` of this release. The cells
+in `Layout results`_ are of the synthesis that fed each layout run. Every
+layout ran on the RTL before its Verible formatting and the removal of eight
+overwritten assignments, two changes that yosys proved equal module by
+module.
 
 Each corner of a block model is written by a run that loads only that
 corner, because with both loaded the BC model took its clock-to-output
@@ -137,48 +137,38 @@ SYN_SIZE=reduced``.
 unit                           budget                        cells, full    WC slack,    cells,         WC slack,
                                                              size           full (ps)    reduced        reduced (ps)
 =============================  ============================  =============  ===========  =============  ===========
-``hl_csi``                                                   19,055         +592.8       7,880          +586.3
-``hl_qrd_core``                300,000 with ``hl_qrd_post``  1,443,471 (1)  +1,394.3     370,449        +1,414.0
-``hl_qrd_post``                                              152,900        +1,027.8     82,913         +1,439.0
-``hl_tbuf``                                                  32,863         +1,307.6     7,630          +1,438.0
-``hl_rot``                     45,000                        78,018         +22.3        23,072         +452.1
-``hl_lin``                     30,000                        131,614        +645.6       41,466         +645.6
-``hl_kbest`` with ``hl_enum``  500,000                       1,871,550 (1)  +1,382.0     201,189        +1,539.4
-``hl_llr``                     50,000                        333,691        +140.2       109,667        +328.3
-``hl_out``                                                   3,166          +879.5       2,087          +889.3
-``hl_ctl``                                                   2,034          +505.2       1,965          +505.3
-``hl_mimo``, units joined      about 1,000,000               4,068,378      +494.5 (2)   848,334        +505.3
+``hl_csi``                                                   19,208         +813.0       7,864          +803.2
+``hl_qrd_core``                300,000 with ``hl_qrd_post``  1,410,898      +1,365.7     374,718        +1,366.1
+``hl_qrd_post``                                              154,547        +1,027.8     83,351         +1,544.3
+``hl_tbuf``                                                  33,051         +1,820.2     7,629          +1,828.4
+``hl_rot``                     45,000                        76,863         +364.4       23,030         +429.1
+``hl_lin``                     30,000                        131,614        +925.6       41,466         +925.6
+``hl_kbest`` with ``hl_enum``  500,000                       1,458,858      +1,370.0     152,973        +1,557.7
+``hl_llr``                     50,000                        333,691        +420.2       109,667        +608.3
+``hl_out``                                                   9,826          +975.7       5,254          +1,174.7
+``hl_ctl``                                                   2,034          +785.2       1,965          +785.3
+``hl_mimo``, units joined      about 1,000,000               3,630,606      +774.5 (1)   807,933        +760.7 (1)
 =============================  ============================  =============  ===========  =============  ===========
 
-(1) Without buffering, because the kernel stopped the buffering runs for
-memory. These figures and the timing models of the two units come from
-``make synth-model UNIT=<unit>``, OpenSTA alone on the unbuffered netlist.
+(1) The top level timed against the timing models of the ten units, see
+`Joined timing at full size`_. The reduced netlist is also joined whole and
+buffered (+769.3 ps WC setup).
 
-(2) The top level timed against timing models of the ten units, see
-`Joined timing at full size`_.
-
-Every measured path meets 320 MHz at WC. Both runs predate four RTL changes,
-and ``make synth`` has not run since. ``hl_enum`` squares only the entries
-it keeps (55,417 to 40,750 cells at full size with four children and
-preselection, ``make synth-unit UNIT=hl_enum``). ``hl_rot_admit`` compares
-its wait count with a prefix tree, where the old ripple chain is the
-+22.3 ps path of ``hl_rot`` (``swap_wait_i`` to ``swap_o``). ``hl_qrd_core``
-holds its CORDIC units itself, with a module per column step. The registered
-read side, the RTL of every layout below, changed ``hl_tbuf``, ``hl_out``,
-``hl_rot`` and ``hl_qrd_post``.
-
-The worst setup path of the reduced joined run is the APB read from
-``s_apb_paddr`` to ``s_apb_prdata`` through ``hl_ctl``. Its hold slack
-before clock tree synthesis is +47.3 ps at WC and -2.3 ps at BC, the same BC
-figure as in ``hl_qrd_core``, ``hl_lin``, ``hl_kbest`` and ``hl_llr`` at
-both sizes. Hold is repaired in layout only.
+Every path meets 320 MHz at WC at both sizes, on the RTL of this release.
+The two runs went side by side with no layout beside them, with 4 and 3
+units at a time: 33 minutes for the full size and 22 for the reduced size,
+with peaks of 6.6 and 3.6 GB in one process. The worst setup path at full
+size is the APB read from ``s_apb_paddr`` to ``s_apb_prdata`` through
+``hl_ctl``, and at the reduced size the path from ``s_rx_tuser`` to
+``s_rx_tready``. BC hold before clock tree synthesis is -2.3 ps in
+``hl_kbest``, ``hl_llr`` and ``hl_lin`` at both sizes and -2.0 ps in
+``hl_qrd_core`` and ``hl_qrd_post``. Hold is repaired in layout only.
 
 Five units are over their budgets at full size (``hl_qrd``, ``hl_kbest``,
 ``hl_llr``, ``hl_lin`` and ``hl_rot``). Each already shares its work over
 the cycles of a vector or a tone, and the cost is in the multipliers, the
 CORDIC gain compensation and the comparators, so a cut needs a change of
-architecture. ``make synth`` takes longer than the planned hour (67 minutes
-for the full-size yosys run of ``hl_kbest`` alone).
+architecture.
 
 Joined timing at full size
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -192,18 +182,18 @@ early delay of its arcs, a lower bound.
 ===========================  ==========================================  ==================================================================
 paths                        WC setup                                    BC hold
 ===========================  ==========================================  ==================================================================
-all                          +494.5 ps                                   +2.4 ps
-unit to unit                 +1,139.7 ps (``hl_kbest`` to ``hl_llr``)    +2.4 ps (``hl_rot`` to ``hl_lin`` and to ``hl_kbest`` on ``vec_ctx``)
-block input to unit          +1,015.8 ps                                 +89.7 ps
-unit to block output         +1,320.3 ps                                 +45.2 ps
-block input to block output  +494.5 ps (APB read through ``hl_ctl``)     +95.9 ps
+all                          +774.5 ps                                   +2.4 ps
+unit to unit                 +1,139.7 ps (``hl_kbest`` to ``hl_llr``)    +2.4 ps (``hl_rot`` to ``hl_lin`` and to ``hl_kbest``)
+block input to unit          +1,284.2 ps                                 +44.7 ps
+unit to block output         +1,384.2 ps                                 +45.2 ps
+block input to block output  +774.5 ps (APB read through ``hl_ctl``)     +74.8 ps
 ===========================  ==========================================  ==================================================================
 
 The worst path between units has 1,140 ps of WC slack, so the 30 % budgets
 are far from binding at full size. The figures leave out the paths inside a
 unit, wires, the clock tree, the input slew at a unit and WC hold. ``make
 synth-join-buffered``, which times the top with the buffered unit netlists,
-has not run, because ``hl_qrd_core`` and ``hl_kbest`` have none.
+has not run.
 
 Layout results
 --------------

@@ -94,7 +94,7 @@ that `make pnr-clock` measured (`doc/physical.rst`).
 | divide and modulo cells in the receive path | none | none in 731 (full size) and 192 (reduced) module instances | `make test` (`unit_rx_divider`) |
 | line and branch coverage of `rtl/` | 90 % | 93.0 % and 92.0 %, every cover point hit | `make coverage` |
 | planted faults | every one caught or proved equivalent | 33 of 35 caught, 2 proved equivalent by eqy and waived | `make mutants` |
-| synthesis at 320 MHz, full size | every path met | every unit met at WC (two of them unbuffered), the joined top +494.5 ps of setup and +2.4 ps of BC hold before clock tree synthesis, 4,068,378 cells, on earlier RTL (`doc/physical.rst` lists the changes since) | `make synth` |
+| synthesis at 320 MHz, full size | every path met | every unit met at WC, the joined top +774.5 ps of setup and +2.4 ps of BC hold before clock tree synthesis, 3,630,606 cells | `make synth` |
 | layout at 320 MHz, reduced size | every net routed, no DRC violation, no negative slack | the six flat units (`hl_ctl`, `hl_csi`, `hl_out`, `hl_tbuf`, `hl_rot`, `hl_lin`), and `hl_llr` and `hl_qrd_post` with their blocks, routed with DRC 0 and positive setup and hold slack at WC and BC; every block of `hl_kbest` and `hl_qrd_core` routed clean in the same way; the `hl_kbest` unit not routed in two attempts and `hl_qrd_core` not laid out whole (known issues) | `make pnr`, `make pnr-report` |
 | reduced netlist in a top-level test | matches | 1,897 cycles compared at every output port, 136 LLR beats, no mismatch, on the RTL before the registered read side | `make gls-top` |
 | reduced netlist started from X | every control output known after reset | 138 checked bits known for 300 cycles after a 1-cycle and an 8-cycle reset, on the RTL before the registered read side | `make gls-reset` |
@@ -119,9 +119,9 @@ Every synthesis and layout figure is in `doc/physical.rst`.
   because a linear vector waits until 85 cycles after the last tree
   admission so that it is never due before the tree vector ahead of it.
 - The full-size netlist is not timed whole, because its buffering needs more
-  than 10 GB. It is timed against unit models, two of them unbuffered.
-- `make synth` takes longer than an hour (67 minutes for the yosys run of
-  `hl_kbest` alone), because of the size of the datapath units.
+  than 10 GB. It is timed against unit models, and `make
+  synth-join-buffered` (the top with the buffered unit netlists) has not
+  run.
 - `hl_qrd`, `hl_kbest`, `hl_llr`, `hl_lin` and `hl_rot` are over their cell
   budgets, because of their multipliers, CORDIC gain compensation and
   comparators. A cut needs an architectural change.
