@@ -371,19 +371,21 @@ partition          setting                     reason
                                                staged write data found no site (DPL-0036).
 ``hl_llr``         utilization 60 %            At 45 % the glue covered 7 % of a 290 um core, and its register tree ran 440 ps deep.
 ``hl_llr``         macro clusters, 2 in 50 um  With the automatic clustering (4 pins within 224 um) clock tree synthesis did not finish the H-tree
-                                               of the 11 macro clock pins in 15 minutes. Now it takes seconds (``HL_CTS_ARGS_hl_llr``).
+                                               of the 11 macro clock pins in 15 minutes. Clusters of two take seconds (``HL_CTS_ARGS_hl_llr``).
 ``hl_qrd_post``    utilization 60 %, clock     At 45 % the cells covered 6 % of a 258 um die, and ``clk`` was placed near a corner (163 ps of wire
                    pin at the left edge        at BC).
 ``hl_qrd_post``    clock nets cut to 80 um     Clock tree synthesis left the six register-file clock pins on one unbuffered 150 um net (1.8 ns of
                                                slew at BC, 884 to 990 ps deep), because its own wire repair takes its limit from WC. The clock nets
                                                are repaired again after the tree is built (``HL_CLOCK_MAX_WIRE``).
-``hl_qrd_post``    repair limit 100 %          A ceiling, kept from runs against a fixed launch. The current run inserted 2,640 hold buffers.
+``hl_qrd_post``    repair limit 100 %          A ceiling only. The run inserted 2,640 hold buffers.
 ``hl_kbest``       clock pin at the left edge  In a corner of the 339 um die, ``clk`` had 277 ps of wire (BC) to the tree root, and at the left
                                                edge 117 ps.
 ``hl_kbest``       legalizer window 150 um     The hold repair after clock tree synthesis put 4,162 buffers on 1,125 endpoints, and 121 of them
                                                found no site within the default window (DPL-0036).
 ``hl_qrd_core``    utilization 60 %            The 22 blocks (147,290 um2) and the glue cells (4,205 um2) give a die of about 500 um. The figure
                                                follows ``hl_llr``.
+``hl_qrd_core``    macro halo 3 um             With 2 um the blocks sat 4 um apart, and the power grid left a piece of row in a corner between
+                                               four blocks unconnected (PDN-0179).
 ``hl_qrd_step0``   repair limit 35 %           About 2,100 input bits are registered off the ports. Against a fixed launch the default limit
                                                stopped the repair at 6,729 buffers. ``hl_qrd_step1`` has the same limit. Under the interface
                                                clock the repairs inserted 406 and 235 buffers.
