@@ -32,6 +32,7 @@ def slacks(text, where, finite=True):
     lines, found = re.findall(r"^HL slack .*$", text, re.M), {}
     for line in lines:
         corner, *values = find(SLACK, line, where, lambda *fields: (fields[0], *map(float, fields[1:])))
+        any(map(math.isnan, values)) and fail(f"unparsed figure in '{line}' in {where}")
         if finite and not all(math.isfinite(v) and abs(v) < 1e20 for v in values):
             fail(f"no constrained path behind '{line}' in {where}")
         found[corner] = tuple(values)
@@ -42,7 +43,7 @@ def sta_log(path):
     text = read(path)
     for line in re.findall(r"^HL .*$", text, re.M):
         re.match(r"HL (cells \d+|unrouted \d+|slack .*)$", line) or fail(f"unparsed line '{line}' in {path}")
-    return text, find(r"^HL cells (\d+)", text, path, int), slacks(text, path)
+    return text, find(r"^HL cells (\d+)$", text, path, int), slacks(text, path)
 
 def worst_path(text, where):
     return " -> ".join(find(rf"^{end}: (.*)$", text, where, str) for end in ["Startpoint", "Endpoint"])
@@ -171,7 +172,7 @@ def join(work, design, variant, units, left_out):
         log = max([path for path in logs if path.is_file()] or logs[:1], key=lambda path: read(path, stamp=True))
         text, how = read(log), "unbuffered" if log == logs[1] else "buffered"
         find(r"^HL model BC ", text, log, message="no BC model written")
-        cells, slack = find(r"^HL cells (\d+)", text, log, int), slacks(text, log, finite=False)
+        cells, slack = find(r"^HL cells (\d+)$", text, log, int), slacks(text, log, finite=False)
         total += cells
         print(f"{label}: {unit:<14} cells {cells:>9} WC setup {slack['WC'][0]:>8.1f} ps "
               f"BC hold {slack['BC'][1]:>6.1f} ps {how:<10}  {worst_path(text, log)}")
@@ -179,7 +180,7 @@ def join(work, design, variant, units, left_out):
     text = read(log := work / "logs" / "asap7" / design / variant / "hl_sta.log")
     find(r"^HL done$", text, log, message="timing run did not finish")
     how, slack = find(r"^HL join (\S+)$", text, log, str), slacks(text, log)
-    top = find(r"^HL top cells (\d+)", text, log, int)
+    top = find(r"^HL top cells (\d+)$", text, log, int)
     classes = re.findall(r"^HL class (\S+) WC setup (\S+) BC hold (\S+)$", text, re.M)
     if len(classes) != (4 if how == "models" else 0) or len(re.findall(r"^HL class ", text, re.M)) != len(classes):
         fail(f"unexpected path classes {classes} in {log}")
@@ -207,4 +208,5 @@ if __name__ == "__main__":
     try:
         sys.exit(main())
     except Missing as e:
-        sys.exit(f"report: {e}")
+        print(f"report: FAIL {e}")
+        sys.exit(1)
