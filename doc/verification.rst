@@ -541,9 +541,9 @@ stale netlist, probe or net, a failed build or run, or less than
   bit of ``dv/gls/reset_nets.txt`` must be known for 300 cycles, and the
   flow-control outputs low in and just after reset.
 
-Both passed on the RTL before the registered read side of ``hl_out`` and
-``hl_tbuf`` (1,897 cycles and 136 beats compared, 138 bits known), and
-neither has run on the current RTL or with the other in one ``make gls``.
+Both pass on the netlist of the current RTL (1,897 cycles and 136 beats
+compared, 138 bits known). They ran as two make calls, and ``make gls`` with
+both steps in one call has not run.
 Timing, the full-size and layout netlists, the unit checkers, more than one
 short test, X on the inputs, internal nets in the replay and a reset in
 mid-traffic are left out.

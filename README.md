@@ -96,8 +96,8 @@ that `make pnr-clock` measured (`doc/physical.rst`).
 | planted faults | every one caught or proved equivalent | 33 of 35 caught, 2 proved equivalent by eqy and waived | `make mutants` |
 | synthesis at 320 MHz, full size | every path met | every unit met at WC, the joined top +774.5 ps of setup and +2.4 ps of BC hold before clock tree synthesis, 3,630,606 cells | `make synth` |
 | layout at 320 MHz, reduced size | every net routed, no DRC violation, no negative slack | the six flat units (`hl_ctl`, `hl_csi`, `hl_out`, `hl_tbuf`, `hl_rot`, `hl_lin`), and `hl_llr` and `hl_qrd_post` with their blocks, routed with DRC 0 and positive setup and hold slack at WC and BC; every block of `hl_kbest` and `hl_qrd_core` routed clean in the same way; the `hl_kbest` unit not routed in two attempts and `hl_qrd_core` not laid out whole (known issues) | `make pnr`, `make pnr-report` |
-| reduced netlist in a top-level test | matches | 1,897 cycles compared at every output port, 136 LLR beats, no mismatch, on the RTL before the registered read side | `make gls-top` |
-| reduced netlist started from X | every control output known after reset | 138 checked bits known for 300 cycles after a 1-cycle and an 8-cycle reset, on the RTL before the registered read side | `make gls-reset` |
+| reduced netlist in a top-level test | matches | 1,897 cycles compared at every output port, 136 LLR beats, no mismatch | `make gls-top` |
+| reduced netlist started from X | every control output known after reset | 138 checked bits known for 300 cycles after a 1-cycle and an 8-cycle reset | `make gls-reset` |
 | CI wall time | half an hour (aim), two hours at most | 37 min 41 s on 6 cores beside two layout runs, 151 passed, 0 failed; 59 min 40 s on 2 cores before the tests and proofs added since | `.ci/run` |
 
 The accuracy points use one seed each and at least 200 bit errors of the
@@ -238,8 +238,8 @@ Every synthesis and layout figure is in `doc/physical.rst`.
   `K_MAX` 8 and 16 are checked in simulation only.
 - The gate-level checks run with zero delays on the reduced synthesis
   netlist and one short test, so they check function and reset and not
-  timing or the layout netlists. `make gls` of both steps at once has not
-  run, and neither step has run on the RTL with the registered read side.
+  timing or the layout netlists. `make gls` with both steps in one call has
+  not run (each step has, on the current netlist).
 - The testbench accepts a bank turning ready in any cycle after its set's
   `tlast`, because the specification gives no cycle, so a bank that turns
   ready before its last record is written shows only when a vector reads
