@@ -301,4 +301,7 @@ HL_DPL_MAX_DISPLACEMENT_hl_tbuf = 150
 # hl_kbest: the hold repair after CTS put 4,162 buffers on 1,125 endpoints,
 # and 121 of them found no site within the default window (DPL-0036).
 HL_DPL_MAX_DISPLACEMENT_hl_kbest = 150
+# hl_qrd_core: two clock tree load cells of the glue found no site in the
+# default window between the block macros
+HL_DPL_MAX_DISPLACEMENT_hl_qrd_core = 150
 export HL_DPL_MAX_DISPLACEMENT = $(HL_DPL_MAX_DISPLACEMENT_$(DESIGN_NAME))
