@@ -179,6 +179,14 @@ HL_CLOCK_PIN_hl_kbest    = g_gzero_line.u_gzero_rdelay.u_ram.g_macro[0].u_rf/rcl
 HL_CLOCK_SPREAD_hl_kbest = 296
 HL_CLOCK_EARLY_hl_kbest  = 323
 
+# hl_qrd_core: 900.4 to 1,638.9 ps and 649.5 to 1,224.2 ps. The reference is
+# the clock pin of a rotation block, whose earliest register is 76.3 ps behind
+# it.
+HL_CLOCK_PIN_hl_qrd_core    = g_step[0].g_phase_rot[0].u_rot/clk
+HL_CLOCK_SPREAD_hl_qrd_core = 837
+HL_CLOCK_EARLY_hl_qrd_core  = 649
+HL_CLOCK_OFFSET_hl_qrd_core = 76
+
 # Ideal clock edge in synthesis and in the clock measurement
 export HL_CLOCK_PIN    = $(if $(filter pnr,$(FLOW_VARIANT)),$(HL_CLOCK_PIN_$(DESIGN_NAME)))
 export HL_CLOCK_SPREAD = $(HL_CLOCK_SPREAD_$(DESIGN_NAME))
