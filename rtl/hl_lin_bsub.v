@@ -1,4 +1,4 @@
-// Back-substitution of up to four levels for MMSE and MMSE-SIC, last stream first, one part per cycle.
+// Back-substitution of up to four levels for MMSE and MMSE-SIC.
 `include "hl_defs.vh"
 
 module hl_lin_bsub #(
@@ -18,6 +18,7 @@ module hl_lin_bsub #(
     output wire [     `HL_EST_U_W-1:0] u_o        // at 18
 );
 
+  // The last stream is solved first, one part per cycle.
   localparam NS = MAX_STREAMS;
   localparam TOP = NS - 1;
   localparam XW = `HL_X_W;

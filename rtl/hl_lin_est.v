@@ -1,4 +1,4 @@
-// One back-substitution level, one part per cycle: x = sat(t), u = sat(rnd(x * gu, 22), 18) and the decision.
+// One back-substitution level with its decision.
 `include "hl_defs.vh"
 
 module hl_lin_est #(
@@ -17,6 +17,7 @@ module hl_lin_est #(
     output wire [     S_W-1:0] s_o
 );
 
+  // x = sat(t) and u = sat(rnd(x * gu, 22), 18), one part per cycle.
   localparam XW = `HL_X_W;
   localparam UW = `HL_U_W;
   localparam GU_LO_W = `HL_GU_W / 2;

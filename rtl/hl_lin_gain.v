@@ -1,4 +1,4 @@
-// Lattice gain gu = usat(rnd(unb * IA, 10), 26) of one stream per cycle, ready one cycle after its inputs.
+// Lattice gain of one stream per cycle.
 `include "hl_defs.vh"
 
 module hl_lin_gain #(
@@ -12,6 +12,7 @@ module hl_lin_gain #(
     output wire [    SIDE_W-1:0] side_o
 );
 
+  // gu = usat(rnd(unb * IA, 10), 26), ready one cycle after the inputs.
   localparam IA_W = `HL_INVA_W - 1;
   localparam IA_LO_W = IA_W / 2;
   localparam IA_HI_W = IA_W - IA_LO_W;

@@ -1,4 +1,4 @@
-// Coupling of stream j into stream i < j: acc - rtil * x for MMSE, acc - P * s with P = sat(rnd(rtil * A, 16), 27) for SIC.
+// Coupling of stream j into stream i < j.
 `include "hl_defs.vh"
 
 module hl_lin_pair #(
@@ -18,6 +18,7 @@ module hl_lin_pair #(
     output wire [   2*ACC_W-1:0] acc_o    // at c + 4 and c + 5
 );
 
+  // MMSE takes acc - rtil * x, and SIC takes acc - P * s with P = sat(rnd(rtil * A, 16), 27).
   localparam RW = `HL_RTIL_W;
   localparam XW = `HL_X_W;
   localparam PW = `HL_SICP_W;

@@ -1,4 +1,4 @@
-// Scaling of rotated samples by the inverse diagonal, yt = rnd(yr * rinv, 16) in Q17.16, one part per cycle.
+// Scaling of rotated samples by the inverse diagonal.
 `include "hl_defs.vh"
 
 module hl_lin_yt #(
@@ -12,6 +12,7 @@ module hl_lin_yt #(
     output wire [   `HL_X_W-1:0] x_o      // yt saturated to 20 bits
 );
 
+  // yt = rnd(yr * rinv, 16) in Q17.16, one part per cycle.
   localparam YW = `HL_Y_W;
   localparam LO_W = `HL_RINV_W / 2;
   localparam HI_W = `HL_RINV_W - LO_W;

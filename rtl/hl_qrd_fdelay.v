@@ -1,4 +1,4 @@
-// Delay of whole frames: a chain of registers loaded on one strobe, or a register file for long chains.
+// Delay of whole frames.
 `include "hl_defs.vh"
 
 module hl_qrd_fdelay #(
@@ -12,6 +12,7 @@ module hl_qrd_fdelay #(
     output wire [WIDTH-1:0] data_o
 );
 
+  // A chain of registers loaded on one strobe, or a register file for long chains.
   // The output holds the word taken FRAMES - 1 strobes before the last strobe.
   localparam RAM_FRAMES = 16;  // shortest chain kept in a register file
   localparam FLOP_BITS = 4096;  // largest chain kept in flops

@@ -1,4 +1,4 @@
-// Behavioural body of the macro models: one masked write port and one read port, each on its own clock.
+// Behavioural body of the macro models.
 module hl_sim_ram #(
     parameter WIDTH  = 64,
     parameter ADDR_W = 6
@@ -14,6 +14,7 @@ module hl_sim_ram #(
     output wire [ WIDTH-1:0] rdata_o
 );
 
+  // One masked write port and one read port, each on its own clock.
   reg [WIDTH-1:0] mem[0:(1<<ADDR_W)-1];
   reg [WIDTH-1:0] rdata_reg;
 
