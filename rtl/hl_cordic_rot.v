@@ -19,6 +19,8 @@ module hl_cordic_rot (
   // matching vectoring stage; dir_i[i] must be held for that cycle.
   reg  [QW-1:0] u_in_reg;
   reg  [QW-1:0] v_in_reg;
+  reg  [QW-1:0] u_in_next;
+  reg  [QW-1:0] v_in_next;
   reg  [QW-1:0] u_reg   [0:PAIRS+1];
   reg  [QW-1:0] v_reg   [0:PAIRS+1];
   wire [QW-1:0] u_next  [0:PAIRS+1];
@@ -77,10 +79,15 @@ module hl_cordic_rot (
       .y_o  (v_next[PAIRS+1])
   );
 
+  always @(*) begin
+    u_in_next = u_i;
+    v_in_next = v_i;
+  end
+
   integer i;
   always @(posedge clk) begin
-    u_in_reg <= u_i;
-    v_in_reg <= v_i;
+    u_in_reg <= u_in_next;
+    v_in_reg <= v_in_next;
     for (i = 0; i <= PAIRS + 1; i = i + 1) begin
       u_reg[i] <= u_next[i];
       v_reg[i] <= v_next[i];

@@ -82,6 +82,7 @@ module hl_ctl #(
 
   // ACCESS DECODE
   reg                ready_reg;
+  reg                ready_next;
   wire               access;
   wire               write;
   wire [WRITE_W-1:0] strobe_mask;
@@ -341,7 +342,8 @@ module hl_ctl #(
         count_next[c*CNT_W+:CNT_W] = count_reg[c*CNT_W+:CNT_W] + {{(CNT_W - 1) {1'b0}}, 1'b1};
     end
 
-    irq_next = |(status_reg & irq_enable_reg);
+    irq_next   = |(status_reg & irq_enable_reg);
+    ready_next = 1'b1;
   end
 
   // REGISTERS
@@ -357,7 +359,7 @@ module hl_ctl #(
       count_reg      <= {(CNT_N * CNT_W) {1'b0}};
       irq_reg        <= 1'b0;
     end else begin
-      ready_reg      <= 1'b1;
+      ready_reg      <= ready_next;
       pending_reg    <= pending_next;
       active_reg     <= active_next;
       armed_reg      <= armed_next;

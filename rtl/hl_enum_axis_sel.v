@@ -45,30 +45,32 @@ module hl_enum_axis_sel #(
   reg        [     CW-1:0] dcap_flat;
   reg        [     KW-1:0] rank;
   reg        [NL*R*CW-1:0] dcap_next;
-  reg        [NL*R*LW-1:0] lvl_next;
-  reg        [   NL*R-1:0] valid_next;
+  reg        [NL*R*LW-1:0] lvl_s_next;
+  reg        [   NL*R-1:0] valid_s_next;
+  reg                      near_neg_s_next;
   wire                     unused_lvl = ^{flat_lvl[IW-1:LW]};
 
   always @(*) begin
     {h0n, h1n, h0f, top} = bound_i;
     dcap_flat = valid_i[0] ? dcap_i[0+:CW] : dcap_i[R*CW+:CW];
     dcap_next = {(NL * R * CW) {1'b0}};
-    lvl_next = {(NL * R * LW) {1'b0}};
-    valid_next = {(NL * R) {1'b0}};
+    lvl_s_next = {(NL * R * LW) {1'b0}};
+    valid_s_next = {(NL * R) {1'b0}};
     flat_lvl = {IW{1'b0}};
+    near_neg_s_next = HALVES ? near_neg_i : 1'b0;
     for (i = 0; i < R; i = i + 1) begin
       rank = i[KW-1:0];
       if (flat_i) begin
         flat_lvl = i[IW-1:0];
         dcap_next[i*CW+:CW] = dcap_flat;
-        lvl_next[i*LW+:LW] = flat_lvl[LW-1:0];
-        valid_next[i] = (flat_lvl <= top);
+        lvl_s_next[i*LW+:LW] = flat_lvl[LW-1:0];
+        valid_s_next[i] = (flat_lvl <= top);
       end else begin
         for (j = 0; j < 2 * R; j = j + 1) begin
           if (valid_i[j] && (rank_full_i[j*KW+:KW] == rank)) begin
             dcap_next[i*CW+:CW] = dcap_next[i*CW+:CW] | dcap_i[j*CW+:CW];
-            lvl_next[i*LW+:LW] = lvl_next[i*LW+:LW] | lvl_i[j*LW+:LW];
-            valid_next[i] = 1'b1;
+            lvl_s_next[i*LW+:LW] = lvl_s_next[i*LW+:LW] | lvl_i[j*LW+:LW];
+            valid_s_next[i] = 1'b1;
           end
         end
       end
@@ -77,24 +79,24 @@ module hl_enum_axis_sel #(
         if (flat_i) begin
           flat_lvl = h0n + i[IW-1:0];
           dcap_next[(R+i)*CW+:CW] = dcap_flat;
-          lvl_next[(R+i)*LW+:LW] = flat_lvl[LW-1:0];
-          valid_next[R+i] = (flat_lvl <= h1n);
+          lvl_s_next[(R+i)*LW+:LW] = flat_lvl[LW-1:0];
+          valid_s_next[R+i] = (flat_lvl <= h1n);
 
           flat_lvl = h0f + i[IW-1:0];
           dcap_next[(NL-1)*R*CW+i*CW+:CW] = dcap_flat;
-          lvl_next[(NL-1)*R*LW+i*LW+:LW] = flat_lvl[LW-1:0];
-          valid_next[(NL-1)*R+i] = valid_i[(NL-1)*R+i];
+          lvl_s_next[(NL-1)*R*LW+i*LW+:LW] = flat_lvl[LW-1:0];
+          valid_s_next[(NL-1)*R+i] = valid_i[(NL-1)*R+i];
         end else begin
           for (j = 0; j < 2 * R; j = j + 1) begin
             if (valid_i[j] && near_i[j] && (rank_near_i[j*KW+:KW] == rank)) begin
               dcap_next[(R+i)*CW+:CW] = dcap_next[(R+i)*CW+:CW] | dcap_i[j*CW+:CW];
-              lvl_next[(R+i)*LW+:LW] = lvl_next[(R+i)*LW+:LW] | lvl_i[j*LW+:LW];
-              valid_next[R+i] = 1'b1;
+              lvl_s_next[(R+i)*LW+:LW] = lvl_s_next[(R+i)*LW+:LW] | lvl_i[j*LW+:LW];
+              valid_s_next[R+i] = 1'b1;
             end
           end
           dcap_next[(NL-1)*R*CW+i*CW+:CW] = dcap_i[(NL-1)*R*CW+i*CW+:CW];
-          lvl_next[(NL-1)*R*LW+i*LW+:LW] = lvl_i[(NL-1)*R*LW+i*LW+:LW];
-          valid_next[(NL-1)*R+i] = valid_i[(NL-1)*R+i];
+          lvl_s_next[(NL-1)*R*LW+i*LW+:LW] = lvl_i[(NL-1)*R*LW+i*LW+:LW];
+          valid_s_next[(NL-1)*R+i] = valid_i[(NL-1)*R+i];
         end
       end
     end
@@ -113,9 +115,9 @@ module hl_enum_axis_sel #(
 
   always @(posedge clk) begin
     dcap_reg       <= dcap_next;
-    lvl_s_reg      <= lvl_next;
-    valid_s_reg    <= valid_next;
-    near_neg_s_reg <= HALVES ? near_neg_i : 1'b0;
+    lvl_s_reg      <= lvl_s_next;
+    valid_s_reg    <= valid_s_next;
+    near_neg_s_reg <= near_neg_s_next;
   end
 
   // TERMS
@@ -140,9 +142,15 @@ module hl_enum_axis_sel #(
   endfunction
 
   reg [NL*R*TW-1:0] t_next;
+  reg [NL*R*LW-1:0] lvl_next;
+  reg [   NL*R-1:0] valid_next;
+  reg               near_neg_next;
 
   always @(*) begin
     for (n = 0; n < NL * R; n = n + 1) t_next[n*TW+:TW] = term(dcap_reg[n*CW+:CW]);
+    lvl_next      = lvl_s_reg;
+    valid_next    = valid_s_reg;
+    near_neg_next = near_neg_s_reg;
   end
 
   reg [NL*R*TW-1:0] t_reg;
@@ -152,9 +160,9 @@ module hl_enum_axis_sel #(
 
   always @(posedge clk) begin
     t_reg        <= t_next;
-    lvl_reg      <= lvl_s_reg;
-    valid_reg    <= valid_s_reg;
-    near_neg_reg <= near_neg_s_reg;
+    lvl_reg      <= lvl_next;
+    valid_reg    <= valid_next;
+    near_neg_reg <= near_neg_next;
   end
 
   assign t_o = t_reg;

@@ -252,12 +252,18 @@ module hl_enum_window #(
   reg        [NE*CW-1:0] dcap_next;
   reg        [NE*LW-1:0] lvl_next;
   reg        [   NE-1:0] valid_next;
+  reg        [ 4*IW-1:0] bound_next;
+  reg                    flat_next;
+  reg                    near_neg_next;
   reg signed [   IW-1:0] h0f;
   reg signed [   IW-1:0] slot;
   wire                   unused_lvl = ^lvl[IW-1:LW];
 
   always @(*) begin
     h0f = near_neg_b ? half_b : {IW{1'b0}};
+    bound_next = {h0n_b, h1n_b, h0f, top_b};
+    flat_next = gzero_b;
+    near_neg_next = near_neg_b;
     for (u = 0; u < NE; u = u + 1) begin
       slot = u[IW-1:0];
       if (u < R) begin
@@ -296,9 +302,9 @@ module hl_enum_window #(
     rank_full_reg <= rank_full_next;
     rank_near_reg <= rank_near_next;
     near_reg      <= near_next;
-    bound_reg     <= {h0n_b, h1n_b, h0f, top_b};
-    flat_reg      <= gzero_b;
-    near_neg_reg  <= near_neg_b;
+    bound_reg     <= bound_next;
+    flat_reg      <= flat_next;
+    near_neg_reg  <= near_neg_next;
   end
 
   assign dcap_o = dcap_reg;

@@ -67,10 +67,15 @@ module hl_kbest_mlevel #(
       if ((STAGE0 + st) % 2 == 1) begin : g_reg
         reg [W-1:0] stage_reg;
         reg         tag_reg;
+        reg         tag_next;
+
+        always @(*) begin
+          tag_next = tag_in;
+        end
 
         always @(posedge clk) begin
           stage_reg <= stage_next;
-          tag_reg   <= tag_in;
+          tag_reg   <= tag_next;
         end
 
         assign stage_out = stage_reg;

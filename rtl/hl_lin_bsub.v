@@ -327,6 +327,7 @@ module hl_lin_bsub #(
   // Each lane carries the real part, then the imaginary part one cycle later.
   wire [UW-1:0] u_im_c18[0:NS-1];
   reg [UW-1:0] u_re_reg[0:NS-1];
+  reg [UW-1:0] u_re_next[0:NS-1];
   reg [`HL_EST_U_W-1:0] u_all;
 
   assign u_im_c18[0] = u_lane[0];
@@ -369,8 +370,12 @@ module hl_lin_bsub #(
     end
 
     for (g = 0; g < NS; g = g + 1) begin : g_u_out
+      always @(*) begin
+        u_re_next[g] = u_im_c18[g];
+      end
+
       always @(posedge clk) begin
-        u_re_reg[g] <= u_im_c18[g];
+        u_re_reg[g] <= u_re_next[g];
       end
     end
   endgenerate

@@ -170,14 +170,16 @@ module hl_qrd_core #(
   };
   wire [MAX_STREAMS*NW-1:0] norm_all;
   reg [MAX_STREAMS*NW-1:0] norm_reg;
+  reg [MAX_STREAMS*NW-1:0] norm_next;
 
   always @(*) begin
     sigma_square_next = hold_sigma_reg * hold_sigma_reg;
+    norm_next = norm_all;
   end
 
   always @(posedge clk) begin
     sigma_square_reg <= sigma_square_next;
-    norm_reg <= norm_all;
+    norm_reg <= norm_next;
   end
 
   wire unused_sigma_square = ^sigma_square_reg[SIGMA_SQ_SHIFT-1:0];
@@ -628,24 +630,24 @@ module hl_qrd_core #(
   // OUTPUT ASSEMBLY
   // Off-diagonal entry (i, j) is the entry of row i whose column is perm[j]; the row before
   // the last has a single entry left.
-  reg [`HL_QR_MAT_W-1:0] r_next;
-  reg [`HL_QR_MAT_W-1:0] b_next;
+  reg [`HL_QR_MAT_W-1:0] r_matrix;
+  reg [`HL_QR_MAT_W-1:0] b_matrix;
   integer i, j, e;
   always @(*) begin
-    r_next = {`HL_QR_MAT_W{1'b0}};
-    b_next = {`HL_QR_MAT_W{1'b0}};
+    r_matrix = {`HL_QR_MAT_W{1'b0}};
+    b_matrix = {`HL_QR_MAT_W{1'b0}};
     for (i = 0; i < MAX_STREAMS; i = i + 1) begin
-      r_next[5*i*CW+:QW]    = late_diag[i];
-      b_next[4*i*CW+:NB*CW] = late_brow[i];
+      r_matrix[5*i*CW+:QW]    = late_diag[i];
+      b_matrix[4*i*CW+:NB*CW] = late_brow[i];
     end
     for (i = 0; i + 2 < MAX_STREAMS; i = i + 1) begin
       for (j = i + 1; j < MAX_STREAMS; j = j + 1) begin
         for (e = 0; e + i + 1 < MAX_STREAMS; e = e + 1) begin
-          if (late_cols[i][2*e+:2] == perm[j]) r_next[(4*i+j)*CW+:CW] = late_rrow[i][e*CW+:CW];
+          if (late_cols[i][2*e+:2] == perm[j]) r_matrix[(4*i+j)*CW+:CW] = late_rrow[i][e*CW+:CW];
         end
       end
     end
-    r_next[(5*MAX_STREAMS-9)*CW+:CW] = late_rrow[MAX_STREAMS-2][0+:CW];
+    r_matrix[(5*MAX_STREAMS-9)*CW+:CW] = late_rrow[MAX_STREAMS-2][0+:CW];
   end
 
   wire unused_late = ^{late_cols[MAX_STREAMS-2], late_cols[MAX_STREAMS-1], late_rrow[MAX_STREAMS-1]};
@@ -671,8 +673,8 @@ module hl_qrd_core #(
     out_nss_next   = out_nss_reg;
     out_side_next  = out_side_reg;
     if (phase_reg == 2'd0) begin
-      out_r_next     = r_next;
-      out_b_next     = b_next;
+      out_r_next     = r_matrix;
+      out_b_next     = b_matrix;
       out_perm_next  = {perm[3], perm[2], perm[1], perm[0]};
       out_sigma_next = late_sigma;
       out_nss_next   = late_nss;

@@ -208,7 +208,7 @@ module hl_qrd_phase #(
 
   // PIVOT REORDER
   // New slot 0 takes the pivot, later slots keep their order.
-  wire [   PV_W-1:0] pv_next;
+  wire [   PV_W-1:0] pv_sorted;
   wire [  PVP_W-1:0] pv_pack;
   wire [  PVP_W-1:0] pv_capture;
   wire [4*ROW_W-1:0] pv_rows;
@@ -218,14 +218,14 @@ module hl_qrd_phase #(
       localparam [1:0] SLOT = j;
       wire [1:0] source = (j == 0) ? pivot_slot_reg : ((pivot_slot_reg >= SLOT) ? SLOT - 2'd1 : SLOT);
 
-      assign pv_next[4*ROW_W+NA*NW+j*2+:2] = in_bundle[4*ROW_W+NA*NW+source*2+:2];
-      assign pv_next[4*ROW_W+j*NW+:NW]     = in_bundle[4*ROW_W+source*NW+:NW];
+      assign pv_sorted[4*ROW_W+NA*NW+j*2+:2] = in_bundle[4*ROW_W+NA*NW+source*2+:2];
+      assign pv_sorted[4*ROW_W+j*NW+:NW]     = in_bundle[4*ROW_W+source*NW+:NW];
       for (r = 0; r < 4; r = r + 1) begin : g_row
-        assign pv_next[r*ROW_W+j*CW+:CW] = in_bundle[r*ROW_W+source*CW+:CW];
+        assign pv_sorted[r*ROW_W+j*CW+:CW] = in_bundle[r*ROW_W+source*CW+:CW];
       end
     end
     for (r = 0; r < 4; r = r + 1) begin : g_row_b
-      assign pv_next[r*ROW_W+NA*CW+:NB*CW] = in_bundle[r*ROW_W+NA*CW+:NB*CW];
+      assign pv_sorted[r*ROW_W+NA*CW+:NB*CW] = in_bundle[r*ROW_W+NA*CW+:NB*CW];
     end
 
     for (q = 0; q < 4; q = q + 1) begin : g_pv_pack
@@ -233,24 +233,24 @@ module hl_qrd_phase #(
       localparam B_N = in_b(q);
       localparam OFF = in_off(q);
       if (A_N > 0) begin : g_cols
-        assign pv_pack[OFF+:A_N*CW] = pv_next[q*ROW_W+:A_N*CW];
+        assign pv_pack[OFF+:A_N*CW] = pv_sorted[q*ROW_W+:A_N*CW];
         assign pv_rows[q*ROW_W+:NA*CW] = pv_capture[OFF+:NA*CW];
       end else begin : g_no_cols
         assign pv_rows[q*ROW_W+:NA*CW] = {(NA * CW) {1'b0}};
-        wire unused_cols = ^pv_next[q*ROW_W+:NA*CW];
+        wire unused_cols = ^pv_sorted[q*ROW_W+:NA*CW];
       end
       if (B_N > 0) begin : g_lanes
-        assign pv_pack[OFF+A_N*CW+:B_N*CW] = pv_next[q*ROW_W+NA*CW+:B_N*CW];
+        assign pv_pack[OFF+A_N*CW+:B_N*CW] = pv_sorted[q*ROW_W+NA*CW+:B_N*CW];
         assign pv_rows[q*ROW_W+NA*CW+:B_N*CW] = pv_capture[OFF+A_N*CW+:B_N*CW];
       end
       if (B_N < NB) begin : g_zero_lanes
         assign pv_rows[q*ROW_W+NA*CW+B_N*CW+:(NB-B_N)*CW] = {((NB - B_N) * CW) {1'b0}};
-        wire unused_lanes = ^pv_next[q*ROW_W+NA*CW+B_N*CW+:(NB-B_N)*CW];
+        wire unused_lanes = ^pv_sorted[q*ROW_W+NA*CW+B_N*CW+:(NB-B_N)*CW];
       end
     end
   endgenerate
 
-  assign pv_pack[PACK_W+:NA*2+NA*NW] = pv_next[4*ROW_W+:NA*2+NA*NW];
+  assign pv_pack[PACK_W+:NA*2+NA*NW] = pv_sorted[4*ROW_W+:NA*2+NA*NW];
 
   hl_qrd_fdelay #(
       .WIDTH (PVP_W),
@@ -280,15 +280,24 @@ module hl_qrd_phase #(
   reg              phase_flip_reg;
   reg  [ ITER-1:0] phase_dir_reg;
   reg  [   QW-1:0] phase_x_reg;
+  reg              phase_flip_next;
+  reg  [ ITER-1:0] phase_dir_next;
+  reg  [   QW-1:0] phase_x_next;
   wire [ PO_W-1:0] phase_out;
 
   assign vec_x_o = phase_in[0+:QW];
   assign vec_y_o = phase_in[QW+:QW];
 
+  always @(*) begin
+    phase_flip_next = vec_flip_i;
+    phase_dir_next  = vec_dir_i;
+    phase_x_next    = vec_x_i;
+  end
+
   always @(posedge clk) begin
-    phase_flip_reg <= vec_flip_i;
-    phase_dir_reg  <= vec_dir_i;
-    phase_x_reg    <= vec_x_i;
+    phase_flip_reg <= phase_flip_next;
+    phase_dir_reg  <= phase_dir_next;
+    phase_x_reg    <= phase_x_next;
   end
 
   assign phase_out[0+:QW] = phase_x_reg;

@@ -152,6 +152,7 @@ module hl_qrd_step #(
   reg [QW-1:0] givens_a;
   reg [QW-1:0] givens_b;
   reg [QW-1:0] feedback_reg;
+  reg [QW-1:0] feedback_next;
 
   always @(*) begin
     case (phase_i - GIVENS_PHASE)
@@ -180,8 +181,12 @@ module hl_qrd_step #(
   assign givens_flip = givens_vec_flip_i;
   assign givens_dir = givens_vec_dir_i;
 
+  always @(*) begin
+    feedback_next = givens_x;
+  end
+
   always @(posedge clk) begin
-    feedback_reg <= givens_x;
+    feedback_reg <= feedback_next;
   end
 
   // DIRECTION HOLD
