@@ -26,7 +26,7 @@ module hl_ctl #(
     output wire [       `HL_MW_W-1:0] mode_next_o,
     output wire [       `HL_MW_W-1:0] mode_active_o,
     input  wire                       sop_admit_i,
-    output wire [               15:0] swap_wait_o,
+    output wire [`HL_SWAP_WAIT_W-1:0] swap_wait_o,
     input  wire [   `HL_STATUS_W-1:0] event_i,
     input  wire                       inc_sat_in_i,
     input  wire                       inc_sat_rot_i,
@@ -53,7 +53,7 @@ module hl_ctl #(
   localparam LLR_SCALE_LSB = 0;
   localparam LLR_CLIP_LSB = 8;
   localparam LLR_W = LLR_CLIP_LSB + `HL_CLIP_W;
-  localparam SWAP_WAIT_W = 16;
+  localparam SWAP_WAIT_W = `HL_SWAP_WAIT_W;
   localparam WRITE_W = SWAP_WAIT_W;  // widest writable field group
   localparam BANK_STRIDE = 8;
   localparam BANK_SET_LSB = 4;

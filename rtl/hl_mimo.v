@@ -76,8 +76,8 @@ module hl_mimo #(
   // BANK STATE AND ADMISSION
   wire [ 2*`HL_BANK_ST_W-1:0] bank_state;
   wire [  2*`HL_SET_ID_W-1:0] bank_set;
-  wire [                 3:0] bank_nss_m1;
-  wire [                 3:0] bank_nrx_m1;
+  wire [     2*`HL_GEO_W-1:0] bank_nss_m1;
+  wire [     2*`HL_GEO_W-1:0] bank_nrx_m1;
   wire                        swap;
   wire                        swap_bank;
   wire [                 1:0] rule_free;
@@ -99,7 +99,7 @@ module hl_mimo #(
   wire [        `HL_MW_W-1:0] mode_next;
   wire [        `HL_MW_W-1:0] mode_active;
   wire                        sop_admit;
-  wire [                15:0] swap_wait;
+  wire [ `HL_SWAP_WAIT_W-1:0] swap_wait;
 
   // RECEIVE PIPE
   wire                        vec_valid;

@@ -12,15 +12,15 @@ module hl_rot_admit #(
     input  wire [`HL_RX_TUSER_W-1:0] s_rx_tuser,
     input  wire                      s_rx_tlast,
 
-    input  wire [`HL_MW_W-1:0] mode_next_i,
-    input  wire [`HL_MW_W-1:0] mode_active_i,
-    output wire                sop_admit_o,
-    input  wire [        15:0] swap_wait_i,
+    input  wire [       `HL_MW_W-1:0] mode_next_i,
+    input  wire [       `HL_MW_W-1:0] mode_active_i,
+    output wire                       sop_admit_o,
+    input  wire [`HL_SWAP_WAIT_W-1:0] swap_wait_i,
 
     input  wire [2*`HL_BANK_ST_W-1:0] bank_state_i,
     input  wire [ 2*`HL_SET_ID_W-1:0] bank_set_i,
-    input  wire [                3:0] bank_nss_m1_i,
-    input  wire [                3:0] bank_nrx_m1_i,
+    input  wire [    2*`HL_GEO_W-1:0] bank_nss_m1_i,
+    input  wire [    2*`HL_GEO_W-1:0] bank_nrx_m1_i,
     output wire                       swap_o,
     output wire                       swap_bank_o,
     output wire [                1:0] free_o,
@@ -42,10 +42,10 @@ module hl_rot_admit #(
 
   localparam ST_W = `HL_BANK_ST_W;
   localparam SET_W = `HL_SET_ID_W;
-  localparam GEO_W = 2;  // nss or nrx minus 1
+  localparam GEO_W = `HL_GEO_W;
   localparam CNT_W = `HL_CNT_W;
   localparam GAP_W = 7;
-  localparam WAIT_W = 16;
+  localparam WAIT_W = `HL_SWAP_WAIT_W;
   localparam [CNT_W-1:0] LIMIT_LIN = `HL_LIMIT_LIN;
   localparam [CNT_W-1:0] LIMIT_TREE = `HL_LIMIT_TREE;
   localparam [GAP_W-1:0] GAP_LOAD = `HL_GAP_TREE_LIN - 1;

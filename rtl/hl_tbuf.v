@@ -24,8 +24,8 @@ module hl_tbuf #(
     input  wire                       set_done_bank_i,
     output wire [2*`HL_BANK_ST_W-1:0] bank_state_o,
     output wire [ 2*`HL_SET_ID_W-1:0] bank_set_o,
-    output wire [                3:0] bank_nss_m1_o,
-    output wire [                3:0] bank_nrx_m1_o,
+    output wire [    2*`HL_GEO_W-1:0] bank_nss_m1_o,
+    output wire [    2*`HL_GEO_W-1:0] bank_nrx_m1_o,
     input  wire                       swap_i,
     input  wire                       swap_bank_i,
     input  wire [                1:0] free_i,
@@ -49,7 +49,7 @@ module hl_tbuf #(
   localparam ADDR_W = $clog2(BANK_TONES);
   localparam ST_W = `HL_BANK_ST_W;
   localparam SET_W = `HL_SET_ID_W;
-  localparam GEO_W = 2;
+  localparam GEO_W = `HL_GEO_W;
   localparam CNT_W = `HL_CNT_W;
 
   // PACKED BANK WORDS

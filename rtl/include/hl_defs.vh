@@ -51,6 +51,7 @@
 `define HL_LIMIT_LIN 32
 `define HL_LIMIT_TREE 64
 `define HL_CNT_W 7
+`define HL_SWAP_WAIT_W 16  // SWAP_WAIT field and wait counter
 
 // DETECTORS
 `define HL_DET_W 2
@@ -79,6 +80,7 @@
 `define HL_BANK_READY 3'd2
 `define HL_BANK_READING 3'd3
 `define HL_BANK_DRAINING 3'd4
+`define HL_GEO_W 2  // nss or nrx minus 1 of a bank
 
 // NORMALIZED CHANNEL AND NOISE
 `define HL_EXP_W 4
