@@ -248,3 +248,17 @@ Every synthesis and layout figure is in `doc/physical.rst`.
 - The eqy proofs of the two waived planted faults cover the parameter sets
   that the three builds of `syn/elab.tcl` give the instances, so another
   `K_MAX` (8) or stream count is not proved.
+- Five top-level tests (`top_stall_release`, `top_two_sets`,
+  `top_reset_mid`, `top_missing_tlast`, `top_unused_set`) run at full size
+  only.
+- In `hl_qrd_step` the gather lanes past the live width are set to zero in
+  an `always @(*)` block that reads no signal, so an event-driven simulator
+  such as Icarus Verilog leaves them X in RTL simulation. Synthesis and
+  Verilator give zero, and the lanes are not used downstream.
+- About 100 port and signal widths are still written as numbers (for example
+  `yt_sign [7:0]` and the pointers of `hl_qrd_post`), and `hl_qrd_post`
+  keeps three small flop arrays (16 and 8 entries) inline rather than behind
+  a RAM wrapper.
+- `syn/report.py` accepts a clock file that lists a pin twice (the last line
+  counts) and passes a unit whose BC timing model failed to write until the
+  join run reads it.
