@@ -83,7 +83,7 @@ that `make pnr-clock` measured (`doc/physical.rst`).
 |---|---|---|---|
 | latency, MMSE and MMSE-SIC | at most 48 cycles, constant | 44 cycles over 100,000 vectors, no variation | `make test` (`top_latency`) |
 | latency, K-best, 4x4 4096-QAM, K = 16 | at most 128 cycles, constant | 127 cycles over 100,000 vectors, no variation | `make test` (`top_latency_tree`) |
-| throughput | one vector every two cycles | 0.5000 vectors per cycle in both classes and across a linear-to-tree change | `make test` (`top_latency`, `top_latency_tree`, `top_throughput_tree`) |
+| throughput | one vector every two cycles in every mode, including across mode changes | 0.5000 vectors per cycle in both classes and across a linear-to-tree change; 85 cycles between the last tree and the first linear admission (known issues) | `make test` (`top_latency`, `top_latency_tree`, `top_throughput_tree`) |
 | BER at K = 16 over exhaustive max-log, preselection off | at most 1.3 | 4x4 16-QAM 1.023 (1e-2) and 1.025 (1e-3), 3x3 64-QAM 1.095 (1e-2) and 1.051 (1e-3) | `make test` (`top_ber_*`) |
 | the same, preselection on | at most 1.3 | 1.062, 1.050, 1.095 and 1.074 | `make test` (`top_ber_*`) |
 | QR element error, the block's own Q times its own R against the permuted extended matrix, every row | at most 2^-12 (2.4e-4) up to condition number 1,000 | 2.87e-5 over 1,599 tones (`unit_qrd`), 1.91e-5 over the 61 of 432 small-pivot cases at condition 1,000 or less (`unit_qrd_rank`); forward error of the sigma rows with numpy's Q, reported with no limit, up to 1.65e-3 | `make test` (`unit_qrd`, `unit_qrd_rank`) |
