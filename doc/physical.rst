@@ -221,15 +221,15 @@ unit             layout  instances     WC setup  WC hold  BC setup  BC hold  DRC
 ``hl_qrd_post``  blocks  262,201       +406.1    +9.4     +1,357.8  +24.6    0    197 min   ``make pnr PARTS=hl_qrd_post``
 ``hl_llr``       blocks  335,249       +81.5     +34.8    +1,068.0  +26.3    0    151 min   ``make pnr PARTS=hl_llr``
 ``hl_kbest``     blocks  not routed                                                         ``make pnr PARTS=hl_kbest``
-``hl_qrd_core``  blocks  not laid out                                                       ``make pnr PARTS=hl_qrd_core``
+``hl_qrd_core``  blocks  not routed                                                         ``make pnr PARTS=hl_qrd_core``
 ===============  ======  ============  ========  =======  ========  =======  ===  ========  ==============================
 
 Every block of ``hl_kbest`` and ``hl_qrd_core`` is routed clean under the
 current SDC, but neither unit is routed. ``hl_kbest`` stopped in both of its
-runs, see `The hl_kbest unit`_, and ``hl_qrd_core`` has not been laid out
-whole. Cells are of
-synthesis (see `Partitions`_), instances of one block layout, and the glue
-counts a block instance as one. Peaks are of the steps of the run, two
+runs, see `The hl_kbest unit`_, and the run of ``hl_qrd_core`` was stopped
+in detailed routing, see `The hl_qrd_core unit`_. Cells are of synthesis
+(see `Partitions`_), instances of one block layout, and the glue counts a
+block instance as one. Peaks are of the steps of the run, two
 threads each, and for the glue of its detailed routing. The run time of the
 ``hl_qrd_post`` glue alone was not read.
 
@@ -274,10 +274,24 @@ under the current SDC.
 The hl_qrd_core unit
 ~~~~~~~~~~~~~~~~~~~~
 
-All four blocks of ``hl_qrd_core`` are routed clean. ``make pnr-clock
-PNR_UNIT=hl_qrd_core`` stopped at the power grid of the unit floorplan,
-where a channel of 2.6 um between two block macros on M2 could not be
-repaired (PDN-0179), so the unit has no clock figures and no layout run.
+All four blocks of ``hl_qrd_core`` are routed clean. With a macro halo of
+3 um the unit floorplan gets its power grid, and with a legalizer window of
+150 um the clock tree places its load cells between the blocks.
+``make pnr-clock PNR_UNIT=hl_qrd_core`` measured the unit at 900.4 to
+1,638.9 ps (WC) and 649.5 to 1,224.2 ps (BC), with the clock pin of a
+rotation block as the reference. The tree is deep because it spans a
+506 um die of 22 blocks.
+
+The one layout run of the unit (``make pnr PARTS=hl_qrd_core``, 6 threads)
+got through placement, clock tree synthesis and global routing: 53,357
+instances, 907 hold endpoints repaired with 4,443 buffers, no setup
+violation after the tree, 32,166 nets routed globally with no overflow and
++359.6 ps of WC setup slack on the global routes. Detailed routing left
+7,205 violations after its first pass and 613 after the second, at 65
+minutes and a peak of 20.4 GB, and was stopped there to free the machine
+for CI and synthesis. The unit has no routed layout. We count the run as its
+first attempt, and a complete run takes about 90 minutes more than this one
+had.
 
 Interface clock
 ~~~~~~~~~~~~~~~

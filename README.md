@@ -95,7 +95,7 @@ that `make pnr-clock` measured (`doc/physical.rst`).
 | line and branch coverage of `rtl/` | 90 % | 93.0 % and 92.0 %, every cover point hit | `make coverage` |
 | planted faults | every one caught or proved equivalent | 33 of 35 caught, 2 proved equivalent by eqy and waived | `make mutants` |
 | synthesis at 320 MHz, full size | every path met | every unit met at WC, the joined top +774.5 ps of setup and +2.4 ps of BC hold before clock tree synthesis, 3,630,606 cells | `make synth` |
-| layout at 320 MHz, reduced size | every net routed, no DRC violation, no negative slack | the six flat units (`hl_ctl`, `hl_csi`, `hl_out`, `hl_tbuf`, `hl_rot`, `hl_lin`), and `hl_llr` and `hl_qrd_post` with their blocks, routed with DRC 0 and positive setup and hold slack at WC and BC; every block of `hl_kbest` and `hl_qrd_core` routed clean in the same way; the `hl_kbest` unit not routed in two attempts and `hl_qrd_core` not laid out whole (known issues) | `make pnr`, `make pnr-report` |
+| layout at 320 MHz, reduced size | every net routed, no DRC violation, no negative slack | the six flat units (`hl_ctl`, `hl_csi`, `hl_out`, `hl_tbuf`, `hl_rot`, `hl_lin`), and `hl_llr` and `hl_qrd_post` with their blocks, routed with DRC 0 and positive setup and hold slack at WC and BC; every block of `hl_kbest` and `hl_qrd_core` routed clean in the same way; the `hl_kbest` unit not routed in two attempts and the `hl_qrd_core` unit stopped in detailed routing in its first (known issues) | `make pnr`, `make pnr-report` |
 | reduced netlist in a top-level test | matches | 1,897 cycles compared at every output port, 136 LLR beats, no mismatch | `make gls-top` |
 | reduced netlist started from X | every control output known after reset | 138 checked bits known for 300 cycles after a 1-cycle and an 8-cycle reset | `make gls-reset` |
 | CI wall time | half an hour (aim), two hours at most | 37 min 41 s on 6 cores beside two layout runs, 151 passed, 0 failed; 59 min 40 s on 2 cores before the tests and proofs added since | `.ci/run` |
@@ -136,11 +136,13 @@ Every synthesis and layout figure is in `doc/physical.rst`.
   20 um of the upper half of the left edge, on input port nets and hold
   buffers. Its five blocks are routed clean. A run with the pins spread
   over more edges or a larger die has not been made.
-- The `hl_qrd_core` unit is not laid out whole, so `make pnr-report` fails
-  on its row. Its four blocks are routed clean, but its clock measurement
-  (`make pnr-clock PNR_UNIT=hl_qrd_core`) stopped at the power grid of the
-  floorplan, where a 2.6 um channel between two block macros on M2 could
-  not be repaired (PDN-0179).
+- The `hl_qrd_core` unit is not routed, so `make pnr-report` fails on its
+  row. Its four blocks are routed clean. Its one layout run got through
+  placement, clock tree synthesis (4,443 hold buffers) and global routing
+  with no overflow and +359.6 ps of WC setup slack, and was stopped in
+  detailed routing with 613 violations left after the second pass (65
+  minutes, 20.4 GB), to free the machine for CI and synthesis. A complete
+  run has not been made.
 - The block `hl_qrd_step0` skips the hold repair after global routing,
   around a router fault (GRT-0183) seen under the earlier constraints. Its
   routed BC hold slack is +11.7 ps.
