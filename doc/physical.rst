@@ -202,8 +202,11 @@ Layout results
 ``make pnr-block PNR_UNIT=<unit> PNR_BLOCK=<block>`` one block.
 ``make pnr-report`` prints a row per partition and per block, with a line on
 its interface clock, and fails on a missing report, as on ``hl_kbest`` and
-``hl_qrd_core`` today. Every row with figures is of the current RTL, SDC and
-hold margin, with every net routed, no router DRC violation and positive
+``hl_qrd_core`` today. Its last run here printed every row, with figures for
+the nine blocks of those two units. The flat units, ``hl_llr`` and
+``hl_qrd_post`` showed as missing, because the build folder of their layout
+runs was not kept, and their rows below are from the reports of those runs.
+Every row with figures is of the current SDC and hold margin, with every net routed, no router DRC violation and positive
 slack at both corners. Slacks are in ps, and instances include buffers, tap
 and fill cells. A hierarchical unit counts its blocks in full, with the
 worst slack and the summed run time. Run times are of the layout run alone,

@@ -143,6 +143,10 @@ Every synthesis and layout figure is in `doc/physical.rst`.
   detailed routing with 613 violations left after the second pass (65
   minutes, 20.4 GB), to free the machine for CI and synthesis. A complete
   run has not been made.
+- `make pnr-report` needs the build folder of the layout runs. Its last run
+  had those of the nine blocks of `hl_kbest` and `hl_qrd_core` only, so it
+  printed the flat units, `hl_llr` and `hl_qrd_post` as missing. Their
+  figures in `doc/physical.rst` come from the reports of their own runs.
 - The block `hl_qrd_step0` skips the hold repair after global routing,
   around a router fault (GRT-0183) seen under the earlier constraints. Its
   routed BC hold slack is +11.7 ps.
