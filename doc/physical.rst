@@ -110,9 +110,10 @@ block must have the same parameters, so the enumerators below the root of
 
 The unit cells are of the reduced ``make synth`` of this release. The cells
 in `Layout results`_ are of the synthesis that fed each layout run. Every
-layout ran on the RTL before its Verible formatting and the removal of eight
-overwritten assignments, two changes that yosys proved equal module by
-module.
+layout ran on the RTL before its Verible formatting, the removal of eight
+overwritten assignments and the code-rule fixes (every register loading its
+own ``_next``, named widths), changes that yosys proved equal module by
+module or instance by instance.
 
 Each corner of a block model is written by a run that loads only that
 corner, because with both loaded the BC model took its clock-to-output
