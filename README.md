@@ -77,6 +77,34 @@ reduced size, whole below 50,000 cells and otherwise as blocks and glue.
 Each partition times its ports against its own clock tree, from the figures
 that `make pnr-clock` measured (`doc/physical.rst`).
 
+## Release 1.0
+
+This state of main is release 1.0. The table gives the acceptance of the
+requirements: every CI target, `make synth` and `make pnr` at 320 MHz on
+ASAP7, and the four targets that `make test` prints.
+
+| acceptance item | state | make target |
+|---|---|---|
+| lint, full size, 256-tone and reduced builds | passes | `make lint` |
+| elaboration without latch, loop or divider | passes | `make elab` |
+| tests | 148 passed, 0 failed, 10 listed known failures (`dv/known_failures.txt`) | `make test` |
+| coverage, 90 % of lines and branches | 93.0 % and 92.0 %, every cover point hit | `make coverage` |
+| proofs | 13 of 13 | `make formal` |
+| planted faults | 33 caught, 2 proved equivalent by eqy and waived | `make mutants` |
+| CI on a clean clone with an empty HOME | 153 passed, 0 failed in 22 min 33 s on 8 cores | `.ci/run` |
+| target: latency | met, 44 and 127 cycles at both sizes, constant | `make test` |
+| target: throughput | missed across a change from a tree packet to a linear one (known issues), one vector every two cycles otherwise | `make test` |
+| target: accuracy | met, worst BER ratio 1.095 against 1.3 | `make test` |
+| target: QR error | met, worst 3.34e-5 against 2^-12 | `make test` |
+| synthesis at 320 MHz, both sizes | met at WC in every unit and in the joined top | `make synth`, `make synth SYN_SIZE=reduced` |
+| layout at 320 MHz, reduced size | eight of ten units routed clean; `hl_kbest` not routed after two attempts, `hl_qrd_core` stopped in detailed routing in its first (known issues) | `make pnr`, `make pnr-report` |
+| gate-level checks of the reduced netlist | pass | `make gls-top`, `make gls-reset` |
+
+CI, `make synth` at both sizes and the gate-level checks ran on the RTL of
+this release. The layouts ran on the RTL before its Verible formatting, the
+removal of eight overwritten assignments and the code-rule fixes, which
+yosys proved equal module by module or instance by instance.
+
 ## Measured results
 
 | figure | target | measured | make target |
@@ -98,7 +126,7 @@ that `make pnr-clock` measured (`doc/physical.rst`).
 | layout at 320 MHz, reduced size | every net routed, no DRC violation, no negative slack | the six flat units (`hl_ctl`, `hl_csi`, `hl_out`, `hl_tbuf`, `hl_rot`, `hl_lin`), and `hl_llr` and `hl_qrd_post` with their blocks, routed with DRC 0 and positive setup and hold slack at WC and BC; every block of `hl_kbest` and `hl_qrd_core` routed clean in the same way; the `hl_kbest` unit not routed in two attempts and the `hl_qrd_core` unit stopped in detailed routing in its first (known issues) | `make pnr`, `make pnr-report` |
 | reduced netlist in a top-level test | matches | 1,897 cycles compared at every output port, 136 LLR beats, no mismatch | `make gls-top` |
 | reduced netlist started from X | every control output known after reset | 138 checked bits known for 300 cycles after a 1-cycle and an 8-cycle reset | `make gls-reset` |
-| CI wall time | half an hour (aim), two hours at most | 37 min 41 s on 6 cores beside two layout runs, 151 passed, 0 failed; 59 min 40 s on 2 cores before the tests and proofs added since | `.ci/run` |
+| CI wall time | half an hour (aim) | 22 min 33 s on 8 cores beside two synthesis runs, 153 passed, 0 failed | `.ci/run` |
 
 The accuracy points use one seed each and at least 200 bit errors of the
 exhaustive detector. The reduced build runs 44 top-level test lines (`_small` in the name).
@@ -226,10 +254,9 @@ Every synthesis and layout figure is in `doc/physical.rst`.
   pairs by shape (port lists, test set-up blocks, STA loops in two tools,
   the Q and R read-request registers of `hl_tbuf`, the global power
   connections of the unit and block grid scripts).
-- `.ci/run` is over the aim of half an hour (59 min 40 s on two cores
-  before the latest tests, 37 min 41 s on six cores beside two layout
-  runs), because `make test` and `make mutants` need about two hours of
-  CPU time.
+- `.ci/run` has not run on two cores with the current tests. Its steps
+  take 6,450 s of CPU time, so on two cores it is expected well above the
+  half-hour aim and under the two-hour limit.
 - Coverage is measured on the full-size builds and the unit testbenches,
   so the tests of the reduced build add nothing to it.
 - BC hold is up to -2.3 ps before clock tree synthesis in `make synth`,
