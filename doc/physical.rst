@@ -100,11 +100,11 @@ block must have the same parameters, so the enumerators below the root of
 * ``hl_qrd_post`` (83,351 cells): ``hl_qrd_post_solve``,
   ``hl_qrd_post_smat`` and ``hl_qrd_post_snr``. The glue keeps the input
   rounding, the tone buffers and their register file.
-* ``hl_kbest`` (152,973 cells): two ``hl_enum_child``, ``hl_kbest_const``,
+* ``hl_kbest`` (152,172 cells): two ``hl_enum_child``, ``hl_kbest_const``,
   the two ``hl_enum_window`` of the root ``hl_enum``, ``hl_kbest_merge`` and
   two ``hl_kbest_resid``. The glue keeps the rest of the root ``hl_enum`` and
   of ``hl_kbest_level``, delay lines and 13 register files.
-* ``hl_qrd_core`` (374,718 cells): 16 ``hl_cordic_rot``, 4
+* ``hl_qrd_core`` (369,040 cells): 16 ``hl_cordic_rot``, 4
   ``hl_cordic_vec``, ``hl_qrd_step0`` and ``hl_qrd_step1``. The glue keeps
   the input norms, the output assembly and delay lines.
 
@@ -139,16 +139,16 @@ unit                           budget                        cells, full    WC s
                                                              size           full (ps)    reduced        reduced (ps)
 =============================  ============================  =============  ===========  =============  ===========
 ``hl_csi``                                                   19,208         +813.0       7,864          +803.2
-``hl_qrd_core``                300,000 with ``hl_qrd_post``  1,410,898      +1,365.7     374,718        +1,366.1
+``hl_qrd_core``                300,000 with ``hl_qrd_post``  1,391,349      +1,487.2     369,040        +1,392.6
 ``hl_qrd_post``                                              154,547        +1,027.8     83,351         +1,544.3
 ``hl_tbuf``                                                  33,051         +1,820.2     7,629          +1,828.4
 ``hl_rot``                     45,000                        76,863         +364.4       23,030         +429.1
-``hl_lin``                     30,000                        131,614        +925.6       41,466         +925.6
-``hl_kbest`` with ``hl_enum``  500,000                       1,458,858      +1,370.0     152,973        +1,557.7
+``hl_lin``                     30,000                        131,614        +925.6       41,467         +925.6
+``hl_kbest`` with ``hl_enum``  500,000                       1,456,749      +1,370.0     152,172        +1,557.7
 ``hl_llr``                     50,000                        333,691        +420.2       109,667        +608.3
 ``hl_out``                                                   9,826          +975.7       5,254          +1,174.7
 ``hl_ctl``                                                   2,034          +785.2       1,965          +785.3
-``hl_mimo``, units joined      about 1,000,000               3,630,606      +774.5 (1)   807,933        +760.7 (1)
+``hl_mimo``, units joined      about 1,000,000               3,608,948      +774.5 (1)   801,455        +760.7 (1)
 =============================  ============================  =============  ===========  =============  ===========
 
 (1) The top level timed against the timing models of the ten units, see
@@ -156,9 +156,9 @@ unit                           budget                        cells, full    WC s
 buffered (+769.3 ps WC setup).
 
 Every path meets 320 MHz at WC at both sizes, on the RTL of this release.
-The two runs went side by side with no layout beside them, with 4 and 3
-units at a time: 33 minutes for the full size and 22 for the reduced size,
-with peaks of 6.6 and 3.6 GB in one process. The worst setup path at full
+The two runs went side by side, two units at a time each, with ``.ci/run``
+beside them and no layout: 48 minutes for the full size and 24 for the
+reduced size, with peaks of 6.6 and 3.6 GB in one process. The worst setup path at full
 size is the APB read from ``s_apb_paddr`` to ``s_apb_prdata`` through
 ``hl_ctl``, and at the reduced size the path from ``s_rx_tuser`` to
 ``s_rx_tready``. BC hold before clock tree synthesis is -2.3 ps in
@@ -420,12 +420,12 @@ SYN_SIZE=reduced`` under Icarus Verilog with zero cell delays, so they check
 function and reset, not timing, and not the full-size or layout netlists.
 The checks and their limits are described in ``doc/verification.rst``,
 section "Gate-level checks". Both ran on the netlist of this release
-(807,933 cells), one after the other, with a peak of 5.0 GB.
+(801,455 cells), one after the other, beside the full-size ``make synth``.
 
 ==================  ==========================================================================================  =======
 target              result                                                                                      time
 ==================  ==========================================================================================  =======
 ``make gls-top``    1,897 cycles compared at every output port, 136 ``m_llr`` beats, 35 MMSE, 8 MMSE-SIC and   21 min
                     91 K-best vectors, no mismatch
-``make gls-reset``  138 checked bits known for 300 cycles after a one-cycle and an eight-cycle reset             2 min
+``make gls-reset``  138 checked bits known for 300 cycles after a one-cycle and an eight-cycle reset             5 min
 ==================  ==========================================================================================  =======

@@ -96,7 +96,7 @@ ASAP7, and the four targets that `make test` prints.
 | target: throughput | missed across a change from a tree packet to a linear one (known issues), one vector every two cycles otherwise | `make test` |
 | target: accuracy | met, worst BER ratio 1.095 against 1.3 | `make test` |
 | target: QR error | met, worst 3.34e-5 against 2^-12 | `make test` |
-| synthesis at 320 MHz, both sizes | met at WC in every unit and in the joined top | `make synth`, `make synth SYN_SIZE=reduced` |
+| synthesis at 320 MHz, both sizes | met at WC in every unit and in the joined top (+774.5 ps full, +760.7 ps reduced) | `make synth`, `make synth SYN_SIZE=reduced` |
 | layout at 320 MHz, reduced size | eight of ten units routed clean; `hl_kbest` not routed after two attempts, `hl_qrd_core` stopped in detailed routing in its first (known issues) | `make pnr`, `make pnr-report` |
 | gate-level checks of the reduced netlist | pass | `make gls-top`, `make gls-reset` |
 
@@ -122,7 +122,7 @@ yosys proved equal module by module or instance by instance.
 | divide and modulo cells in the receive path | none | none in 731 (full size) and 192 (reduced) module instances | `make test` (`unit_rx_divider`) |
 | line and branch coverage of `rtl/` | 90 % | 93.0 % and 92.0 %, every cover point hit | `make coverage` |
 | planted faults | every one caught or proved equivalent | 33 of 35 caught, 2 proved equivalent by eqy and waived | `make mutants` |
-| synthesis at 320 MHz, full size | every path met | every unit met at WC, the joined top +774.5 ps of setup and +2.4 ps of BC hold before clock tree synthesis, 3,630,606 cells | `make synth` |
+| synthesis at 320 MHz, full size | every path met | every unit met at WC, the joined top +774.5 ps of setup and +2.4 ps of BC hold before clock tree synthesis, 3,608,948 cells | `make synth` |
 | layout at 320 MHz, reduced size | every net routed, no DRC violation, no negative slack | the six flat units (`hl_ctl`, `hl_csi`, `hl_out`, `hl_tbuf`, `hl_rot`, `hl_lin`), and `hl_llr` and `hl_qrd_post` with their blocks, routed with DRC 0 and positive setup and hold slack at WC and BC; every block of `hl_kbest` and `hl_qrd_core` routed clean in the same way; the `hl_kbest` unit not routed in two attempts and the `hl_qrd_core` unit stopped in detailed routing in its first (known issues) | `make pnr`, `make pnr-report` |
 | reduced netlist in a top-level test | matches | 1,897 cycles compared at every output port, 136 LLR beats, no mismatch | `make gls-top` |
 | reduced netlist started from X | every control output known after reset | 138 checked bits known for 300 cycles after a 1-cycle and an 8-cycle reset | `make gls-reset` |
