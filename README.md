@@ -103,7 +103,8 @@ ASAP7, and the four targets that `make test` prints.
 CI, `make synth` at both sizes and the gate-level checks ran on the RTL of
 this release. The layouts ran on the RTL before its Verible formatting, the
 removal of eight overwritten assignments and the code-rule fixes, which
-yosys proved equal module by module or instance by instance.
+yosys proved equal module by module or instance by instance. After the CI
+run only `README.md` and `doc/` changed.
 
 ## Measured results
 
