@@ -56,6 +56,7 @@ def clock_arrivals(results, stage):
             pin, early, late, *inside = find(ARRIVAL, line, path, lambda pin, *f: (pin, *[float(x) for x in f if x]),
                                              f"unparsed line '{line}'")
             all(map(math.isfinite, [early, late, *inside])) or fail(f"no arrival in '{line}' in {path}")
+            pin in pins[c] and fail(f"clock pin {pin} listed twice in {path}")
             pins[c][pin] = (early, late, inside) + ((early - inside[0], late - inside[1]) if inside else (early, late))
         pins[c] or fail(f"no clock pin in {path}")
     first = {c: min(a[0] for a in pins[c].values()) for c in CORNERS}
