@@ -77,16 +77,21 @@ def clock(name, results):
           f"HL_CLOCK_EARLY_{name} = {math.floor(min(earliest.values()))}"
           + (f"\nHL_CLOCK_OFFSET_{name} = {offset[pin]}" if pins["WC"][pin][2] else ""))
 
+# Each figure is the clock of the SDC less the routed arrival, at the earliest pin for the hold launch and the
+# output capture and at the latest pin for the setup launch. A negative setup launch is optimistic.
 def interface_clock(results, synth_log):
-    pin, _, early, offset = find(r"^HL interface clock pin (\S+) spread (\S+) early (\S+)(?: offset (\S+))?$",
-                                 read(synth_log), synth_log, lambda pin, *f: (pin, *[float(x or 0) for x in f]))
+    pin, spread, early, offset = find(r"^HL interface clock pin (\S+) spread (\S+) early (\S+)(?: offset (\S+))?$",
+                                      read(synth_log), synth_log, lambda pin, *f: (pin, *[float(x or 0) for x in f]))
+    all(map(math.isfinite, [spread, early, offset])) or fail(f"unparsed interface clock figure in {synth_log}")
     arrivals, first, last = clock_arrivals(results, "final")
     for c in CORNERS:
         pin in arrivals[c] or fail(f"reference pin {pin} missing from {results / f'clock_final_{c}.txt'}")
-        hold, capture = arrivals[c][pin][3] + offset - first[c], early - first[c]
-        late = [n for n, v in [("hold launch", hold), ("output capture", capture)] if v > 0.05]  # named, not failed
-        yield (f"{c} clock {first[c]:.1f} to {last[c]:.1f} ps, hold launch {hold:+.1f}, output capture "
-               f"{capture:+.1f}" + (f" (optimistic: {', '.join(late)})" if late else ""))
+        own = arrivals[c][pin]
+        hold, setup, capture = own[3] + offset - first[c], own[4] + spread - last[c], early - first[c]
+        figures = [("hold launch", hold, 1), ("setup launch", setup, -1), ("output capture", capture, 1)]
+        late = [n for n, v, sign in figures if sign * v > 0.05]  # named, not failed
+        yield (f"{c} clock {first[c]:.1f} to {last[c]:.1f} ps, " + ", ".join(f"{n} {v:+.1f}" for n, v, _ in figures)
+               + (f" (optimistic: {', '.join(late)})" if late else ""))
 
 # LAYOUT
 class Run:
