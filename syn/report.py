@@ -177,9 +177,11 @@ def join(work, design, variant, units, left_out):
         logs = [work / "logs" / "asap7" / unit / variant / f"hl_sta{kind}.log" for kind in ["", "_unbuffered"]]
         log = max([path for path in logs if path.is_file()] or logs[:1], key=lambda path: read(path, stamp=True))
         text, how = read(log), "unbuffered" if log == logs[1] else "buffered"
-        for c, model in [(c, work / "results" / "asap7" / unit / variant / f"{unit}_{c}.lib") for c in CORNERS]:
+        results = work / "results" / "asap7" / unit / variant
+        for c, model in [(c, results / f"{unit}_{c}.lib") for c in CORNERS]:
             find(rf"^HL model {c} \S*/{re.escape(model.name)}$", text, log, message=f"no {c} model written")
             find(rf"\Alibrary \({re.escape(unit)}_{c}\) {{$", read(model), model, message="no timing model")
+        read(early := results / f"{unit}_BC_early.txt").strip() or fail(f"no early arrival in {early}")
         cells, slack = find(r"^HL cells (\d+)$", text, log, int), slacks(text, log, finite=False)
         total += cells
         print(f"{label}: {unit:<14} cells {cells:>9} WC setup {slack['WC'][0]:>8.1f} ps "
