@@ -1,42 +1,62 @@
 Verification
 ============
 
-The block is checked against a bit-exact transaction-level model,
-``hl_model`` in ``dv/model/``, written in SystemVerilog classes from the
-interface specification without reference to the RTL. The top-level testbench
-drives every port of ``hl_mimo``, hands each transfer to the model and
-compares every ``m_llr`` beat with its prediction. Unit testbenches cover the
-units that are hard to reach from the top or whose error figure is measured,
-and a seeded NumPy model in ``dv/py/`` gives the floating-point references.
+We check the block against ``hl_model`` in ``dv/model/``, a bit-exact
+transaction-level model in SystemVerilog classes, written from the interface
+specification without reference to the RTL. It is stepped by transfers, holds
+the registers with their ``PSLVERR`` rules, set framing and both banks, and
+computes bit for bit every tone's record and, for every received vector, the
+rotation, MMSE, MMSE-SIC, the K-best search (``tree_children``, ``tree_list``),
+the LLRs, error vectors and the expected ``m_llr`` beats in order. The
+top-level testbench drives every port of ``hl_mimo``, hands each transfer to
+the model and compares every ``m_llr`` beat with its prediction.
+
+Unit testbenches cover the units that are hard to reach from the top or whose
+error figure is measured. A seeded NumPy model in ``dv/py/`` gives the
+floating-point references. ``hl_float.py`` draws Rayleigh channels and channels
+of a chosen condition number or rank, and holds the float sorted MMSE-extended
+QR, ``numpy.linalg.qr`` of the permuted extended matrix, and exhaustive
+max-log, MMSE, MMSE-SIC and float K-best detection. ``hl_fixed.py`` (an integer
+CORDIC sorted QR) and ``hl_qr_cases.py`` feed the QR and detection unit tests.
+The unit references (Python and testbench) were written together with the units
+from the specification. They catch coding slips, and the top-level comparison
+with ``hl_model`` catches a misreading shared with the RTL.
 
 Everything below runs in ``make test`` unless it says otherwise. Every build
 uses Verilator 5.052 with ``--assert``, ``--x-initial unique`` and
-``--x-assign unique``, and every run uses ``+verilator+rand+reset+2``, so
-flops and memories start from random values. A test passes only with exit
-code zero, exactly one ``RESULT: PASS`` line and a passing post step.
+``--x-assign unique``, and every run uses ``+verilator+rand+reset+2``, so flops
+and memories start from random values. A test passes only with exit code zero,
+exactly one ``RESULT: PASS`` line and a passing post step.
+
+A test listed in ``dv/known_failures.txt`` is reported as ``KNOWN`` and does
+not fail the run. When it runs every test behind a target, ``make test`` ends
+with one ``TARGET`` line per target of the specification, with the limit, the
+worst figure and met or ``MISSED``: latency (``top_latency*``, both sizes),
+throughput (the same tests, ``top_throughput_tree`` and the QR rate of
+``unit_qrd``), accuracy (every ``top_ber_*``) and QR error (``unit_qrd``,
+``unit_qrd_rank``). A missing, repeated or unreadable figure counts as a miss,
+and a miss fails the run unless ``target_<name>`` is listed there too.
+Throughput is listed, because of the gap from a tree packet to a linear one.
 
 Top-level testbench
 -------------------
 
-The testbench in ``dv/tb/`` is built from plain classes in ``hl_tb_pkg``.
-The environment ``hl_env`` contains:
+``hl_env`` in ``dv/tb/``, built from plain classes in ``hl_tb_pkg``, contains:
 
-* drivers for ``s_csi``, ``s_rx`` and APB with random gaps, and a reset
-  driver. An ``s_rx`` beat can wait until BANK shows its set ready.
-* an ``m_llr`` sink with random stalls, long bursts and planned patterns.
+* drivers for ``s_csi``, ``s_rx`` and APB with random gaps, a reset driver, and
+  an ``m_llr`` sink with random stalls, long bursts and planned patterns. An
+  ``s_rx`` beat can wait until BANK shows its set ready.
 * a monitor at every falling edge, which hands each transfer to the untimed
-  model with BANK as it was at the start of the cycle. A transfer that no
-  legal bank state of the model explains fails.
+  model with BANK as it was at the start of the cycle. A transfer that no legal
+  bank state of the model explains fails.
 * the scoreboard, which compares every ``m_llr`` beat (data, ``tuser``,
-  ``tlast``) and register read with the model, and status and counters at
-  the idle end of the test. An unexpected or missing beat fails.
-* a bank transition check. Each change of a bank state or set id in BANK
-  must follow from the cycle before: a claim makes a free bank writing, a
-  rule-2 swap a ready bank reading and the reading bank draining (or free
-  with no vector in flight), a ``discard`` beat or a rule-3 wait frees a
-  ready bank, and a reset frees both with set id 0. A writing bank may turn
-  ready in any cycle after its ``tlast`` and a draining bank free in any
-  cycle after its last vector, as the specification gives no cycle.
+  ``tlast``) and register read with the model, and status and counters at the
+  idle end of the test. An unexpected or missing beat fails.
+* a bank transition check. Each change of a bank state or set id in BANK must
+  follow from a claim, a set end, a swap, a drain, a ``discard`` beat, a rule-3
+  wait or a reset in the cycle before. A writing bank may turn ready in any
+  cycle after its ``tlast`` and a draining bank free in any cycle after its
+  last vector, as the specification gives no cycle.
 * an admission predictor of ``s_rx_tready`` in every cycle from the
   specification's flow-control rules (reset, the two-cycle slot, the
   outstanding count, the class gap, the bank rules and ``SWAP_WAIT``).
@@ -44,59 +64,38 @@ The environment ``hl_env`` contains:
   linear, 127 tree), and one admitted while ``m_llr_tready`` stays high must
   leave at exactly that latency.
 * an ``irq`` check outside reset. ``irq`` is never high after a cycle with
-  IRQ_ENABLE zero, falls only two cycles after a write to STATUS or
-  IRQ_ENABLE, equals the enabled bits of a STATUS read in the next cycle,
-  and equals the model after 32 idle cycles.
+  IRQ_ENABLE zero, falls only two cycles after a write to STATUS or IRQ_ENABLE,
+  equals the enabled bits of a STATUS read in the next cycle, and equals the
+  model after 32 idle cycles.
 * a watchdog of 50,000 cycles without progress.
 
-Three builds are used: the full size (four streams, four receive chains,
-``K_MAX`` 16, 2,048-tone banks), the full size with 256-tone banks, and the
-reduced layout build (two streams, two receive chains, ``K_MAX`` 4, 256-tone
-banks). The size arguments on a line of ``dv/tests.txt`` choose the build,
-and a test run on a build of another size fails. ``malformed_csi``,
-``unwritten`` and the ``_256`` lines run on the 256-tone build, and the 44
-lines with ``_small`` in their name on the reduced build.
-
-Bound checkers in ``dv/checkers/`` run in every top-level test, beside the
-SVA twins of the formal properties:
+Bound checkers in ``dv/checkers/`` run in every top-level test:
 
 * ``hl_axis_checker`` on each stream: payload held, no transfer in reset.
 * ``hl_apb_checker``: APB4 phases, stable address and data.
 * ``hl_mimo_checker``: vectors leave in admission order, none lost or
-  duplicated, one ``s_rx`` transfer in two cycles and 64 outstanding at
-  most, no read of a writing or free bank, one bank reading at most.
-* ``hl_out_checker``: buffer writes two cycles apart at least, none into a
-  full buffer, no beat without a stored vector, sequence numbers in order.
+  duplicated, one ``s_rx`` transfer in two cycles and 64 outstanding at most,
+  no read of a writing or free bank, one bank reading at most.
+* ``hl_out_checker``: buffer writes two cycles apart at least, none into a full
+  buffer, no beat without a stored vector, sequence numbers in order.
 * ``hl_tbuf_checker``: reads, swaps, frees and record writes only in the
   allowed bank states, at the request and at the macros.
 * ``hl_enum_checker``: live children a prefix, partial metrics in order.
-* ``hl_kbest_checker``: the list 103 cycles after its vector, live entries
-  a prefix of at most K, metrics in order.
+* ``hl_kbest_checker``: the list 103 cycles after its vector, live entries a
+  prefix of at most K, metrics in order.
 * ``hl_llr_checker``: never a linear and a tree word in one cycle.
-
-Reference models
-----------------
-
-``hl_model`` is stepped by transfers. It holds the registers (pending and
-active mode set, STATUS, IRQ_ENABLE, SWAP_WAIT, counters, ``PSLVERR``
-rules), set framing and the two banks. It computes every tone's record bit
-for bit (normalization, the sorted CORDIC QR of [H; sigma I], the back-end
-values) and for every received vector the rotation, MMSE, MMSE-SIC, the
-K-best search (``tree_children``, ``tree_list``), LLR scaling and clipping,
-error vectors and the expected ``m_llr`` beats in order.
-
-In the NumPy model, ``hl_float.py`` holds Gray-labelled constellations,
-Rayleigh channels and channels of a chosen condition number or rank, the
-float sorted MMSE-extended QR, ``numpy.linalg.qr`` of the permuted extended
-matrix, and exhaustive max-log, MMSE, MMSE-SIC and float K-best detection.
-``hl_fixed.py`` (an integer CORDIC sorted QR) and ``hl_qr_cases.py`` feed
-the QR and detection unit tests.
 
 Top-level tests
 ---------------
 
-Every line of ``dv/tests.txt`` appears once below, and a suffix ``_b`` to
-``_d`` names a further seed.
+We use three builds: the full size (four streams, four receive chains,
+``K_MAX`` 16, 2,048-tone banks), the full size with 256-tone banks, and the
+reduced layout build (two streams, two receive chains, ``K_MAX`` 4, 256-tone
+banks). The size arguments on a line of ``dv/tests.txt`` choose the build, and
+a test run on a build of another size fails. ``malformed_csi``, ``unwritten``
+and the ``_256`` lines run on the 256-tone build, and the 44 lines with
+``_small`` in their name on the reduced build. Every line of ``dv/tests.txt``
+appears once below, and a suffix ``_b`` to ``_d`` names a further seed.
 
 .. list-table::
    :header-rows: 1
@@ -109,8 +108,8 @@ Every line of ``dv/tests.txt`` appears once below, and a suffix ``_b`` to
    * - ``random_linear``, ``random_linear_b``, ``random_linear_c``,
        ``random_linear_d``, ``random_linear_256``, ``random_linear_small``,
        ``random_linear_small_b``, ``random_linear_small_c``
-     - Many sets and packets, one to four streams, mixed modulations, MMSE
-       and MMSE-SIC, random gaps and stalls.
+     - Many sets and packets, one to four streams, mixed modulations, MMSE and
+       MMSE-SIC, random gaps and stalls.
    * - ``random_tree``, ``random_tree_b``, ``random_tree_c``,
        ``random_tree_256``, ``random_tree_small``, ``random_tree_small_b``,
        ``random_tree_small_c``
@@ -125,71 +124,67 @@ Every line of ``dv/tests.txt`` appears once below, and a suffix ``_b`` to
    * - ``latency``, ``latency_small``, ``latency_tree``,
        ``latency_tree_small``, ``throughput_tree``
      - 100,000 vectors (20,000 reduced) with ``m_llr_tready`` high, MMSE or
-       4096-QAM at ``K_MAX`` on every stream. Latency constant and at most
-       48 linear and 128 tree, throughput 0.5 vectors per cycle. The rate at
-       K = 16 and 4, no gap over two cycles across a linear-to-tree change,
-       and the 85-cycle gap back to linear.
+       4096-QAM at ``K_MAX`` on every stream. Latency constant and at most 48
+       linear and 128 tree, 0.5 vectors per cycle (also at K = 16 and 4), no
+       gap above two cycles from linear to tree, and the 85-cycle gap back.
    * - ``stall_release``, ``stall_tree``, ``stall_tree_small``
      - Admission stops at 32 outstanding linear and 64 tree vectors under a
        decoder stall. The linear latency holds after the release.
-   * - ``corners``, ``corners_b``, ``corners_tree``,
-       ``corner_channels_small``
+   * - ``corners``, ``corners_b``, ``corners_tree``, ``corner_channels_small``
      - Rank-deficient H, zero columns, noise variance zero and full scale,
-       saturated single-stream BPSK, and full-scale noise on H from full
-       scale down to zero around the clamp boundaries (e = 1 with M = 4095,
-       e = 2 with M = 1023 and 1024). CSI_CLAMP must equal the count that
-       the normalization rule gives and be above zero. ``corners_tree`` runs
-       these in tree mode. The reduced-build test adds all-zero H and a bit
-       without counter-hypothesis, and fails when a corner is not reached.
+       saturated single-stream BPSK, and full-scale noise on H from full scale
+       down to zero around the clamp boundaries (e = 1 with M = 4095, e = 2
+       with M = 1023 and 1024). CSI_CLAMP must equal the count that the
+       normalization rule gives and be above zero. ``corners_tree`` runs these
+       in tree mode. The reduced-build test adds all-zero H and a bit without
+       counter-hypothesis, and fails when a corner is not reached.
    * - ``coupled``, ``coupled_b``, ``coupled_small``, ``sigma_range``
-     - Channels at condition numbers 100 to 1,000, and channel amplitudes
-       down to 2^-16 of full scale with extreme noise codes and registers
-       compared after every set, read by all detectors.
+     - Channels at condition numbers 100 to 1,000, and channel amplitudes down
+       to 2^-16 of full scale with extreme noise codes and registers compared
+       after every set, read by all detectors.
    * - ``edges_tree_ties``, ``edges_tree_ties_small``, ``edges_tree_far``,
        ``edges_tree_far_small``, ``no_counter``
      - Residuals exactly between two levels (inner, outermost and just
-       outside), every modulation, K = 4 and ``K_MAX``, and points far
-       outside the constellation, so that residuals pass the distance cap
-       and child windows are partly and wholly capped. 4096-QAM at K = 4,
-       high SNR and SCALE 0, where every nonzero lane is a bit without
-       counter-hypothesis, checked against the transmitted bit.
+       outside), every modulation, K = 4 and ``K_MAX``, and points far outside
+       the constellation, so that residuals pass the distance cap and child
+       windows are partly and wholly capped. 4096-QAM at K = 4, high SNR and
+       SCALE 0, where every nonzero lane is a bit without counter-hypothesis,
+       checked against the transmitted bit.
    * - ``mode_swap_b2b``, ``mode_swap_b2b_b``, ``mode_swap_tree``,
        ``mode_swap_tree_b``, ``mode_swap_tree_c``, ``swap_stall``,
        ``swap_stall_small``
      - Mode changes and bank swaps at back-to-back boundaries under stalls,
-       with tree packets alone and mixed with linear ones in ``_tree``. In
-       ``swap_stall`` the sink is held low at every class change, twice with
-       the swap waiting under rule 3, and the old bank frees only after its
-       last vector.
-   * - ``two_sets``, ``unused_set``, ``discard``,
-       ``discard_swap``, ``discard_swap_small``
+       with tree packets alone and mixed with linear ones in ``_tree``.
+       ``swap_stall`` holds the sink low at every class change, twice with a
+       rule-3 wait, and the old bank frees only after its last vector.
+   * - ``two_sets``, ``unused_set``, ``discard``, ``discard_swap``,
+       ``discard_swap_small``
      - Two sets loaded before the first packet, which names the second, a set
        never read, which keeps its bank until the next swap, and a dropped
        packet's set, which stays ready until a ``discard`` beat frees it.
-       ``discard`` at nine offsets around a swap to one of two ready sets
-       frees the other in every case.
+       ``discard`` at nine offsets around a swap to one of two ready sets frees
+       the other in every case.
    * - ``drain_busy``, ``drain_meets_claim``, ``drain_meets_claim_small``
      - A bank with vectors in flight cannot be claimed until they leave. The
        first beat of a set comes from three cycles before to two after the
-       drain of the only bank it can take completes, and the claim no earlier
-       than the first free cycle. At least one beat is presented in the
-       completion cycle.
+       drain of the only bank it can take completes, at least once in the
+       completion cycle, and the claim no earlier than the first free cycle.
    * - ``completion_meets_swap``, ``completion_meets_swap_small``
-     - A first beat without ``swap`` admitted from three cycles before to
-       two after its set turns ready. It is an error vector under rule 4 up
-       to the completion cycle and takes the set under rule 2 after it. At
-       least one beat must be admitted in the completion cycle.
+     - A first beat without ``swap`` admitted from three cycles before to two
+       after its set turns ready, at least once in the completion cycle. It is
+       an error vector under rule 4 up to that cycle and takes the set under
+       rule 2 after it.
    * - ``claim_after_free``, ``claim_after_free_small``
-     - A rule-3 discard meeting a waiting set claim at five offsets. The
-       claim comes after the discard cycle.
+     - A rule-3 discard meeting a waiting set claim at five offsets, with the
+       claim after the discard cycle.
    * - ``cover_banks``, ``wait_long``, ``age_window``, ``age_window_small``
      - Every way a rule-3 wait ends, both banks ready with one set id, a
        70,000-cycle wait whose count stops at its top value, and a swap to
        Y + d with Y ready, where Y is freed for d up to 8 and kept above.
    * - ``csi_b2b``, ``csi_b2b_small``
      - Sets at the full ``s_csi`` rate with decoy records, tone pacing.
-   * - ``bank_ready_read``, ``bank_ready_read_small``,
-       ``bank_read_corners``, ``bank_read_corners_small``
+   * - ``bank_ready_read``, ``bank_ready_read_small``, ``bank_read_corners``,
+       ``bank_read_corners_small``
      - A swap to a set whose last record is its first tone, admitted in the
        first cycle BANK shows the set ready under rule 2 or 3. Resets with
        vectors in flight, transfers in the first cycle after reset, and
@@ -205,20 +200,20 @@ Every line of ``dv/tests.txt`` appears once below, and a suffix ``_b`` to
        ``range_clamp_small``
      - Tones the set did not write, from random memory, at both bank sizes.
        Tones at or above ``BANK_TONES`` whose sigma clamps, alone and among
-       written tones, and a set above the build size. Only written tones
-       count in CSI_CLAMP and set SIGMA_CLAMP.
+       written tones, and a set above the build size. Only written tones count
+       in CSI_CLAMP and set SIGMA_CLAMP.
    * - ``limits_small``
-     - KSEL above ``K_MAX`` refused, sets above the build (``CSI_GEOM``),
-       tones at and above 256, CONFIG.
+     - KSEL above ``K_MAX`` refused, sets above the build (``CSI_GEOM``), tones
+       at and above 256, CONFIG.
    * - ``reset_csi_then_packet``, ``reset_stress``, ``reset_stress_small``
-     - A reset between a set and its packet, whose swap then waits, and
-       resets at random times in random traffic of both classes.
+     - A reset between a set and its packet, whose swap then waits, and resets
+       at random times in random traffic of both classes.
    * - ``reset_mid``, ``reset_flight``, ``reset_flight_small``
-     - Reset in mid-symbol, and with a set in flight at five points (input,
-       QR pipeline, record writes, last write, first ready cycle), alone and
-       with a stalled packet. Every port transfers in the first accepting
-       cycle after reset and the next packet is correct. The dropped set's
-       tones leave as error vectors and the other bank stays free.
+     - Reset in mid-symbol, and with a set in flight at five points (input, QR
+       pipeline, record writes, last write, first ready cycle), alone and with
+       a stalled packet. Every port transfers in the first accepting cycle
+       after reset and the next packet is correct. The dropped set's tones
+       leave as error vectors and the other bank stays free.
    * - ``regs``
      - Reset values, every ``PSLVERR`` case, W1C, counters, COMMIT, CANCEL.
    * - ``mode_race``, ``mode_race_small``, ``mode_race_nowr``,
@@ -227,10 +222,10 @@ Every line of ``dv/tests.txt`` appears once below, and a suffix ``_b`` to
        ``_nowr`` tests a write while armed becomes a read.
    * - ``write_meets_sop``, ``write_meets_sop_small``, ``commit_meets_sop``,
        ``commit_meets_sop_small``
-     - A mode write is refused up to and in the cycle of the ``sop`` beat
-       that takes the armed set, and taken after it. COMMIT, CANCEL and both
-       from three cycles before to three after a ``sop`` admission, armed
-       and idle, with CTRL, the active set and the LLRs checked.
+     - A mode write is refused up to and in the cycle of the ``sop`` beat that
+       takes the armed set, and taken after it. COMMIT, CANCEL and both from
+       three cycles before to three after a ``sop`` admission, armed and idle,
+       with CTRL, the active set and the LLRs checked.
    * - ``status_meets_event``, ``status_meets_event_small``
      - A STATUS clear one cycle before, in and after an ``RX_ERR_VEC``,
        ``RX_FLAG`` or ``SIGMA_CLAMP`` event, found from ``irq``.
@@ -239,27 +234,24 @@ Every line of ``dv/tests.txt`` appears once below, and a suffix ``_b`` to
        ``out_fill_levels_small``, ``out_class_change``,
        ``out_class_change_small``, ``out_latency_hold``,
        ``out_latency_hold_small``
-     - Reads right behind writes, and a buffer holding 60 or more vectors
-       while over 64 pass through. Ready pulses as the first vectors reach
-       an empty buffer, release at 1, 2, limit - 1 and limit vectors of one
-       class, and class changes with the sink low. Random stalls of 1 to 90
-       cycles, after which at least 200 vectors per class leave at exactly
-       their latency.
-   * - ``ber_4x4_16qam_1e-2``, ``ber_4x4_16qam_1e-3``,
-       ``ber_3x3_64qam_1e-2``, ``ber_3x3_64qam_1e-3``
+     - Reads right behind writes, and a buffer holding 60 or more vectors while
+       over 64 pass through. Ready pulses as the first vectors reach an empty
+       buffer, release at 1, 2, limit - 1 and limit vectors of one class, and
+       class changes with the sink low. Random stalls of 1 to 90 cycles, after
+       which at least 200 vectors per class leave at exactly their latency.
+   * - ``ber_4x4_16qam_1e-2``, ``ber_4x4_16qam_1e-3``, ``ber_3x3_64qam_1e-2``,
+       ``ber_3x3_64qam_1e-3``
      - BER of K-best against exhaustive max-log, below.
-   * - ``sinr_cap``, ``sinr_cap_small``, ``sinr_cap_b``,
-       ``sinr_cap_small_b``
+   * - ``sinr_cap``, ``sinr_cap_small``, ``sinr_cap_b``, ``sinr_cap_small_b``
      - LLR scale of 4096-QAM from 30 to 60 dB on unitary channels, below.
-   * - ``sinr_cap_cond10``, ``sinr_cap_cond10_b``,
-       ``sinr_cap_cond10_small``, ``sinr_cap_cond10_small_b``,
-       ``sinr_cap_cond100``, ``sinr_cap_cond100_b``,
-       ``sinr_cap_cond100_small``, ``sinr_cap_cond100_small_b``
-     - The same on channels of condition number 10 and 100. Known
-       failures, below.
+   * - ``sinr_cap_cond10``, ``sinr_cap_cond10_b``, ``sinr_cap_cond10_small``,
+       ``sinr_cap_cond10_small_b``, ``sinr_cap_cond100``,
+       ``sinr_cap_cond100_b``, ``sinr_cap_cond100_small``,
+       ``sinr_cap_cond100_small_b``
+     - The same at condition number 10 and 100. Known failures, below.
    * - ``stress``, ``stress_small``, ``stress_small_b``
-     - Long random traffic with every legal mode, refused writes, unused
-       sets, discards, framing errors, unwritten tones and stall profiles.
+     - Long random traffic with every legal mode, refused writes, unused sets,
+       discards, framing errors, unwritten tones and stall profiles.
 
 Accuracy and LLR scale
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -267,56 +259,34 @@ Accuracy and LLR scale
 Each ``ber_*`` test is one point of the specification's accuracy target at
 K = 16 on i.i.d. Rayleigh channels. ``ber_stim.py`` finds the SNR where
 exhaustive float max-log reaches the target BER and draws vectors, each with
-its own channel, until that detector has made 200 bit errors. The block
-reads every set with K-best at K = 16 with and without preselection, then
-with MMSE and MMSE-SIC. ``ber_report.py`` counts a zero LLR and every lane
-of an error vector as a wrong bit and fails when either K-best BER is above
-1.3 times the exhaustive one. Other geometries and modulations, K below 16,
-the 256-tone build, a second seed, correlated channels and a coded BER have
-not run.
+its own channel, until that detector has made 200 bit errors. The block reads
+every set with K-best at K = 16 (preselection off and on), MMSE and MMSE-SIC.
+``ber_report.py`` counts a zero LLR and every lane of an error vector as a
+wrong bit and fails when either K-best BER is above 1.3 times the exhaustive
+one. Other geometries and modulations, K below 16, the 256-tone build, a second
+seed, correlated channels and a coded BER have not run.
 
-The record's SINR field stops at about 42.1 dB and isig2 at 2^24 - 1 in
-Q16.8, and above either cap the LLRs of the detector using it fall below
-max-log. The specification sets no bound on that loss, so ``sinr_cap``
-fails only on a model mismatch, a lost or error vector, or too few lanes
-for a figure. On random unitary channels with a fixed gain,
-``sinr_report.py`` prints per SNR the ratio of the block's LLRs to float
-max-log for MMSE and for K-best at ``K_MAX``, beside the ratio that the
-field caps alone predict.
+The record's SINR field stops at about 42.1 dB and isig2 at 2^24 - 1 in Q16.8,
+and above either cap the LLRs of the detector using it fall below max-log. The
+specification sets no bound on that loss, so ``sinr_cap`` fails only on a model
+mismatch, a lost or error vector, or too few lanes for a figure. On random
+unitary channels with a fixed gain, ``sinr_report.py`` prints per SNR the ratio
+of the block's LLRs to float max-log for MMSE and for K-best at ``K_MAX``,
+beside the ratio that the field caps alone predict.
 
-The lines with ``+CONDITION`` draw random channels of that condition
-number (``with_condition`` of ``hl_float.py``) at the same mean power per
-receive chain, so the SNR of a point is per chain and the stream SINRs
-spread around it. K-best starts at 40 dB there, because the weak streams
-leave too few lanes at 36 dB. The new lines (``+CHECK_BELOW_CAP``) also
-check the lanes whose field holds at least twice the float value: their
-ratio must lie within 1/16 of 1, the rounding bound of one lane at the
-floor of the figure. They print the wrong signs per point against the
-transmitted bits as well.
-
-MMSE meets this check on every class. K-best fails it on the conditioned
-channels at both sizes and both seeds while every beat equals ``hl_model``,
-because the LLR gain saturates and the Q5.12 half spacing misplaces outer
-levels of weak streams, both as specified (README, known issues).
+The ``+CONDITION`` lines draw channels of that condition number at the same
+mean power per receive chain, so the SNR of a point is per chain. K-best starts
+at 40 dB there, as the weak streams leave too few lanes at 36 dB. With
+``+CHECK_BELOW_CAP`` each lane whose field holds at least twice the float value
+needs a ratio within 1/16 of 1, the rounding bound of one lane at the floor of
+the figure, and wrong signs against the transmitted bits are printed per point.
+MMSE meets the check on every class. K-best fails it on the conditioned
+channels at both sizes and seeds while every beat equals ``hl_model``, because
+the LLR gain saturates and the Q5.12 half spacing misplaces outer levels of
+weak streams, both as specified (README, known issues).
 
 Unit tests
 ----------
-
-The unit references (Python and testbench) were written together with the
-units from the specification. They catch coding slips, and the top-level
-comparison with ``hl_model`` a misreading shared with the RTL. A test listed
-in ``dv/known_failures.txt`` is reported as ``KNOWN`` and does not fail
-``make test``.
-
-A run of ``make test`` that includes every test behind a target ends with one
-``TARGET`` line per target of the specification: latency (``top_latency*``,
-both sizes), throughput (the same tests, ``top_throughput_tree`` and the QR
-rate of ``unit_qrd``), accuracy (every ``top_ber_*``) and QR error
-(``unit_qrd``, ``unit_qrd_rank``). Each gives the limit, the worst figure and
-met or ``MISSED``. A missing, repeated or unreadable figure counts as a miss,
-and a miss fails the run unless ``target_<name>`` is listed in
-``dv/known_failures.txt``. Throughput is listed there, because of the gap
-from a tree packet to a linear one.
 
 .. list-table::
    :header-rows: 1
@@ -331,22 +301,21 @@ from a tree packet to a linear one.
    * - ``unit_csi``
      - Framing and its errors, normalization, sigma, tone spacing, claims.
    * - ``unit_qrd_core``, ``unit_qrd_post``
-     - The CORDIC QR and the record back end, every bit against Python,
-       the rate, idle gaps and resets with tones in flight.
+     - The CORDIC QR and the record back end, every bit against Python, the
+       rate, idle gaps and resets with tones in flight.
    * - ``unit_qrd``, ``unit_qrd_small``, ``unit_qrd_rank``
      - Every record bit against the model, pivot order, rank flags, latency,
-       rate, no field saturated at condition numbers 100 to 1,000. Q R with
-       the block's own Q, rebuilt from its CORDIC directions, within 2^-12
-       of the permuted extended matrix up to condition number 1,000. The
-       rank test runs 432 tones with the weakest pivot just above the
-       threshold.
+       rate, no field saturated at condition numbers 100 to 1,000. Q R with the
+       block's own Q, rebuilt from its CORDIC directions, within 2^-12 of the
+       permuted extended matrix up to condition number 1,000. The rank test
+       runs 432 tones with the weakest pivot just above the threshold.
    * - ``unit_qrd_worst``
      - The same with R also checked against ``numpy.linalg.qr`` on the worst
-       couplings, a known failure. The block's R is off by up to 1.08e-3 at
-       condition number 1,000, above the 2^-11 limit of this check.
+       couplings. It is a known failure, because the block's R is off by up to
+       1.08e-3 at condition number 1,000, above the 2^-11 limit of this check.
    * - ``unit_tbuf``
-     - Every bank transition and meeting of the specification's table,
-       reads in the first ready cycle and beside writes to the other bank.
+     - Every bank transition and meeting of the specification's table, reads in
+       the first ready cycle and beside writes to the other bank.
    * - ``unit_rot``
      - Admission, bank rules and rotation against a cycle model.
    * - ``unit_lin``, ``unit_llr``
@@ -355,32 +324,32 @@ from a tree packet to a linear one.
    * - ``unit_enum``
      - The enumerator at 4 to 16 children against a sort and ``tree_children``.
    * - ``unit_kbest``
-     - The tree search at ``K_MAX`` 16, 8 (three streams) and 4 (four and
-       two streams) against ``tree_list``, and its latency of 103 cycles.
+     - The tree search at ``K_MAX`` 16, 8 (three streams) and 4 (four and two
+       streams) against ``tree_list``, and its latency of 103 cycles.
    * - ``unit_out``
-     - Exact latency under random ready, stalls with 64 held, reset in
-       flight, every write delay up to the cycle before the beat.
+     - Exact latency under random ready, stalls with 64 held, reset in flight,
+       every write delay up to the cycle before the beat.
    * - ``unit_ctl``
      - Every register, ``PSLVERR`` case, strobe and meeting.
    * - ``unit_csi_small``, ``unit_ctl_small``, ``unit_tbuf_small``,
        ``unit_qrd_core_small``, ``unit_qrd_post_small``, ``unit_rot_small``,
        ``unit_lin_small``, ``unit_out_small``
-     - The same at two streams and two receive chains. Absent lanes are
-       driven with noise and must be zero at the outputs.
+     - The same at two streams and two receive chains. Absent lanes are driven
+       with noise and must be zero at the outputs.
    * - ``unit_model``
      - The model against hand-computed cases and real-valued QR.
    * - ``unit_rx_divider``
-     - No ``$div``, ``$mod``, ``$divfloor`` or ``$modfloor`` cell in or
-       below ``hl_rot``, ``hl_lin``, ``hl_kbest``, ``hl_llr`` and ``hl_out``
-       at full and reduced size, read by Yosys without proc or opt passes.
+     - No ``$div``, ``$mod``, ``$divfloor`` or ``$modfloor`` cell in or below
+       ``hl_rot``, ``hl_lin``, ``hl_kbest``, ``hl_llr`` and ``hl_out`` at full
+       and reduced size, read by Yosys without proc or opt passes.
 
 Formal proofs
 -------------
 
-``make formal`` runs SymbiYosys on five units at small sizes, two tasks at a
-time and at most an hour each, and counts only ``PASS``. Every proved
-property is also a concurrent assertion in ``dv/formal/*_sva.sv``, bound
-into every top-level test.
+``make formal`` runs SymbiYosys on five units at small sizes (256-tone banks,
+``hl_ctl`` at ``K_MAX`` 8), two tasks at a time and at most an hour each, and
+counts only ``PASS``. Every proved property is also a concurrent assertion in
+``dv/formal/*_sva.sv``, bound into every top-level test.
 
 .. list-table::
    :header-rows: 1
@@ -390,16 +359,15 @@ into every top-level test.
      - properties
    * - ``hl_rot_admit`` prove, abc pdr, unbounded
      - ``s_rx_tready`` low in reset, in the cycle after reset and after a
-       handshake, outstanding count within 32 and 64, no linear beat within
-       85 cycles of a tree beat
+       handshake, outstanding count within 32 and 64, no linear beat within 85
+       cycles of a tree beat
    * - ``hl_tbuf`` prove with ``hl_rot``, abc pdr, unbounded
-     - no Q read of a free or writing bank, at the request or at the
-       macros, one bank reading at most, a claim takes only a free bank
+     - no Q read of a free or writing bank, at the request or at the macros,
+       one bank reading at most, a claim takes only a free bank
    * - ``hl_tbuf`` count with ``hl_rot``, smtbmc yices, depth 60
      - the same for R reads, a draining bank frees only with no vector in
        flight, no claim of a bank with vectors in flight
-   * - ``hl_out`` order, smtbmc bitwuzla, depth 53, and late, abc bmc3,
-       depth 50
+   * - ``hl_out`` order (smtbmc bitwuzla, depth 53), late (abc bmc3, depth 50)
      - every written vector presented once, in order, never early, and at
        t0 + 44 once every earlier vector has left, with writes up to t0 + 38
        (order) or t0 + 43, the cycle before the beat (late)
@@ -411,135 +379,122 @@ into every top-level test.
    * - ``hl_kbest_merge`` prove, smtbmc bitwuzla, k-induction at depth 12,
        unbounded
      - every live list entry is a live child with its own metric and symbol,
-       live entries first in key order, no live child left out unless the
-       list is full and it comes after the last entry
+       live entries first in key order, no live child left out unless the list
+       is full and it comes after the last entry
 
-The banks have 256 tones, ``hl_ctl`` runs at ``K_MAX`` 8 and the merge at
-``K_MAX`` 4 over two chained levels. A cover task per unit (smtbmc yices,
-depth 12 to 100) reaches the cases of interest under the same assumptions.
+A cover task per unit (smtbmc yices, depth 12 to 100) reaches the cases of
+interest under the same assumptions. In the ``hl_tbuf`` prove task a stand-in
+for ``hl_out`` returns vectors in any order from 8 cycles after admission,
+which contains the real 44 and 127. The count task uses the real 44 cycles, so
+within depth 60 a bank drains fewer times than in the cover task, and the
+``hl_out`` tasks do not wrap the 64-entry buffer (step 173 at the earliest).
+These tasks are bounded, because no invariants for induction are written.
 
-In the ``hl_tbuf`` prove task a stand-in for ``hl_out`` returns vectors in
-any order from 8 cycles after admission, which contains the real 44 and 127.
-The count task uses the real 44 cycles, so within depth 60 a bank drains
-fewer times than in the cover task, and the ``hl_out`` tasks do not wrap the
-64-entry buffer (step 173 at the earliest). These tasks are bounded, because
-no invariants for induction are written.
-
-The merge proof keeps metrics, parent indices and child ranks free over
-their full width, back-to-back vectors included, with a lemma per network
-stage. It leaves out ``K_MAX`` 8 and 16, assumes the child order and metric
-ranges that ``hl_enum`` delivers and models the gather, so these and the
-KSEL cut are checked in simulation only (``hl_enum_checker``).
+The merge proof runs at ``K_MAX`` 4 over two chained levels and keeps metrics,
+parent indices and child ranks free over their full width, back-to-back vectors
+included, with a lemma per network stage. It assumes the child order and metric
+ranges that ``hl_enum`` delivers and models the gather, so these, ``K_MAX`` 8
+and 16 and the KSEL cut are checked in simulation only (``hl_enum_checker``).
 
 Coverage
 --------
 
-``make coverage`` reports the data of the last ``make test COVERAGE=1``,
-which must come from the current sources, from the unit tests with RTL and
-the two full-size top-level builds, less the known failure. The reduced
-build is not measured. It fails below 90 percent line or branch coverage of
-``rtl/``, on a cover point never hit or missing, and on an exclusion without
-a reason or that matches nothing. Verilator measures procedural code only,
-so continuous assignments are not in the figure. The exclusion file
-``dv/coverage_exclusions.txt`` takes ``<path>[:<line>[-<line>]] <reason>``
-lines and holds none today, so every line and branch of ``rtl/`` counts.
-
-The 89 cover points of ``dv/tb/hl_cover.sv`` are:
+``make coverage`` reports the data of the last ``make test COVERAGE=1``, which
+must come from the current sources, from the unit tests with RTL and the two
+full-size top-level builds, less the known failure. The reduced build is not
+measured. The target fails below 90 percent line or branch coverage of
+``rtl/``, on a cover point never hit or missing, and on an exclusion without a
+reason or that matches nothing. Verilator measures procedural code only, so
+continuous assignments are not in the figure. ``dv/coverage_exclusions.txt``
+takes ``<path>[:<line>[-<line>]] <reason>`` lines and holds none today, so
+every line and branch of ``rtl/`` counts. The 89 cover points of
+``dv/tb/hl_cover.sv`` are:
 
 * each bank rule and end of a rule-3 wait, sets freed by a wait and by
   ``discard``, a swap while draining, a claim blocked by vectors in flight,
   both admission limits, a stall at 32, the class gap held and ended,
   back-to-back packets of both class changes,
 * every modulation on every stream (28), every ``nss`` and ``nrx``, each
-  detector, and in tree mode every K, preselection on and off, every
-  ``nss``, 4x4 4096-QAM at K = 16, an error vector and a bit without
-  counter-hypothesis,
+  detector, and in tree mode every K, preselection on and off, every ``nss``,
+  4x4 4096-QAM at K = 16, an error vector and a bit without counter-hypothesis,
 * each cause of an error vector and of ``PSLVERR``, ``sop`` not after
-  ``tlast``, ``swap`` not on the first beat, each counter read nonzero and
-  a rising ``irq``.
+  ``tlast``, ``swap`` not on the first beat, each counter read nonzero and a
+  rising ``irq``.
 
 Planted faults
 --------------
 
-``dv/mutants.tsv`` holds 35 deliberate bugs of one RTL line each, 21 in
-control logic and 14 in data, with the old text, the new text and the unit
-test that must catch each. ``scripts/mutants.py`` drew the lines with
-``shuf`` across the units and each fault from a fixed list of operators,
-except M48, written by hand in the wait compare of ``hl_rot_admit``. A row
-leaves the table only when it does not build or its line is gone.
+``dv/mutants.tsv`` holds 35 planted bugs of one RTL line each, 21 in control
+logic and 14 in data, each with its old and new text and the unit test that
+must catch it. ``scripts/mutants.py`` drew the lines with ``shuf`` across the
+units and each fault from a fixed list of operators, except M48, written by
+hand in the wait compare of ``hl_rot_admit``. A row leaves the table only when
+it does not build or its line is gone.
 
 ``make mutants`` applies each row to a copy of the tree and runs its test
-there. A row is caught when its test fails, also by the cycle watchdog, and
-a build failure or a time-out of the runner is no catch. ``make mutants``
-passes only when every row is caught or waived, at most two are waived, and
-none fails to build, times out or has lost its line.
+there. A row is caught when its test fails, also by the cycle watchdog. The
+target passes only when every row is caught or waived, at most two are waived,
+and none fails to build, times out in the runner or has lost its line.
 
-M32 (``<=`` for ``<`` against ``X_MIN`` in ``hl_lin_est``) and M43 (``<=``
-for ``<`` in ``clip_count`` of ``hl_enum_window``) survive their tests and
-are waived in ``dv/mutants_waived.tsv``, each naming its eqy proofs in
-``dv/eqy``. These run on the mutant's copy instead of the test, with the
-unmutated file as gold, and the row is accepted only when every proof
-passes. Before the proofs, ``scripts/mutants.py`` elaborates ``hl_mimo``
-with slang in each build of ``syn/elab.tcl`` and collects the parameters of
-every instance of the proved module. Each proof runs once per distinct
-parameter set, written into a copy of the proof in place of
-``@PARAMETERS@``, and uses the ``sby`` strategy (smtbmc with yices,
-k-induction at depth 5). The ``sat`` strategy reported a planted real fault
-of M32 as unknown rather than not equivalent, so it is not used. A missing
-``eqy``, ``slang`` or proof file, an elaboration that fails or finds no
-instance, a crash, a time-out (600 s) or a partition left unproved fails
-the row. The current RTL gives four parameter sets: ``hl_lin_est`` at T_W
-36, HALF_W 6 and S_W 7 (the estimate lanes of ``hl_lin_bsub``, every
-build), and ``hl_enum_window`` at R 4 with HALVES 0 (``hl_enum_child``,
-every build) and at HALVES 1 with R 16 and R 4 (the root window of the
-full-size and the reduced build).
+M32 (``<=`` for ``<`` against ``X_MIN`` in ``hl_lin_est``) and M43 (``<=`` for
+``<`` in ``clip_count`` of ``hl_enum_window``) survive their tests and are
+waived in ``dv/mutants_waived.tsv``, each naming its eqy proofs in ``dv/eqy``.
+These run on the mutant's copy in place of the test, with the unmutated file as
+gold, and the row is accepted only when every proof passes. Each proof runs
+once per distinct parameter set of the proved module's instances, which
+``scripts/mutants.py`` collects by elaborating ``hl_mimo`` with slang in each
+build of ``syn/elab.tcl`` and writes into a copy of the proof at
+``@PARAMETERS@``. It uses the ``sby`` strategy (smtbmc with yices, k-induction
+at depth 5). We do not use the ``sat`` strategy, because it reported a planted
+real fault of M32 as unknown rather than not equivalent. A missing ``eqy``,
+``slang`` or proof file, an elaboration that fails or finds no instance, a
+crash, a time-out (600 s) or a partition left unproved fails the row.
 
-M32 moves t = ``X_MIN`` from the product path to the saturated product,
-which has the same value, so the first-stage registers of gold and gate
-differ. Its proof leaves them and the three sums unmatched, and the
-induction covers both register stages up to ``v``. The four proofs take 80 s
-and the two elaborations 16 s (``make mutants ONLY='M32|M43'``).
+The current RTL gives four parameter sets: ``hl_lin_est`` at T_W 36, HALF_W 6
+and S_W 7 (the estimate lanes of ``hl_lin_bsub``, every build), and
+``hl_enum_window`` at R 4 with HALVES 0 (``hl_enum_child``, every build) and at
+HALVES 1 with R 16 and R 4 (the root window of the full-size and the reduced
+build). M32 moves t = ``X_MIN`` from the product path to the saturated product,
+which has the same value, so the first-stage registers of gold and gate differ.
+Its proof leaves them and the three sums unmatched, and the induction covers
+both register stages up to ``v``. The four proofs take 80 s and the two
+elaborations 16 s (``make mutants ONLY='M32|M43'``).
 
 CI run
 ------
 
 ``.ci/run`` installs missing tools and fails at once when one is still missing
-or Verilator is not 5.052. ``make formal``, ``make lint`` and ``make elab``
-run beside ``make test COVERAGE=1 PRUNE=1``, which runs each measured test
-once on its coverage build, and ``make coverage`` and ``make mutants
-COVERAGE=1`` follow. ``make elab`` reads the three builds into Yosys and fails
-on a latch, a combinational loop, an undriven or multiply driven net, or a
-divide on signals. The run ends with the CPU and wall time of each step and
-one ``N passed, N failed`` line that counts each test and each other step
-once.
+or Verilator is not 5.052. ``make formal``, ``make lint`` and ``make elab`` run
+beside ``make test COVERAGE=1 PRUNE=1``, which runs each measured test once on
+its coverage build, and ``make coverage`` and ``make mutants COVERAGE=1``
+follow. The run ends with the CPU and wall time of each step and one
+``N passed, N failed`` line that counts each test and each other step once.
 
 On the current tests ``.ci/run`` on a clean clone with an empty HOME takes
-22 min 33 s on eight cores beside two synthesis runs, against an aim of half
-an hour, and ends with 153 passed and 0 failed. Of its 6,450 s of CPU time
+22 min 33 s on eight cores beside two synthesis runs, against an aim of half an
+hour, and ends with 153 passed and 0 failed. Of its 6,450 s of CPU time
 ``make test`` takes 3,131 s, ``make mutants`` 1,737 s and ``make formal``
 1,372 s. It has not run on two cores with the current tests.
 
 Gate-level checks
 -----------------
 
-``make gls``, outside CI, runs the joined netlist of ``make synth
-SYN_SIZE=reduced`` in Icarus Verilog with the ASAP7 cell models of the flow
-scripts, zero cell delays and the macro models of ``rtl/sim/``. A missing or
-stale netlist, probe or net, a failed build or run, or less than
-``GLS_MEMORY`` (7 GB) free fails it.
+``make gls`` runs the joined netlist of ``make synth SYN_SIZE=reduced`` in
+Icarus Verilog with the ASAP7 cell models of the flow scripts, zero cell delays
+and the macro models of ``rtl/sim/``. A missing or stale netlist, probe or net,
+a failed build or run, or less than ``GLS_MEMORY`` (7 GB) free fails it.
 
 * ``make gls-top`` runs ``gls_mixed_small`` of ``dv/gls/tests.txt`` on the
-  reduced RTL with ``hl_gls_recorder.sv`` bound in. ``tb_gls_replay.v``
-  drives the recorded inputs into the netlist and compares every output bit
-  in every cycle after reset and the vector count of each detector.
-* ``make gls-reset`` starts every flop and memory at X and holds ``rst_n``
-  low for one cycle, and in a second run for eight, with idle inputs. Every
-  bit of ``dv/gls/reset_nets.txt`` must be known for 300 cycles, and the
-  flow-control outputs low in and just after reset.
+  reduced RTL with ``hl_gls_recorder.sv`` bound in. ``tb_gls_replay.v`` drives
+  the recorded inputs into the netlist and compares every output bit in every
+  cycle after reset and the vector count of each detector.
+* ``make gls-reset`` starts every flop and memory at X and holds ``rst_n`` low
+  for one cycle, and in a second run for eight, with idle inputs. Every bit of
+  ``dv/gls/reset_nets.txt`` must be known for 300 cycles, and the flow-control
+  outputs low in and just after reset.
 
 Both pass on the netlist of the current RTL (1,897 cycles and 136 beats
 compared, 138 bits known). They ran as two make calls, and ``make gls`` with
-both steps in one call has not run.
-Timing, the full-size and layout netlists, the unit checkers, more than one
-short test, X on the inputs, internal nets in the replay and a reset in
-mid-traffic are left out.
+both steps in one call has not run. Timing, the full-size and layout netlists,
+the unit checkers, more than one short test, X on the inputs, internal nets in
+the replay and a reset in mid-traffic are left out.
