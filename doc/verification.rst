@@ -93,7 +93,7 @@ We use three builds: the full size (four streams, four receive chains,
 reduced layout build (two streams, two receive chains, ``K_MAX`` 4, 256-tone
 banks). The size arguments on a line of ``dv/tests.txt`` choose the build, and
 a test run on a build of another size fails. ``malformed_csi``, ``unwritten``
-and the ``_256`` lines run on the 256-tone build, and the 44 lines with
+and the ``_256`` lines run on the 256-tone build, and the 54 lines with
 ``_small`` in their name on the reduced build. Every line of ``dv/tests.txt``
 appears once below, and a suffix ``_b`` to ``_d`` names a further seed.
 
@@ -127,7 +127,8 @@ appears once below, and a suffix ``_b`` to ``_d`` names a further seed.
        4096-QAM at ``K_MAX`` on every stream. Latency constant and at most 48
        linear and 128 tree, 0.5 vectors per cycle (also at K = 16 and 4), no
        gap above two cycles from linear to tree, and the 85-cycle gap back.
-   * - ``stall_release``, ``stall_tree``, ``stall_tree_small``
+   * - ``stall_release``, ``stall_release_small``, ``stall_tree``,
+       ``stall_tree_small``
      - Admission stops at 32 outstanding linear and 64 tree vectors under a
        decoder stall. The linear latency holds after the release.
    * - ``corners``, ``corners_b``, ``corners_tree``, ``corner_channels_small``
@@ -157,7 +158,8 @@ appears once below, and a suffix ``_b`` to ``_d`` names a further seed.
        with tree packets alone and mixed with linear ones in ``_tree``.
        ``swap_stall`` holds the sink low at every class change, twice with a
        rule-3 wait, and the old bank frees only after its last vector.
-   * - ``two_sets``, ``unused_set``, ``discard``, ``discard_swap``,
+   * - ``two_sets``, ``two_sets_small``, ``unused_set``,
+       ``unused_set_small``, ``discard``, ``discard_swap``,
        ``discard_swap_small``
      - Two sets loaded before the first packet, which names the second, a set
        never read, which keeps its bank until the next swap, and a dropped
@@ -189,7 +191,8 @@ appears once below, and a suffix ``_b`` to ``_d`` names a further seed.
        first cycle BANK shows the set ready under rule 2 or 3. Resets with
        vectors in flight, transfers in the first cycle after reset, and
        back-to-back swapping symbols.
-   * - ``malformed_csi``, ``missing_tlast``, ``sop_truncated``
+   * - ``malformed_csi``, ``missing_tlast``, ``missing_tlast_small``,
+       ``sop_truncated``
      - Bad tone on ``tlast``, tone and geometry changes inside a set, early
        ``tlast`` and ``nrx`` below ``nss``, each followed by a good set. A
        symbol and a set without ``tlast``, with later packets correct, and a
@@ -208,7 +211,8 @@ appears once below, and a suffix ``_b`` to ``_d`` names a further seed.
    * - ``reset_csi_then_packet``, ``reset_stress``, ``reset_stress_small``
      - A reset between a set and its packet, whose swap then waits, and resets
        at random times in random traffic of both classes.
-   * - ``reset_mid``, ``reset_flight``, ``reset_flight_small``
+   * - ``reset_mid``, ``reset_mid_small``, ``reset_flight``,
+       ``reset_flight_small``
      - Reset in mid-symbol, and with a set in flight at five points (input, QR
        pipeline, record writes, last write, first ready cycle), alone and with
        a stalled packet. Every port transfers in the first accepting cycle
