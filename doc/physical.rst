@@ -178,7 +178,9 @@ The joined full-size netlist does not fit in memory with its buffering
 (past 10 GB), so ``make synth-join`` times the top against the timing models
 that each unit run writes per corner. A model holds only late delays, and
 ``syn/sta_join.tcl`` sets the earliest BC arrival at each unit output as the
-early delay of its arcs, a lower bound.
+early delay of its arcs, a lower bound. The report of ``make synth`` fails
+on a unit whose STA log does not name both models, or whose model or
+early-arrival file is missing or empty.
 
 ===========================  ==========================================  ==================================================================
 paths                        WC setup                                    BC hold
@@ -304,7 +306,10 @@ The table compares the tree that ``make pnr-clock`` measured on the
 placement estimate, the source of the SDC figures, with the routed tree that
 ``make pnr-report`` reads, each from the earliest to the latest clock pin.
 The hold launch and the output capture are given behind the earliest routed
-pin, where a positive figure is optimistic. The final timing report
+pin, where a positive figure is optimistic. ``make pnr-report`` also gives
+the setup launch (the reference pin plus ``HL_CLOCK_SPREAD``) behind the
+latest routed pin, where a negative figure is optimistic, and names a
+partition with an optimistic figure without failing on it. The final timing report
 (``hl_sta.log``) shows the worst port paths with their clock trees.
 
 =====================  ===========  ===========  ============  ===========  ===============  ================
@@ -338,7 +343,10 @@ partition              estimate,    estimate,    routed,       routed,      hold
 The routed trees of the flat units are 5 to 36 % shorter than the estimate
 and that of the ``hl_llr`` glue about 40 %. The setup launch of the flat
 units stays 2 to 75 ps behind the latest routed pin, and that of
-``hl_qrd_post`` lies 20.7 ps ahead of it at WC (against +794.4 ps of slack).
+``hl_qrd_post`` lies 20.7 ps ahead of it at WC (against +794.4 ps of slack),
+read from its reports by hand. In ``make pnr-report`` the setup launch of the
+nine blocks of ``hl_kbest`` and ``hl_qrd_core`` lies 2.6 to 85.4 ps behind
+the latest routed pin.
 The WC output capture of ``hl_qrd_post`` was not read.
 
 In ``hl_qrd_step1`` the reference pin, the read clock of a register file,

@@ -130,7 +130,7 @@ run only `README.md` and `doc/` changed.
 | CI wall time | half an hour (aim) | 22 min 33 s on 8 cores beside two synthesis runs, 153 passed, 0 failed | `.ci/run` |
 
 The accuracy points use one seed each and at least 200 bit errors of the
-exhaustive detector. The reduced build runs 44 top-level test lines (`_small` in the name).
+exhaustive detector. The reduced build runs 54 top-level test lines (`_small` in the name).
 Every synthesis and layout figure is in `doc/physical.rst`.
 
 ## Documents
@@ -282,9 +282,6 @@ Every synthesis and layout figure is in `doc/physical.rst`.
 - The eqy proofs of the two waived planted faults cover the parameter sets
   that the three builds of `syn/elab.tcl` give the instances, so another
   `K_MAX` (8) or stream count is not proved.
-- Five top-level tests (`top_stall_release`, `top_two_sets`,
-  `top_reset_mid`, `top_missing_tlast`, `top_unused_set`) run at full size
-  only.
 - In `hl_qrd_step` the gather lanes past the live width are set to zero in
   an `always @(*)` block that reads no signal, so an event-driven simulator
   such as Icarus Verilog leaves them X in RTL simulation. Synthesis and
@@ -293,6 +290,12 @@ Every synthesis and layout figure is in `doc/physical.rst`.
   `yt_sign [7:0]` and the pointers of `hl_qrd_post`), and `hl_qrd_post`
   keeps three small flop arrays (16 and 8 entries) inline rather than behind
   a RAM wrapper.
-- `syn/report.py` accepts a clock file that lists a pin twice (the last line
-  counts) and passes a unit whose BC timing model failed to write until the
-  join run reads it.
+- Seventeen test programs of `dv/tests.txt` run on the full-size builds
+  only, among them `regs`, `throughput_tree`, `mode_swap_b2b`,
+  `mode_swap_tree`, `sop_truncated`, `wait_long`, `cover_banks`, `no_counter`
+  and the BER points. On the reduced build `unused_set` has two sets of the
+  same geometry (2x2), so a swap to the wrong bank shows there only through
+  the channel contents.
+- A unit timing model left over from an earlier `make synth` passes the
+  report if the STA log beside it is from that run too, because nothing
+  compares the model with the unit netlist beyond the make stamps.
