@@ -29,8 +29,8 @@ README.
        cycles after admission.
      - Admission limit on vectors in the pipe and the buffer, 32 in the
        linear class and 64 in the tree class.
-     - ``top_stall_release``, ``top_stall_tree`` and
-       ``top_stall_tree_small`` stall until admission stops at the limit.
+     - ``top_stall_release``, ``top_stall_tree`` and their ``_small``
+       lines stall until admission stops at the limit.
        The testbench fails every vector that sees ``m_llr_tready`` high from
        its admission on and does not leave at exactly its class latency.
        ``make formal`` (``hl_rot_admit`` prove) proves both limits.
@@ -61,7 +61,7 @@ README.
        first packet's swap takes either ready bank.
      - Set id on every ``s_csi`` and ``s_rx`` beat. A swap takes the ready
        bank whose id matches.
-     - ``top_two_sets`` loads two sets before the first packet, which names
+     - ``top_two_sets`` (both sizes) loads two sets before the first packet, which names
        the second set.
    * - DR5
      - medium
@@ -80,7 +80,7 @@ README.
        waited for a swap that sits behind it and ``s_rx`` hung.
      - Only a first-of-symbol beat with ``swap`` waits. Other beats naming a
        set that is not reading leave as error vectors.
-     - ``top_reset_mid``, which also checks that the ``s_rx``, ``s_csi`` and
+     - ``top_reset_mid`` (both sizes), which also checks that the ``s_rx``, ``s_csi`` and
        APB transfers held through the reset complete in the first accepting
        cycle
    * - DR7
@@ -97,7 +97,7 @@ README.
        a dropped packet moved every later packet onto the wrong set.
      - Set ids with the four bank rules. A ready set that a swap does not
        name is discarded with a status bit.
-     - ``top_missing_tlast``, ``top_unused_set``
+     - ``top_missing_tlast``, ``top_unused_set``, both sizes
    * - DR9
      - high
      - A per-record set tag matched records that were never written, after
