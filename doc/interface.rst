@@ -599,6 +599,42 @@ A draining bank becomes free once every vector admitted against it has left on
 straight to free, without a draining cycle. A set never starts on a bank that
 a vector can still read, and no vector reads a bank that is being written.
 
+**Timing.** A bank changes state at a fixed distance from the handshake
+that causes the change. That handshake is in cycle 0, and the table gives
+the first cycle in which the bank has its new state. From that cycle a BANK
+read whose access phase is in it returns the new state, and the bank rules
+and the claim of ``s_csi`` see it. In every earlier cycle they see the old
+state.
+
+============================================================ ========= =====
+handshake in cycle 0                                         new state cycle
+============================================================ ========= =====
+``s_csi`` beat with ``tlast`` that writes a record           ready     382
+``s_csi`` beat with ``tlast`` that writes no record          ready     381
+``m_llr`` beat of the last vector of a draining bank         free      1
+============================================================ ========= =====
+
+A ``tlast`` beat writes a record when it is the last column of its tone, its
+tone index is below ``BANK_TONES`` and the set is within ``MAX_STREAMS`` and
+``MAX_RX``. A ``tlast`` beat inside a tone, on a tone index out of range or in
+a set beyond the build writes none, and this is how a set without a written
+tone ends. The written record takes one cycle more because it must reach
+the bank memory before the bank turns ready. An ``s_rx`` beat that is first
+of its symbol and names the set is admitted under rule 2 in the ready cycle
+when nothing else holds ``s_rx_tready`` low.
+
+A bank that a swap in cycle s takes out of reading is free from cycle
+max(s, t) + 1, where t is the cycle of the ``m_llr`` handshake of the last
+vector admitted against it, or s when no vector was. It goes straight to
+free when t is at most s and drains otherwise. A first beat of a set that
+waits for a free bank is accepted in the cycle a bank turns free, when the
+``s_csi`` spacing rules let it pass.
+
+These figures are the same in every build and every mode. They do not
+depend on gaps on ``s_csi``, stalls of ``m_llr``, APB accesses or the state
+of the other bank. Gaps and stalls can only move the handshake that is
+cycle 0.
+
 Registers
 ---------
 
