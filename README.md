@@ -274,11 +274,12 @@ Every synthesis and layout figure is in `doc/physical.rst`.
   netlist and one short test, so they check function and reset and not
   timing or the layout netlists. `make gls` with both steps in one call has
   not run (each step has, on the current netlist).
-- The testbench accepts a bank turning ready in any cycle after its set's
-  `tlast`, because the specification gives no cycle, so a bank that turns
-  ready before its last record is written shows only when a vector reads
-  that record. No bound is checked on how long a bank stays writing or
-  draining, beyond the cycle watchdog and the end-of-test BANK compare.
+- The testbench does not check the bank timing of the interface
+  specification. It accepts a bank turning ready in any cycle after its
+  set's `tlast`, so a bank that turns ready before its last record is
+  written shows only when a vector reads that record. No bound is checked on
+  how long a bank stays writing or draining, beyond the cycle watchdog and
+  the end-of-test BANK compare.
 - The eqy proofs of the two waived planted faults cover the parameter sets
   that the three builds of `syn/elab.tcl` give the instances, so another
   `K_MAX` (8) or stream count is not proved.
