@@ -249,7 +249,11 @@ export IO_CONSTRAINTS = $(HL_IO_CONSTRAINTS_$(DESIGN_NAME))
 # The flow repairs hold on estimated parasitics and not after detailed
 # routing. With a margin of 10 ps the extracted BC hold of hl_tbuf came out
 # 25.6 ps below it, so the margin is 30 ps.
-export HOLD_SLACK_MARGIN = 30
+# hl_qrd_core: with 30 ps its extracted routing came out 48.4 ps (WC, an
+# input to a glue register) and 33.9 ps (BC, a register-file address) below
+# the margin.
+HL_HOLD_SLACK_MARGIN_hl_qrd_core = 70
+export HOLD_SLACK_MARGIN = $(or $(HL_HOLD_SLACK_MARGIN_$(DESIGN_NAME)),30)
 # repair_timing stops the flow (RSZ-0060) once its buffers reach 20% of the
 # instances. syn/repair_limit.tcl passes the unit's own limit to both timing
 # repairs, and repair_timing accepts at most 100%.
