@@ -427,8 +427,10 @@ The gate-level checks run the joined netlist of ``make synth
 SYN_SIZE=reduced`` under Icarus Verilog with zero cell delays, so they check
 function and reset, not timing, and not the full-size or layout netlists.
 The checks and their limits are described in ``doc/verification.rst``,
-section "Gate-level checks". Both ran on the netlist of this release
-(801,455 cells), one after the other, beside the full-size ``make synth``.
+section "Gate-level checks". ``make gls`` ran both on the netlist of this
+release (801,455 cells) in one call, in 17 minutes with a peak of 4.9 GB,
+beside a layout run. The times below are of the single steps, run one after
+the other beside the full-size ``make synth``.
 
 ==================  ==========================================================================================  =======
 target              result                                                                                      time

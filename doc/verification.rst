@@ -498,7 +498,7 @@ a failed build or run, or less than ``GLS_MEMORY`` (7 GB) free fails it.
   outputs low in and just after reset.
 
 Both pass on the netlist of the current RTL (1,897 cycles and 136 beats
-compared, 138 bits known). They ran as two make calls, and ``make gls`` with
-both steps in one call has not run. Timing, the full-size and layout netlists,
+compared, 138 bits known), as two make calls and in one ``make gls`` call.
+Timing, the full-size and layout netlists,
 the unit checkers, more than one short test, X on the inputs, internal nets in
 the replay and a reset in mid-traffic are left out.

@@ -98,7 +98,7 @@ ASAP7, and the four targets that `make test` prints.
 | target: QR error | met, worst 3.34e-5 against 2^-12 | `make test` |
 | synthesis at 320 MHz, both sizes | met at WC in every unit and in the joined top (+774.5 ps full, +760.7 ps reduced) | `make synth`, `make synth SYN_SIZE=reduced` |
 | layout at 320 MHz, reduced size | eight of ten units routed clean; `hl_kbest` not routed after two attempts, `hl_qrd_core` stopped in detailed routing in its first (known issues) | `make pnr`, `make pnr-report` |
-| gate-level checks of the reduced netlist | pass | `make gls-top`, `make gls-reset` |
+| gate-level checks of the reduced netlist | pass | `make gls` |
 
 CI, `make synth` at both sizes and the gate-level checks ran on the RTL of
 this release. The layouts ran on the RTL before its Verible formatting, the
@@ -272,8 +272,7 @@ Every synthesis and layout figure is in `doc/physical.rst`.
   `K_MAX` 8 and 16 are checked in simulation only.
 - The gate-level checks run with zero delays on the reduced synthesis
   netlist and one short test, so they check function and reset and not
-  timing or the layout netlists. `make gls` with both steps in one call has
-  not run (each step has, on the current netlist).
+  timing or the layout netlists.
 - The testbench does not check the bank timing of the interface
   specification. It accepts a bank turning ready in any cycle after its
   set's `tlast`, so a bank that turns ready before its last record is
