@@ -42,6 +42,7 @@
 // APB
 `define HL_APB_ADDR_W 12
 `define HL_APB_DATA_W 32
+`define HL_APB_PROT_W 3
 
 // LATENCY AND ADMISSION
 `define HL_LAT_LIN 44
@@ -81,6 +82,7 @@
 `define HL_BANK_READING 3'd3
 `define HL_BANK_DRAINING 3'd4
 `define HL_GEO_W 2  // nss or nrx minus 1 of a bank
+`define HL_BANKS 2
 
 // NORMALIZED CHANNEL AND NOISE
 `define HL_EXP_W 4
@@ -141,6 +143,9 @@
 `define HL_A_W 17
 `define HL_INVA_W 17
 `define HL_A2_W 25
+`define HL_A2M_W 20  // A2 mantissa, A2 = a2m * 2 << a2e
+`define HL_A2E_W 3
+`define HL_HALF_W 6  // half the PAM size of one axis
 
 // REGISTER MAP
 `define HL_REG_ID 12'h000
@@ -219,6 +224,7 @@
 `define HL_YR_W 160
 `define HL_EST_U_W 144
 `define HL_EST_GL_W 96
+`define HL_YT_SIGN_W 8  // yt signs, real and imaginary part of each stream
 
 // RECEIVE PIPE TIMING
 // Cycles after the s_rx handshake: hl_rot hands the vector on, hl_lin gives the
@@ -237,6 +243,7 @@
 `define HL_LVL_W 6  // level index m of one axis
 `define HL_SYM_W 12  // point of one stream: m of I low, m of Q high
 `define HL_PATH_W 48  // points of the four sorted streams
+`define HL_GZERO_W 4  // zero spacing flag of each sorted stream
 `define HL_MET_W 26  // accumulated metric, Q10.16
 `define HL_PART_W 24  // partial metric, Q8.16
 `define HL_B_W 20  // residual, Q8.12
