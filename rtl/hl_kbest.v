@@ -12,7 +12,7 @@ module hl_kbest #(
     input  wire [       `HL_CTX_W-1:0] vec_ctx_i,
     input  wire [        `HL_YR_W-1:0] vec_yr_i,
     input  wire [      `HL_RGRP_W-1:0] vec_rgrp_i,
-    input  wire [                 7:0] yt_sign_i,
+    input  wire [   `HL_YT_SIGN_W-1:0] yt_sign_i,
     output wire                        list_valid_o,
     output wire [       `HL_CTX_W-1:0] list_ctx_o,
     output wire [           K_MAX-1:0] list_live_o,
@@ -21,7 +21,7 @@ module hl_kbest #(
     output wire [     `HL_SIGMA_W-1:0] list_sigma_o,
     output wire [     `HL_ISIG2_W-1:0] list_isig2_o,
     output wire [      `HL_PERM_W-1:0] list_perm_o,
-    output wire [                 3:0] list_gzero_o    // bit i: g of sorted stream i is 0
+    output wire [     `HL_GZERO_W-1:0] list_gzero_o    // bit i: g of sorted stream i is 0
 );
 
   // Cycles count from vec_valid_i. The root list is registered at ROOT_OUT and
@@ -38,7 +38,7 @@ module hl_kbest #(
   localparam SIDE_LAT = ROOT_OUT + LEVEL_LAT;
   localparam RAM_DELAY_MAX = 64;
   localparam LAST_SLOT = MAX_STREAMS - 1;
-  localparam [2:0] STREAMS_BUILT = MAX_STREAMS[2:0];
+  localparam [`HL_GEO_W:0] STREAMS_BUILT = MAX_STREAMS[`HL_GEO_W:0];
   localparam MISSING_LAT = (3 - LAST_SLOT) * LEVEL_LAT;
 
   localparam MW = `HL_MET_W;
@@ -89,14 +89,14 @@ module hl_kbest #(
   wire [2*`HL_B_W-1:0] root_b;
   wire presel;
   wire [KW-1:0] ksel;
-  wire [1:0] nss_m1;
+  wire [`HL_GEO_W-1:0] nss_m1;
 
   hl_kbest_const u_const (
       .clk     (clk),
       .mods_i  (mode_word[`HL_MW_MOD_LSB+:4*MODW]),
       .presel_i(mode_word[`HL_MW_PRESEL_BIT]),
       .ksel_i  (mode_word[`HL_MW_KSEL_LSB+:KW]),
-      .nss_m1_i(vec_ctx_i[`HL_CTX_NSS_LSB+:2]),
+      .nss_m1_i(vec_ctx_i[`HL_CTX_NSS_LSB+:`HL_GEO_W]),
       .perm_i  (vec_rgrp_i[`HL_RGRP_PERM_LSB+:`HL_PERM_W]),
       .rdiag_i (vec_rgrp_i[`HL_RGRP_RDIAG_LSB+:4*RW]),
       .roff_i  (vec_rgrp_i[`HL_RGRP_ROFF_LSB+:6*2*OW]),
@@ -121,7 +121,7 @@ module hl_kbest #(
   // The root signs are the yt signs of slot 0. A smaller root enumerator is
   // faster, so its inputs wait until the root list lines up with the slots.
   wire [2*`HL_B_W-1:0] root_b_sign;
-  wire [2:0] root_flags_early;
+  wire [`HL_GEO_W:0] root_flags_early;
 
   hl_lin_delay #(
       .WIDTH(2 * `HL_B_W),
@@ -133,7 +133,7 @@ module hl_kbest #(
   );
 
   hl_lin_delay #(
-      .WIDTH(3),
+      .WIDTH(`HL_GEO_W + 1),
       .DEPTH(ROOT_SIGN_AT - CONST_AT)
   ) u_root_flag_delay (
       .clk(clk),
@@ -141,7 +141,7 @@ module hl_kbest #(
       .q_o(root_flags_early)
   );
 
-  wire [1:0] root_q = yt_sign_i[2*root_flags_early[1:0]+:2];
+  wire [1:0] root_q = yt_sign_i[2*root_flags_early[`HL_GEO_W-1:0]+:2];
   wire [2*`HL_B_W-1:0] root_b_in;
   wire [`HL_G_W+MODW-1:0] root_level_in;
   wire [2:0] root_select;
@@ -204,8 +204,8 @@ module hl_kbest #(
   );
 
   // STREAMS WITH A ZERO SPACING
-  reg [3:0] gzero;
-  reg [1:0] gzero_slot;
+  reg [`HL_GZERO_W-1:0] gzero;
+  reg [`HL_GEO_W-1:0] gzero_slot;
   reg [4*GW-1:0] g_built;
 
   always @(*) begin
@@ -241,7 +241,7 @@ module hl_kbest #(
 
   generate
     for (s = 1; s < MAX_STREAMS; s = s + 1) begin : g_level
-      localparam EXTRA_W = (s == 2) ? 4 : 0;
+      localparam EXTRA_W = (s == 2) ? `HL_GZERO_W : 0;
       localparam CW = const_width(s);
       localparam START = ROOT_OUT + (s - 1) * LEVEL_LAT;
       localparam WAIT = START - CONST_AT;
@@ -255,7 +255,7 @@ module hl_kbest #(
       wire [(s+1)*MODW-1:0] mods;
       wire [KW-1:0] lksel;
       wire active;
-      wire [1:0] lnss;
+      wire [`HL_GEO_W-1:0] lnss;
 
       if (s == 2) begin : g_flags
         assign cline_in = {
@@ -486,14 +486,14 @@ module hl_kbest #(
       .q_o(side_mid)
   );
 
-  wire [3:0] gzero_mid;
+  wire [`HL_GZERO_W-1:0] gzero_mid;
 
   generate
     if (MAX_STREAMS > 2) begin : g_gzero_level
-      assign gzero_mid = g_level[2].cline[const_width(2)-1-:4];
+      assign gzero_mid = g_level[2].cline[const_width(2)-1-:`HL_GZERO_W];
     end else begin : g_gzero_line
       hl_lin_rdelay #(
-          .WIDTH(4),
+          .WIDTH(`HL_GZERO_W),
           .DEPTH(SIDE_LAT - CONST_AT)
       ) u_gzero_rdelay (
           .clk  (clk),
@@ -505,7 +505,7 @@ module hl_kbest #(
   endgenerate
 
   hl_lin_rdelay #(
-      .WIDTH(SIDE_W + 4),
+      .WIDTH(SIDE_W + `HL_GZERO_W),
       .DEPTH(LATENCY - SIDE_LAT)
   ) u_side_rdelay_b (
       .clk  (clk),

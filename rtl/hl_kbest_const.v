@@ -3,22 +3,22 @@
 
 module hl_kbest_const (
     input  wire                      clk,
-    input  wire [           4*3-1:0] mods_i,
+    input  wire [   4*`HL_MOD_W-1:0] mods_i,
     input  wire                      presel_i,
     input  wire [    `HL_KSEL_W-1:0] ksel_i,
-    input  wire [               1:0] nss_m1_i,
+    input  wire [     `HL_GEO_W-1:0] nss_m1_i,
     input  wire [    `HL_PERM_W-1:0] perm_i,
-    input  wire [          4*20-1:0] rdiag_i,
+    input  wire [     4*`HL_R_W-1:0] rdiag_i,
     input  wire [6*2*`HL_ROFF_W-1:0] roff_i,
     input  wire [      `HL_YR_W-1:0] yr_i,
-    output wire [          4*17-1:0] g_o,       // slot j at 17j, Q5.12
-    output wire [           4*3-1:0] mod_o,     // slot j at 3j
-    output wire [          4*40-1:0] yr_o,      // slot j at 40j, real part low
+    output wire [     4*`HL_G_W-1:0] g_o,       // slot j at 17j, Q5.12
+    output wire [   4*`HL_MOD_W-1:0] mod_o,     // slot j at 3j
+    output wire [   4*2*`HL_Y_W-1:0] yr_o,      // slot j at 40j, real part low
     output wire [6*2*`HL_ROFF_W-1:0] coef_o,    // pair (j, k), k < j, at 38(j(j-1)/2 + k)
-    output wire [          2*20-1:0] root_b_o,  // rnd(yr, 4) of slot 0
+    output wire [     2*`HL_B_W-1:0] root_b_o,  // rnd(yr, 4) of slot 0
     output wire                      presel_o,
     output wire [    `HL_KSEL_W-1:0] ksel_o,
-    output wire [               1:0] nss_m1_o
+    output wire [     `HL_GEO_W-1:0] nss_m1_o
 );
 
   localparam SLOTS = 4;
@@ -28,6 +28,11 @@ module hl_kbest_const (
   localparam YW = `HL_Y_W;
   localparam AW = `HL_A_W;
   localparam GW = `HL_G_W;
+  localparam BW = `HL_B_W;
+  localparam MODW = `HL_MOD_W;
+  localparam GEO_W = `HL_GEO_W;
+  localparam FLAGS_W = `HL_KSEL_W + 1;  // presel and ksel
+  localparam PAIR_W = $clog2(PAIRS);
   localparam GP_W = RW + AW;
   localparam CP_W = OW + AW + 1;
 
@@ -38,10 +43,10 @@ module hl_kbest_const (
   // SLOT ORDER
   // Slot j holds sorted stream nss - 1 - j. Slots at or above nss wrap around
   // and carry values that the levels never use.
-  reg     [           1:0] stream         [0:SLOTS-1];
-  reg     [           2:0] pair_index     [0:PAIRS-1];
-  reg     [   SLOTS*3-1:0] mod_c1_next;
-  reg     [   SLOTS*3-1:0] mod_c1_reg;
+  reg     [     GEO_W-1:0] stream         [0:SLOTS-1];
+  reg     [    PAIR_W-1:0] pair_index     [0:PAIRS-1];
+  reg     [SLOTS*MODW-1:0] mod_c1_next;
+  reg     [SLOTS*MODW-1:0] mod_c1_reg;
   reg     [  SLOTS*RW-1:0] rdiag_c1_next;
   reg     [  SLOTS*RW-1:0] rdiag_c1_reg;
   reg     [SLOTS*2*YW-1:0] yr_c1_next;
@@ -52,12 +57,12 @@ module hl_kbest_const (
   reg                      presel_c1_reg;
   reg     [`HL_KSEL_W-1:0] ksel_c1_next;
   reg     [`HL_KSEL_W-1:0] ksel_c1_reg;
-  reg     [           1:0] nss_c1_next;
-  reg     [           1:0] nss_c1_reg;
+  reg     [     GEO_W-1:0] nss_c1_next;
+  reg     [     GEO_W-1:0] nss_c1_reg;
 
-  function automatic [2:0] pair_of;
-    input [1:0] upper;
-    input [1:0] lower;
+  function automatic [PAIR_W-1:0] pair_of;
+    input [GEO_W-1:0] upper;
+    input [GEO_W-1:0] lower;
     begin
       case ({
         lower, upper
@@ -75,7 +80,7 @@ module hl_kbest_const (
   always @(*) begin
     for (j = 0; j < SLOTS; j = j + 1) begin
       stream[j] = nss_m1_i - j[1:0];
-      mod_c1_next[3*j+:3] = mods_i[perm_i[2*stream[j]+:2]*`HL_MOD_W+:`HL_MOD_W];
+      mod_c1_next[MODW*j+:MODW] = mods_i[perm_i[2*stream[j]+:2]*`HL_MOD_W+:`HL_MOD_W];
       rdiag_c1_next[j*RW+:RW] = rdiag_i[stream[j]*RW+:RW];
       yr_c1_next[j*2*YW+:2*YW] = yr_i[stream[j]*2*YW+:2*YW];
     end
@@ -109,15 +114,15 @@ module hl_kbest_const (
   generate
     for (s = 0; s < SLOTS; s = s + 1) begin : g_const
       wire [`HL_INVA_W-2:0] ia_unused;
-      wire [19:0] a2m_unused;
-      wire [2:0] a2e_unused;
-      wire [5:0] half_unused;
+      wire [`HL_A2M_W-1:0] a2m_unused;
+      wire [`HL_A2E_W-1:0] a2e_unused;
+      wire [`HL_HALF_W-1:0] half_unused;
       wire bpsk_unused;
 
       hl_lin_const #(
-          .HALF_W(6)
+          .HALF_W(`HL_HALF_W)
       ) u_const (
-          .mod_i (mod_c1_reg[3*s+:3]),
+          .mod_i (mod_c1_reg[MODW*s+:MODW]),
           .a_o   (a_slot[s*AW+:AW]),
           .ia_o  (ia_unused),
           .a2m_o (a2m_unused),
@@ -135,14 +140,14 @@ module hl_kbest_const (
   reg        [  SLOTS*GP_W-1:0] gprod_c2_reg;
   reg        [PAIRS*2*CP_W-1:0] cprod_c2_next;
   reg        [PAIRS*2*CP_W-1:0] cprod_c2_reg;
-  reg        [     SLOTS*3-1:0] mod_c2_next;
-  reg        [     SLOTS*3-1:0] mod_c2_reg;
+  reg        [  SLOTS*MODW-1:0] mod_c2_next;
+  reg        [  SLOTS*MODW-1:0] mod_c2_reg;
   reg        [  SLOTS*2*YW-1:0] yr_c2_next;
   reg        [  SLOTS*2*YW-1:0] yr_c2_reg;
-  reg        [             2:0] flags_c2_next;
-  reg        [             2:0] flags_c2_reg;
-  reg        [             1:0] nss_c2_next;
-  reg        [             1:0] nss_c2_reg;
+  reg        [     FLAGS_W-1:0] flags_c2_next;
+  reg        [     FLAGS_W-1:0] flags_c2_reg;
+  reg        [       GEO_W-1:0] nss_c2_next;
+  reg        [       GEO_W-1:0] nss_c2_reg;
   reg signed [        CP_W-1:0] scale_signed;
 
   always @(*) begin
@@ -180,16 +185,16 @@ module hl_kbest_const (
   reg [SLOTS*GW-1:0] g_c3_reg;
   reg [PAIRS*2*OW-1:0] coef_c3_next;
   reg [PAIRS*2*OW-1:0] coef_c3_reg;
-  reg [SLOTS*3-1:0] mod_c3_next;
-  reg [SLOTS*3-1:0] mod_c3_reg;
+  reg [SLOTS*MODW-1:0] mod_c3_next;
+  reg [SLOTS*MODW-1:0] mod_c3_reg;
   reg [SLOTS*2*YW-1:0] yr_c3_next;
   reg [SLOTS*2*YW-1:0] yr_c3_reg;
-  reg [2*20-1:0] root_b_c3_next;
-  reg [2*20-1:0] root_b_c3_reg;
-  reg [2:0] flags_c3_next;
-  reg [2:0] flags_c3_reg;
-  reg [1:0] nss_c3_next;
-  reg [1:0] nss_c3_reg;
+  reg [2*BW-1:0] root_b_c3_next;
+  reg [2*BW-1:0] root_b_c3_reg;
+  reg [FLAGS_W-1:0] flags_c3_next;
+  reg [FLAGS_W-1:0] flags_c3_reg;
+  reg [GEO_W-1:0] nss_c3_next;
+  reg [GEO_W-1:0] nss_c3_reg;
   reg [GP_W-1:0] gsum;
   reg [CP_W-1:0] csum;
   reg [YW:0] ypart;
@@ -205,7 +210,7 @@ module hl_kbest_const (
     end
     for (p = 0; p < 2; p = p + 1) begin
       ypart = {yr_c2_reg[p*YW+YW-1], yr_c2_reg[p*YW+:YW]} + 21'd8;
-      root_b_c3_next[p*20+:20] = {{3{ypart[YW]}}, ypart[YW:4]};
+      root_b_c3_next[p*BW+:BW] = {{3{ypart[YW]}}, ypart[YW:4]};
     end
     mod_c3_next = mod_c2_reg;
     yr_c3_next = yr_c2_reg;
@@ -232,8 +237,8 @@ module hl_kbest_const (
   assign yr_o = yr_c3_reg;
   assign coef_o = coef_c3_reg;
   assign root_b_o = root_b_c3_reg;
-  assign presel_o = flags_c3_reg[2];
-  assign ksel_o = flags_c3_reg[1:0];
+  assign presel_o = flags_c3_reg[`HL_KSEL_W];
+  assign ksel_o = flags_c3_reg[`HL_KSEL_W-1:0];
   assign nss_m1_o = nss_c3_reg;
 
 endmodule

@@ -16,7 +16,7 @@ module hl_kbest_level #(
     input wire [(SLOT+1)*`HL_MOD_W-1:0] mod_i,
     input wire [`HL_KSEL_W-1:0] ksel_i,
     input wire active_i,
-    input wire [1:0] nss_m1_i,
+    input wire [`HL_GEO_W-1:0] nss_m1_i,
     input wire [K_MAX-1:0] parent_live_i,  // held for two cycles
     input wire [K_MAX*`HL_MET_W-1:0] parent_metric_i,
     input wire [K_MAX*SLOT*`HL_SYM_W-1:0] parent_path_i,
@@ -44,9 +44,9 @@ module hl_kbest_level #(
   localparam GATHER_AT = LEVEL_LAT - 1;
   localparam PIPE = LEVEL_LAT + 1;
   localparam CONST_W = 2 * YW + SLOT * 2 * RW + `HL_G_W + (SLOT + 1) * `HL_MOD_W + `HL_KSEL_W + 1
-      + 2;
+      + `HL_GEO_W;
   localparam MET_LINE_W = H * (MW + 1) + 1;
-  localparam PATH_LINE_W = H * IN_W + `HL_KSEL_W + 2;
+  localparam PATH_LINE_W = H * IN_W + `HL_KSEL_W + `HL_GEO_W;
 
   integer e;
   integer q;
@@ -90,30 +90,30 @@ module hl_kbest_level #(
   wire [(SLOT+1)*`HL_MOD_W-1:0] mods;
   wire [`HL_KSEL_W-1:0] ksel;
   wire active;
-  wire [1:0] nss_m1;
+  wire [`HL_GEO_W-1:0] nss_m1;
 
   assign {yr, coef, g, mods, ksel, active, nss_m1} = const_reg;
 
   // Half PAM sizes of the slots above, for the levels of the parent symbols.
-  wire [SLOT*6-1:0] half;
-  wire [  SLOT-1:0] bpsk;
+  wire [SLOT*`HL_HALF_W-1:0] half;
+  wire [SLOT-1:0] bpsk;
 
   generate
     for (i = 0; i < SLOT; i = i + 1) begin : g_const
       wire [`HL_A_W-1:0] a_unused;
       wire [`HL_INVA_W-2:0] ia_unused;
-      wire [19:0] a2m_unused;
-      wire [2:0] a2e_unused;
+      wire [`HL_A2M_W-1:0] a2m_unused;
+      wire [`HL_A2E_W-1:0] a2e_unused;
 
       hl_lin_const #(
-          .HALF_W(6)
+          .HALF_W(`HL_HALF_W)
       ) u_const (
           .mod_i (mods[i*`HL_MOD_W+:`HL_MOD_W]),
           .a_o   (a_unused),
           .ia_o  (ia_unused),
           .a2m_o (a2m_unused),
           .a2e_o (a2e_unused),
-          .half_o(half[i*6+:6]),
+          .half_o(half[i*`HL_HALF_W+:`HL_HALF_W]),
           .bpsk_o(bpsk[i])
       );
 
@@ -261,8 +261,8 @@ module hl_kbest_level #(
   end
 
   wire [K_MAX*IN_W-1:0] parent_paths = {path_line[0+:H*IN_W], path_hold_reg};
-  wire [`HL_KSEL_W-1:0] ksel_gather = path_line[H*IN_W+2+:`HL_KSEL_W];
-  wire [1:0] nss_gather = path_line[H*IN_W+:2];
+  wire [`HL_KSEL_W-1:0] ksel_gather = path_line[H*IN_W+`HL_GEO_W+:`HL_KSEL_W];
+  wire [`HL_GEO_W-1:0] nss_gather = path_line[H*IN_W+:`HL_GEO_W];
 
   // GATHER
   reg [K_MAX-1:0] live_reg;
@@ -278,7 +278,7 @@ module hl_kbest_level #(
   reg [4*SW-1:0] entry_slots;
   reg [OUT_W-1:0] entry_path;
   reg entry_live;
-  reg [1:0] slot_of;
+  reg [`HL_GEO_W-1:0] slot_of;
 
   always @(*) begin
     live_next   = live_reg;

@@ -6,7 +6,7 @@ module hl_kbest_resid #(
 ) (
     input  wire                         clk,
     input  wire [   SLOT*`HL_SYM_W-1:0] path_i,  // symbols of slots 0 to SLOT - 1
-    input  wire [           SLOT*6-1:0] half_i,  // half PAM size per slot
+    input  wire [  SLOT*`HL_HALF_W-1:0] half_i,  // half PAM size per slot
     input  wire [             SLOT-1:0] bpsk_i,
     input  wire [SLOT*2*`HL_ROFF_W-1:0] coef_i,  // pj of the slots above, real part low
     input  wire [        2*`HL_Y_W-1:0] yr_i,
@@ -37,8 +37,8 @@ module hl_kbest_resid #(
 
   always @(*) begin
     for (k = 0; k < SLOT; k = k + 1) begin
-      offset_re = path_i[k*`HL_SYM_W+:6] - half_i[k*6+:6];
-      offset_im = path_i[k*`HL_SYM_W+6+:6] - half_i[k*6+:6];
+      offset_re = path_i[k*`HL_SYM_W+:`HL_LVL_W] - half_i[k*`HL_HALF_W+:`HL_HALF_W];
+      offset_im = path_i[k*`HL_SYM_W+`HL_LVL_W+:`HL_LVL_W] - half_i[k*`HL_HALF_W+:`HL_HALF_W];
       level_re = {offset_re, 1'b1};
       level_im = bpsk_i[k] ? {LW{1'b0}} : {offset_im, 1'b1};
       prod_c1_next[(4*k)*PW+:PW] = $signed(coef_i[2*k*RW+:RW]) * level_re;
