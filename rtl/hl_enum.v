@@ -106,9 +106,11 @@ module hl_enum #(
       // Without preselection rectangle A spans both axes and B is empty.
       // With it, A keeps the estimate's I sign with every Q level and B the
       // other I sign with the estimate's Q sign.
-      reg  [2:0] select_reg;
-      reg  [2:0] select_next;
-      wire [3:0] select;
+      localparam SELECT_W = 3;  // presel and the estimate signs
+
+      reg  [SELECT_W-1:0] select_reg;
+      reg  [SELECT_W-1:0] select_next;
+      wire [  SELECT_W:0] select;
 
       always @(*) begin
         select_next = {presel_i, q_im_i, q_re_i};
@@ -119,7 +121,7 @@ module hl_enum #(
       end
 
       hl_lin_delay #(
-          .WIDTH(4),
+          .WIDTH(SELECT_W + 1),
           .DEPTH(AXIS_LAT)
       ) u_select_delay (
           .clk(clk),

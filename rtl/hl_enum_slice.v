@@ -13,6 +13,8 @@ module hl_enum_slice (
 
   localparam RW = `HL_ENUM_R_W;
   localparam MW = `HL_LVL_W;
+  localparam MASK1_W = `HL_ELV_MASK_W - 2;  // levels left after the first stage
+  localparam MASK2_W = MASK1_W - 2;
 
   // One decision of level k: the sign of the remainder picks the upper or
   // lower half, and the remainder moves by g 2^k toward that half's mean.
@@ -48,8 +50,8 @@ module hl_enum_slice (
   reg [MW-1:0] m1_next;
   reg [`HL_G_W-1:0] g1_reg;
   reg [`HL_G_W-1:0] g1_next;
-  reg [3:0] mask1_reg;
-  reg [3:0] mask1_next;
+  reg [MASK1_W-1:0] mask1_reg;
+  reg [MASK1_W-1:0] mask1_next;
   reg [RW+MW-1:0] s1a;
   reg [RW+MW-1:0] s1b;
 
@@ -59,7 +61,7 @@ module hl_enum_slice (
     r1_next = s1b[MW+:RW];
     m1_next = s1b[0+:MW];
     g1_next = g_i;
-    mask1_next = mask_i[3:0];
+    mask1_next = mask_i[MASK1_W-1:0];
   end
 
   always @(posedge clk) begin
@@ -76,8 +78,8 @@ module hl_enum_slice (
   reg [MW-1:0] m2_next;
   reg [`HL_G_W-1:0] g2_reg;
   reg [`HL_G_W-1:0] g2_next;
-  reg [1:0] mask2_reg;
-  reg [1:0] mask2_next;
+  reg [MASK2_W-1:0] mask2_reg;
+  reg [MASK2_W-1:0] mask2_next;
   reg [RW+MW-1:0] s2a;
   reg [RW+MW-1:0] s2b;
 
@@ -87,7 +89,7 @@ module hl_enum_slice (
     r2_next = s2b[MW+:RW];
     m2_next = s2b[0+:MW];
     g2_next = g1_reg;
-    mask2_next = mask1_reg[1:0];
+    mask2_next = mask1_reg[MASK2_W-1:0];
   end
 
   always @(posedge clk) begin
