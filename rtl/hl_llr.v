@@ -20,7 +20,7 @@ module hl_llr #(
     input  wire [     `HL_SIGMA_W-1:0] list_sigma_i,
     input  wire [     `HL_ISIG2_W-1:0] list_isig2_i,
     input  wire [      `HL_PERM_W-1:0] list_perm_i,
-    input  wire [                 3:0] list_gzero_i,
+    input  wire [     `HL_GZERO_W-1:0] list_gzero_i,
     output wire                        llr_valid_o,
     output wire [       `HL_CTX_W-1:0] llr_ctx_o,
     output wire [  `HL_LLR_DATA_W-1:0] llr_data_o,
@@ -67,7 +67,7 @@ module hl_llr #(
   // LINEAR INPUT
   // Streams are taken in original order here, so the axis units work on stream s.
   wire [MOD_FIELD_W-1:0] est_mods = est_ctx_i[`HL_CTX_MW_LSB+`HL_MW_MOD_LSB+:MOD_FIELD_W];
-  wire [1:0] est_nss_m1 = est_ctx_i[`HL_CTX_NSS_LSB+:2];
+  wire [`HL_GEO_W-1:0] est_nss_m1 = est_ctx_i[`HL_CTX_NSS_LSB+:`HL_GEO_W];
   wire [`HL_DET_W-1:0] est_det = est_ctx_i[`HL_CTX_MW_LSB+`HL_MW_DET_LSB+:`HL_DET_W];
   wire lin_valid = est_valid_i & (est_det != `HL_DET_KBEST);
 
@@ -289,7 +289,7 @@ module hl_llr #(
   wire [`HL_CTX_W-1:0] ctx_p = tree_write ? tree_ctx : lin_ctx;
   wire [BUILT_W-1:0] llr_p = tree_write ? tree_llr[0+:BUILT_W] : lin_llr;
   wire [MOD_FIELD_W-1:0] mods_p = ctx_p[`HL_CTX_MW_LSB+`HL_MW_MOD_LSB+:MOD_FIELD_W];
-  wire [1:0] nss_m1_p = ctx_p[`HL_CTX_NSS_LSB+:2];
+  wire [`HL_GEO_W-1:0] nss_m1_p = ctx_p[`HL_CTX_NSS_LSB+:`HL_GEO_W];
   wire err_p = ctx_p[`HL_CTX_ERR_BIT];
 
   reg [`HL_MOD_W-1:0] code;

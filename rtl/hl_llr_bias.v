@@ -29,11 +29,13 @@ module hl_llr_bias #(
   localparam SQ_W = 2 * LV;
   localparam Q_W = SQ_W + 1;
   localparam P_W = 28;  // c[i] * q stays below 2^28 for every modulation
-  localparam SUM_W = MW + 9;
+  localparam CM_SHIFT = 8;  // S is rounded to 8 fraction bits
+  localparam SUM_W = MW + CM_SHIFT + 1;
   localparam MODS = 7;
   localparam HALF = K_MAX / 2;
   localparam QE_W = STREAMS * Q_W;  // q of one entry
   localparam ML_W = K_MAX * MW;
+  localparam VALID_DEPTH = 4;
 
   integer e;
   integer i;
@@ -136,8 +138,8 @@ module hl_llr_bias #(
   // c[i] = rnd(sigma^2 A2, 32)
   // c is held for the second half of the list, while the stages in front already
   // carry whatever the idle inputs hold.
-  reg [3:0] valid_reg;
-  reg [3:0] valid_next;
+  reg [VALID_DEPTH-1:0] valid_reg;
+  reg [VALID_DEPTH-1:0] valid_next;
 
   localparam CP_W = PP_W + A2_LO_W;
   localparam [CP_W-1:0] C_HALF = {{(CP_W - C_FRAC) {1'b0}}, 1'b1, {(C_FRAC - 1) {1'b0}}};
@@ -184,7 +186,7 @@ module hl_llr_bias #(
   reg [HALF*STREAMS*P_W-1:0] p_next;
 
   always @(*) begin
-    valid_next = {valid_reg[2:0], valid_i};
+    valid_next = {valid_reg[VALID_DEPTH-2:0], valid_i};
     q_late_next = q2_last[HALF*QE_W+:HALF*QE_W];
     metric_late_next = metric_last[HALF*MW+:HALF*MW];
     for (e = 0; e < HALF; e = e + 1) begin
@@ -197,7 +199,7 @@ module hl_llr_bias #(
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      valid_reg <= 4'd0;
+      valid_reg <= {VALID_DEPTH{1'b0}};
     end else begin
       valid_reg <= valid_next;
     end
@@ -217,18 +219,18 @@ module hl_llr_bias #(
   reg [HALF*CW-1:0] cm_next;
   reg [HALF*CW-1:0] cm_first_reg;
   reg [HALF*CW-1:0] cm_first_next;
-  reg [7:0] unused_cm_bits;
+  reg [CM_SHIFT-1:0] unused_cm_bits;
 
   always @(*) begin
-    unused_cm_bits = 8'd0;
+    unused_cm_bits = {CM_SHIFT{1'b0}};
     for (e = 0; e < HALF; e = e + 1) begin
       metric  = valid_reg[3] ? metric_last[e*MW+:MW] : metric_late_reg[e*MW+:MW];
       cm_full = $signed({1'b0, metric, 8'd127});
       for (i = 0; i < STREAMS; i = i + 1) begin
         cm_full = cm_full - $signed({{(SUM_W - P_W) {1'b0}}, p_reg[(e*STREAMS+i)*P_W+:P_W]});
       end
-      cm_next[e*CW+:CW] = cm_full[8+:CW];
-      unused_cm_bits = unused_cm_bits ^ cm_full[7:0];
+      cm_next[e*CW+:CW] = cm_full[CM_SHIFT+:CW];
+      unused_cm_bits = unused_cm_bits ^ cm_full[CM_SHIFT-1:0];
     end
     cm_first_next = cm_reg;
   end
