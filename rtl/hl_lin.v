@@ -4,28 +4,28 @@
 module hl_lin #(
     parameter MAX_STREAMS = 4
 ) (
-    input  wire                    clk,
-    input  wire                    rst_n,
-    input  wire                    vec_valid_i,
-    input  wire [   `HL_CTX_W-1:0] vec_ctx_i,
-    input  wire [    `HL_YR_W-1:0] vec_yr_i,
-    input  wire [  `HL_RGRP_W-1:0] vec_rgrp_i,
-    output wire [             7:0] yt_sign_o,    // 5 cycles after vec_valid_i
-    output wire                    est_valid_o,
-    output wire [   `HL_CTX_W-1:0] est_ctx_o,
-    output wire [ `HL_EST_U_W-1:0] est_u_o,
-    output wire [`HL_EST_GL_W-1:0] est_gl_o,
-    output wire [  `HL_PERM_W-1:0] est_perm_o,
-    output wire                    ev_sat_rot_o
+    input  wire                     clk,
+    input  wire                     rst_n,
+    input  wire                     vec_valid_i,
+    input  wire [    `HL_CTX_W-1:0] vec_ctx_i,
+    input  wire [     `HL_YR_W-1:0] vec_yr_i,
+    input  wire [   `HL_RGRP_W-1:0] vec_rgrp_i,
+    output wire [`HL_YT_SIGN_W-1:0] yt_sign_o,    // 5 cycles after vec_valid_i
+    output wire                     est_valid_o,
+    output wire [    `HL_CTX_W-1:0] est_ctx_o,
+    output wire [  `HL_EST_U_W-1:0] est_u_o,
+    output wire [ `HL_EST_GL_W-1:0] est_gl_o,
+    output wire [   `HL_PERM_W-1:0] est_perm_o,
+    output wire                     ev_sat_rot_o
 );
 
   // A vector arrives at most every second cycle, so most units take the real
   // part of a vector, or a first stream, in one cycle and the rest in the next.
   localparam NS = MAX_STREAMS;
-  localparam LATENCY = 18;
+  localparam LATENCY = `HL_T_EST - `HL_T_VEC;
   localparam STREAMS = 4;
   localparam PAIRS = 6;
-  localparam HALF_W = 6;
+  localparam HALF_W = `HL_HALF_W;
   localparam SIDE_W = `HL_MOD_W + 2;
   localparam YW = `HL_Y_W;
   localparam YT_W = `HL_Y_W + `HL_RINV_W - 15;  // Q17.16
@@ -67,7 +67,7 @@ module hl_lin #(
   wire [`HL_DET_W-1:0] det = vec_ctx_i[`HL_CTX_MW_LSB+`HL_MW_DET_LSB+:`HL_DET_W];
   wire [STREAMS*`HL_MOD_W-1:0] mods = vec_ctx_i[`HL_CTX_MW_LSB+`HL_MW_MOD_LSB+:STREAMS*`HL_MOD_W];
   wire [`HL_SCALE_W-1:0] scale = vec_ctx_i[`HL_CTX_MW_LSB+`HL_MW_SCALE_LSB+:`HL_SCALE_W];
-  wire [1:0] nss_m1 = vec_ctx_i[`HL_CTX_NSS_LSB+:2];
+  wire [`HL_GEO_W-1:0] nss_m1 = vec_ctx_i[`HL_CTX_NSS_LSB+:`HL_GEO_W];
   wire [2*NS-1:0] perm = vec_rgrp_i[`HL_RGRP_PERM_LSB+:2*NS];
   wire sic = det == `HL_DET_SIC;
 
@@ -224,8 +224,8 @@ module hl_lin #(
         wire used_in;
         wire [`HL_A_W-1:0] a_unused;
         wire [`HL_INVA_W-2:0] ia;
-        wire [19:0] a2m_unused;
-        wire [2:0] a2e_unused;
+        wire [`HL_A2M_W-1:0] a2m_unused;
+        wire [`HL_A2E_W-1:0] a2e_unused;
         wire [HALF_W-1:0] half_unused;
         wire bpsk_unused;
         wire [`HL_GU_W-1:0] gu;

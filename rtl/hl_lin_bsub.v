@@ -4,18 +4,18 @@
 module hl_lin_bsub #(
     parameter MAX_STREAMS = 4,
     parameter YT_W = 33,
-    parameter HALF_W = 6,
+    parameter HALF_W = `HL_HALF_W,
     parameter SIDE_W = 5
 ) (
-    input  wire                        clk,
-    input  wire                        rst_n,
-    input  wire [                18:0] vld_i,     // vld_i[k]: a vector entered k cycles ago
-    input  wire [MAX_STREAMS*YT_W-1:0] yt_i,      // real parts at 3, imaginary parts at 4
-    input  wire [         `HL_X_W-1:0] x_top_i,   // sat(yt, 20) of the top stream, as yt_i
-    input  wire [    6*`HL_RTIL_W-1:0] r_i,       // real parts at 0, imaginary parts at 1
-    input  wire [ `HL_GU_W+SIDE_W-1:0] gain_a_i,  // stream 3 at 2, stream 2 at 3
-    input  wire [ `HL_GU_W+SIDE_W-1:0] gain_b_i,  // stream 1 at 2, stream 0 at 3
-    output wire [     `HL_EST_U_W-1:0] u_o        // at 18
+    input  wire                         clk,
+    input  wire                         rst_n,
+    input  wire [`HL_T_EST-`HL_T_VEC:0] vld_i,     // vld_i[k]: a vector entered k cycles ago
+    input  wire [ MAX_STREAMS*YT_W-1:0] yt_i,      // real parts at 3, imaginary parts at 4
+    input  wire [          `HL_X_W-1:0] x_top_i,   // sat(yt, 20) of the top stream, as yt_i
+    input  wire [     6*`HL_RTIL_W-1:0] r_i,       // real parts at 0, imaginary parts at 1
+    input  wire [  `HL_GU_W+SIDE_W-1:0] gain_a_i,  // stream 3 at 2, stream 2 at 3
+    input  wire [  `HL_GU_W+SIDE_W-1:0] gain_b_i,  // stream 1 at 2, stream 0 at 3
+    output wire [      `HL_EST_U_W-1:0] u_o        // at 18
 );
 
   // The last stream is solved first, one part per cycle.
@@ -139,8 +139,8 @@ module hl_lin_bsub #(
   generate
     for (g = 0; g < NS; g = g + 1) begin : g_const
       wire [`HL_INVA_W-2:0] ia_unused;
-      wire [19:0] a2m_unused;
-      wire [2:0] a2e_unused;
+      wire [ `HL_A2M_W-1:0] a2m_unused;
+      wire [ `HL_A2E_W-1:0] a2e_unused;
 
       hl_lin_const #(
           .HALF_W(HALF_W)

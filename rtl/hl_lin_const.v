@@ -2,13 +2,13 @@
 `include "hl_defs.vh"
 
 module hl_lin_const #(
-    parameter HALF_W = 6
+    parameter HALF_W = `HL_HALF_W
 ) (
     input  wire [ `HL_MOD_W-1:0] mod_i,
     output reg  [   `HL_A_W-1:0] a_o,
     output reg  [`HL_INVA_W-2:0] ia_o,
-    output reg  [          19:0] a2m_o,
-    output reg  [           2:0] a2e_o,
+    output reg  [ `HL_A2M_W-1:0] a2m_o,
+    output reg  [ `HL_A2E_W-1:0] a2e_o,
     output reg  [    HALF_W-1:0] half_o,
     output reg                   bpsk_o
 );

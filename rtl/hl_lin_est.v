@@ -3,7 +3,7 @@
 
 module hl_lin_est #(
     parameter T_W    = 29,
-    parameter HALF_W = 6,
+    parameter HALF_W = `HL_HALF_W,
     parameter S_W    = 7
 ) (
     input  wire                clk,

@@ -10,7 +10,7 @@ module hl_lin_gl (
 );
 
   localparam M1_W = `HL_SINR_W + `HL_SCALE_W;
-  localparam A2M_W = 20;
+  localparam A2M_W = `HL_A2M_W;
   localparam A2M_LO_W = A2M_W / 2;
   localparam A2M_HI_W = A2M_W - A2M_LO_W;
   localparam PP_W = M1_W + A2M_HI_W;
@@ -24,8 +24,8 @@ module hl_lin_gl (
   wire [`HL_A_W-1:0] a_unused;
   wire [`HL_INVA_W-2:0] ia_unused;
   wire [A2M_W-1:0] a2m;
-  wire [2:0] a2e;
-  wire [5:0] half_unused;
+  wire [`HL_A2E_W-1:0] a2e;
+  wire [`HL_HALF_W-1:0] half_unused;
   wire bpsk_unused;
 
   hl_lin_const u_const (
@@ -38,15 +38,15 @@ module hl_lin_gl (
       .bpsk_o(bpsk_unused)
   );
 
-  wire             unused_const = ^{a_unused, ia_unused, half_unused, bpsk_unused};
+  wire                 unused_const = ^{a_unused, ia_unused, half_unused, bpsk_unused};
 
   // SINR TIMES SCALE
-  reg  [ M1_W-1:0] m1_reg;
-  reg  [ M1_W-1:0] m1_next;
-  reg  [A2M_W-1:0] a2m_reg;
-  reg  [A2M_W-1:0] a2m_next;
-  reg  [      2:0] a2e_c1_reg;
-  reg  [      2:0] a2e_c1_next;
+  reg  [     M1_W-1:0] m1_reg;
+  reg  [     M1_W-1:0] m1_next;
+  reg  [    A2M_W-1:0] a2m_reg;
+  reg  [    A2M_W-1:0] a2m_next;
+  reg  [`HL_A2E_W-1:0] a2e_c1_reg;
+  reg  [`HL_A2E_W-1:0] a2e_c1_next;
 
   always @(*) begin
     m1_next     = sinr_i * scale_i;
@@ -65,8 +65,8 @@ module hl_lin_gl (
   reg [PP_W-1:0] pp_lo_next;
   reg [PP_W-1:0] pp_hi_reg;
   reg [PP_W-1:0] pp_hi_next;
-  reg [     2:0] a2e_c2_reg;
-  reg [     2:0] a2e_c2_next;
+  reg [`HL_A2E_W-1:0] a2e_c2_reg;
+  reg [`HL_A2E_W-1:0] a2e_c2_next;
 
   always @(*) begin
     pp_lo_next  = m1_reg * {{(A2M_HI_W - A2M_LO_W) {1'b0}}, a2m_reg[A2M_LO_W-1:0]};
