@@ -29,12 +29,12 @@ module hl_out #(
   localparam ADDR_W = $clog2(DEPTH);
   localparam PTR_W = ADDR_W + 1;
   localparam SLOTS = 3;  // head and two entries fetched ahead
-  localparam [2:0] SLOTS_N = SLOTS;
+  localparam FILL_W = $clog2(SLOTS + 1);  // entries held, 0 to SLOTS
+  localparam [FILL_W:0] SLOTS_N = SLOTS;
   localparam KEEP_W = `HL_CTX_TAGGED_BIT + 1;  // ctx bits kept with the LLRs
   localparam DATA_W = MAX_STREAMS * (`HL_LLR_LANES / 4) * `HL_LLR_W;  // lanes a build can fill
   localparam ENTRY_W = DATA_W + KEEP_W;
   localparam KEEP_LSB = DATA_W;
-
   // The delay lines are one cycle shorter than the latency because tvalid is registered.
   localparam LIN_DELAY = `HL_LAT_LIN - 1;
   localparam TREE_DELAY = `HL_LAT_TREE - 1;
@@ -71,8 +71,8 @@ module hl_out #(
   reg  [`HL_CNT_W-1:0] due_count_next;
   reg                  valid_reg;
   reg                  valid_next;
-  reg  [          1:0] fill_reg;  // entries held in the slots
-  reg  [          1:0] fill_next;
+  reg  [   FILL_W-1:0] fill_reg;  // entries held in the slots
+  reg  [   FILL_W-1:0] fill_next;
 
   wire                 beat_valid;
   wire                 sent;
@@ -152,10 +152,10 @@ module hl_out #(
   wire             in_stage = unfetched == {{(PTR_W - 1) {1'b0}}, 1'b1};
   wire             on_port = (unfetched == {PTR_W{1'b0}}) & llr_valid_i;
   wire             in_memory = ~in_stage & (unfetched != {PTR_W{1'b0}});
-  wire [      2:0] claimed = {1'b0, fill_reg} + {2'b00, arrive_reg};
+  wire [ FILL_W:0] claimed = {1'b0, fill_reg} + {{FILL_W{1'b0}}, arrive_reg};
 
   wire             fetch = in_memory & (claimed < SLOTS_N);
-  wire             capture = (in_stage | on_port) & (claimed - {2'b00, sent} < SLOTS_N);
+  wire             capture = (in_stage | on_port) & (claimed - {{FILL_W{1'b0}}, sent} < SLOTS_N);
 
   always @(*) begin
     fetch_ptr_next = fetch_ptr_reg + {{(PTR_W - 1) {1'b0}}, fetch | capture};
@@ -195,8 +195,8 @@ module hl_out #(
   reg     [ENTRY_W-1:0] slot_next                                       [0:SLOTS-1];
 
   wire    [ENTRY_W-1:0] captured = in_stage ? wr_entry_reg : port_entry;
-  wire    [        1:0] kept = fill_reg - {1'b0, sent};
-  wire    [        1:0] capture_at = kept + {1'b0, arrive_reg};
+  wire    [ FILL_W-1:0] kept = fill_reg - {1'b0, sent};
+  wire    [ FILL_W-1:0] capture_at = kept + {1'b0, arrive_reg};
   integer               k;
 
   always @(*) begin
@@ -217,7 +217,7 @@ module hl_out #(
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      fill_reg <= 2'd0;
+      fill_reg <= {FILL_W{1'b0}};
     end else begin
       fill_reg <= fill_next;
     end

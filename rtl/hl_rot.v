@@ -26,7 +26,7 @@ module hl_rot #(
     input  wire [    2*`HL_GEO_W-1:0] bank_nrx_m1_i,
     output wire                       swap_o,
     output wire                       swap_bank_o,
-    output wire [                1:0] free_o,
+    output wire [      `HL_BANKS-1:0] free_o,
     output wire                       adm_tagged_o,
     output wire                       adm_bank_o,
     output wire                       q_rd_o,
@@ -55,7 +55,7 @@ module hl_rot #(
 );
 
   localparam CTX_W = `HL_CTX_W;
-  localparam GEO_W = 2;  // nss or nrx minus 1
+  localparam GEO_W = `HL_GEO_W;  // nss or nrx minus 1
   localparam SW = `HL_SAMPLE_W;
   localparam YW = `HL_Y_W;
   localparam QE_W = 2 * `HL_QH_W;  // complex qh entry
@@ -181,10 +181,10 @@ module hl_rot #(
   // CONTEXT PIPE
   reg [CTX_W-1:0] ctx_reg[1:DEPTH-1];
   reg [CTX_W-1:0] ctx_next[1:DEPTH-1];
-  reg [32*MR-1:0] y_wait_reg;  // sample while its Q group is read
-  reg [32*MR-1:0] y_wait_next;
-  reg [32*MR-1:0] y_reg;
-  reg [32*MR-1:0] y_next;
+  reg [2*SW*MR-1:0] y_wait_reg;  // sample while its Q group is read
+  reg [2*SW*MR-1:0] y_wait_next;
+  reg [2*SW*MR-1:0] y_reg;
+  reg [2*SW*MR-1:0] y_next;
   reg sat_in_reg;
   reg sat_in_next;
   wire [`HL_EXP_W-1:0] q_exp = q_data_i[`HL_QGRP_EXP_LSB+:`HL_EXP_W];
@@ -207,8 +207,8 @@ module hl_rot #(
   reg [SHIFT_W-1:0] wide;
   reg over;
   reg under;
-  wire [18:0] sat_m = 19'h40000 >> q_exp;  // used only for exp of 4 and above
-  wire unused_sat_m = ^sat_m[18:M_W];
+  wire [YW-2:0] sat_m = 19'h40000 >> q_exp;  // used only for exp of 4 and above
+  wire unused_sat_m = ^sat_m[YW-2:M_W];
 
   always @(*) begin
     sat_norm = 1'b0;
@@ -250,7 +250,7 @@ module hl_rot #(
   end
 
   always @(*) begin
-    y_wait_next = s_rx_tdata[32*MR-1:0];
+    y_wait_next = s_rx_tdata[2*SW*MR-1:0];
     y_next = y_wait_reg;
     ctx_next[1] = adm_ctx;
     ctx_next[2] = ctx_reg[1];
@@ -483,12 +483,14 @@ module hl_rot #(
   assign r_tone_o = ctx_reg[DEPTH-3][`HL_CTX_TONE_LSB+:`HL_TONE_W];
 
   // VECTOR OUTPUT
+  localparam STREAMS = 1 << GEO_W;
+
   reg [SLOTS*2*YW-1:0] first_yr_reg;  // first streams, one cycle ahead
   reg [SLOTS*2*YW-1:0] first_yr_next;
   reg [SLOTS-1:0] first_sat_reg;
   reg [SLOTS-1:0] first_sat_next;
-  reg [3:0] present;
-  reg [3:0] stream_sat;
+  reg [STREAMS-1:0] present;
+  reg [STREAMS-1:0] stream_sat;
   reg [CTX_W-1:0] out_ctx_reg;
   reg [CTX_W-1:0] out_ctx_next;
   reg [`HL_YR_W-1:0] out_yr_reg;
@@ -502,7 +504,7 @@ module hl_rot #(
     first_yr_next = yr_reg;
     first_sat_next = yr_sat_reg;
     yr_all = {`HL_YR_W{1'b0}};
-    stream_sat = 4'd0;
+    stream_sat = {STREAMS{1'b0}};
     for (j = 0; j < SLOTS; j = j + 1) begin
       yr_all[2*YW*j+:2*YW] = first_yr_reg[2*YW*j+:2*YW];
       stream_sat[j] = first_sat_reg[j];
