@@ -7,36 +7,36 @@ module hl_ctl #(
     parameter MAX_RX      = 4,
     parameter BANK_TONES  = 2048
 ) (
-    input  wire                        clk,
-    input  wire                        rst_n,
-    input  wire                        s_apb_psel,
-    input  wire                        s_apb_penable,
-    input  wire                        s_apb_pwrite,
-    input  wire [  `HL_APB_ADDR_W-1:0] s_apb_paddr,
+    input  wire                       clk,
+    input  wire                       rst_n,
+    input  wire                       s_apb_psel,
+    input  wire                       s_apb_penable,
+    input  wire                       s_apb_pwrite,
+    input  wire [ `HL_APB_ADDR_W-1:0] s_apb_paddr,
     // PPROT is ignored, and bytes 3 and 2 hold only reserved bits in every
     // writable register.
     /* verilator lint_off UNUSEDSIGNAL */
-    input  wire [  `HL_APB_DATA_W-1:0] s_apb_pwdata,
-    input  wire [`HL_APB_DATA_W/8-1:0] s_apb_pstrb,
-    input  wire [  `HL_APB_PROT_W-1:0] s_apb_pprot,
+    input  wire [ `HL_APB_DATA_W-1:0] s_apb_pwdata,
+    input  wire [                3:0] s_apb_pstrb,
+    input  wire [                2:0] s_apb_pprot,
     /* verilator lint_on UNUSEDSIGNAL */
-    output wire [  `HL_APB_DATA_W-1:0] s_apb_prdata,
-    output wire                        s_apb_pready,
-    output wire                        s_apb_pslverr,
-    output wire [        `HL_MW_W-1:0] mode_next_o,
-    output wire [        `HL_MW_W-1:0] mode_active_o,
-    input  wire                        sop_admit_i,
-    output wire [ `HL_SWAP_WAIT_W-1:0] swap_wait_o,
-    input  wire [    `HL_STATUS_W-1:0] event_i,
-    input  wire                        inc_sat_in_i,
-    input  wire                        inc_sat_rot_i,
-    input  wire                        inc_sat_llr_i,
-    input  wire                        inc_clamp_i,
-    input  wire                        inc_rank_i,
-    input  wire                        inc_err_vec_i,
-    input  wire [ 2*`HL_BANK_ST_W-1:0] bank_state_i,
-    input  wire [  2*`HL_SET_ID_W-1:0] bank_set_i,
-    output wire                        irq
+    output wire [ `HL_APB_DATA_W-1:0] s_apb_prdata,
+    output wire                       s_apb_pready,
+    output wire                       s_apb_pslverr,
+    output wire [       `HL_MW_W-1:0] mode_next_o,
+    output wire [       `HL_MW_W-1:0] mode_active_o,
+    input  wire                       sop_admit_i,
+    output wire [`HL_SWAP_WAIT_W-1:0] swap_wait_o,
+    input  wire [   `HL_STATUS_W-1:0] event_i,
+    input  wire                       inc_sat_in_i,
+    input  wire                       inc_sat_rot_i,
+    input  wire                       inc_sat_llr_i,
+    input  wire                       inc_clamp_i,
+    input  wire                       inc_rank_i,
+    input  wire                       inc_err_vec_i,
+    input  wire [2*`HL_BANK_ST_W-1:0] bank_state_i,
+    input  wire [ 2*`HL_SET_ID_W-1:0] bank_set_i,
+    output wire                       irq
 );
 
   localparam DATA_W = `HL_APB_DATA_W;
@@ -57,17 +57,17 @@ module hl_ctl #(
   localparam WRITE_W = SWAP_WAIT_W;  // widest writable field group
   localparam BANK_STRIDE = 8;
   localparam BANK_SET_LSB = 4;
-  localparam KSEL_W = `HL_KSEL_W;  // K = 4(KSEL+1)
+  localparam KSEL_W = 2;
 
-  localparam [`HL_DET_W-1:0] DET_ILLEGAL = 2'd3;
-  localparam [(1<<KSEL_W)-1:0] KSEL_OK = {K_MAX >= 16, K_MAX >= 12, K_MAX >= 8, K_MAX >= 4};
+  localparam [1:0] DET_ILLEGAL = 2'd3;
+  localparam [3:0] KSEL_OK = {K_MAX >= 16, K_MAX >= 12, K_MAX >= 8, K_MAX >= 4};  // K = 4(KSEL+1)
   localparam [`HL_MOD_W-1:0] MOD_ILLEGAL = 3'd7;
-  localparam [`HL_GEO_W:0] CFG_STREAMS = MAX_STREAMS[`HL_GEO_W:0];
-  localparam [`HL_GEO_W:0] CFG_RX = MAX_RX[`HL_GEO_W:0];
-  localparam CFG_SIZE_W = 5;  // K_MAX and log2 BANK_TONES fields
-  localparam [CFG_SIZE_W-1:0] CFG_K = K_MAX[CFG_SIZE_W-1:0];
+
+  localparam [2:0] CFG_STREAMS = MAX_STREAMS[2:0];
+  localparam [2:0] CFG_RX = MAX_RX[2:0];
+  localparam [4:0] CFG_K = K_MAX[4:0];
   localparam TONES_LOG2 = $clog2(BANK_TONES);
-  localparam [CFG_SIZE_W-1:0] CFG_TONES = TONES_LOG2[CFG_SIZE_W-1:0];
+  localparam [4:0] CFG_TONES = TONES_LOG2[4:0];
   localparam [DATA_W-1:0] CONFIG_VALUE = {16'd0, CFG_TONES, CFG_K, CFG_RX, CFG_STREAMS};
 
   // COUNTERS

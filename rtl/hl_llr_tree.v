@@ -9,7 +9,7 @@ module hl_llr_tree #(
     input  wire                        rst_n,
     input  wire                        valid_i,
     input  wire [     4*`HL_MOD_W-1:0] mod_i,     // modulation of original stream s
-    input  wire [       `HL_GEO_W-1:0] nss_m1_i,
+    input  wire [                 1:0] nss_m1_i,
     input  wire [      `HL_CLIP_W-1:0] clip_i,
     input  wire [     `HL_SCALE_W-1:0] scale_i,
     input  wire [           K_MAX-1:0] live_i,
@@ -18,7 +18,7 @@ module hl_llr_tree #(
     input  wire [     `HL_SIGMA_W-1:0] sigma_i,
     input  wire [     `HL_ISIG2_W-1:0] isig2_i,
     input  wire [      `HL_PERM_W-1:0] perm_i,
-    input  wire [     `HL_GZERO_W-1:0] gzero_i,   // g of sorted stream i is zero
+    input  wire [                 3:0] gzero_i,   // g of sorted stream i is zero
     output wire [   8*6*`HL_LLR_W-1:0] llr_o,     // twelve cycles later, original order
     output wire                        sat_o
 );
@@ -39,8 +39,6 @@ module hl_llr_tree #(
   localparam FRAC = 24;
   localparam POS_W = SUM_W - FRAC;
   localparam GP_W = `HL_ISIG2_W + `HL_SCALE_W;
-  localparam GT_FRAC = 4;  // fraction bits of isig2 * scale below gt
-  localparam NB_W = 3;  // label bits of one axis
   localparam LAB_W = K_MAX * BITS;
   localparam KIND_W = MS * (`HL_MOD_W + 2);
   localparam PERM_W = 2 * MS;
@@ -57,13 +55,13 @@ module hl_llr_tree #(
   reg [`HL_MOD_W-1:0] mod_one;
   reg [MS*`HL_MOD_W-1:0] mod_sorted_flat;
   reg [MS-1:0] used_sorted;
-  reg [NB_W-1:0] nb;
+  reg [2:0] nb;
   reg [LV-1:0] top;
   reg [LV-1:0] m;
   reg [LV-1:0] gray;
   reg [GP_W-1:0] gain_full;
-  reg [GP_W-GT_FRAC-1:0] gain_round;
-  reg [GT_FRAC-1:0] unused_gain_bits;
+  reg [GP_W-5:0] gain_round;
+  reg [3:0] unused_gain_bits;
 
   // Delay lines are flat vectors, stage j at j times the stage width.
   reg [LAB_W-1:0] lab_first;
@@ -114,9 +112,9 @@ module hl_llr_tree #(
 
     // gt = usat(rnd(isig2 * scale, 4), 24)
     gain_full = isig2_i * scale_i + 32'd8;
-    gain_round = gain_full[GP_W-1:GT_FRAC];
-    unused_gain_bits = gain_full[GT_FRAC-1:0];
-    if (gain_round[GP_W-GT_FRAC-1:`HL_GT_W] != {(GP_W - GT_FRAC - `HL_GT_W) {1'b0}}) begin
+    gain_round = gain_full[GP_W-1:4];
+    unused_gain_bits = gain_full[3:0];
+    if (gain_round[GP_W-5:`HL_GT_W] != {(GP_W - 4 - `HL_GT_W) {1'b0}}) begin
       gt_first = {`HL_GT_W{1'b1}};
     end else begin
       gt_first = gain_round[`HL_GT_W-1:0];
@@ -397,7 +395,7 @@ module hl_llr_tree #(
   reg [BITS-1:0] over_bits;
   reg [`HL_MOD_W-1:0] code;
   reg used;
-  reg [NB_W-1:0] nb_out;
+  reg [2:0] nb_out;
   reg on_i;
   reg [IDX_W-1:0] index;
   reg [BITS*LW-1:0] llr_reg;

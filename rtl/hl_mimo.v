@@ -28,16 +28,16 @@ module hl_mimo #(
     output wire [`HL_LLR_TUSER_W-1:0] m_llr_tuser,
     output wire                       m_llr_tlast,
 
-    input  wire                        s_apb_psel,
-    input  wire                        s_apb_penable,
-    input  wire                        s_apb_pwrite,
-    input  wire [  `HL_APB_ADDR_W-1:0] s_apb_paddr,
-    input  wire [  `HL_APB_DATA_W-1:0] s_apb_pwdata,
-    input  wire [`HL_APB_DATA_W/8-1:0] s_apb_pstrb,
-    input  wire [  `HL_APB_PROT_W-1:0] s_apb_pprot,
-    output wire [  `HL_APB_DATA_W-1:0] s_apb_prdata,
-    output wire                        s_apb_pready,
-    output wire                        s_apb_pslverr,
+    input  wire                      s_apb_psel,
+    input  wire                      s_apb_penable,
+    input  wire                      s_apb_pwrite,
+    input  wire [`HL_APB_ADDR_W-1:0] s_apb_paddr,
+    input  wire [`HL_APB_DATA_W-1:0] s_apb_pwdata,
+    input  wire [               3:0] s_apb_pstrb,
+    input  wire [               2:0] s_apb_pprot,
+    output wire [`HL_APB_DATA_W-1:0] s_apb_prdata,
+    output wire                      s_apb_pready,
+    output wire                      s_apb_pslverr,
 
     output wire irq
 );
@@ -46,8 +46,8 @@ module hl_mimo #(
   wire                        claim_ok;
   wire                        claim_bank;
   wire                        claim;
-  wire [       `HL_GEO_W-1:0] claim_nss_m1;
-  wire [       `HL_GEO_W-1:0] claim_nrx_m1;
+  wire [                 1:0] claim_nss_m1;
+  wire [                 1:0] claim_nrx_m1;
   wire [    `HL_SET_ID_W-1:0] claim_set;
   wire                        csi_discard;
 
@@ -61,8 +61,8 @@ module hl_mimo #(
   wire [       `HL_EXP_W-1:0] tone_exp;
   wire [     `HL_SIGMA_W-1:0] tone_sigma;
   wire                        tone_clamp;
-  wire [       `HL_GEO_W-1:0] tone_nss_m1;
-  wire [       `HL_GEO_W-1:0] tone_nrx_m1;
+  wire [                 1:0] tone_nss_m1;
+  wire [                 1:0] tone_nrx_m1;
 
   // RECORD WRITES
   wire                        wr_en;
@@ -80,7 +80,7 @@ module hl_mimo #(
   wire [     2*`HL_GEO_W-1:0] bank_nrx_m1;
   wire                        swap;
   wire                        swap_bank;
-  wire [       `HL_BANKS-1:0] rule_free;
+  wire [                 1:0] rule_free;
   wire                        adm_tagged;
   wire                        adm_bank;
   wire                        q_rd;
@@ -106,7 +106,7 @@ module hl_mimo #(
   wire [       `HL_CTX_W-1:0] vec_ctx;
   wire [        `HL_YR_W-1:0] vec_yr;
   wire [      `HL_RGRP_W-1:0] vec_rgrp;
-  wire [   `HL_YT_SIGN_W-1:0] yt_sign;
+  wire [                 7:0] yt_sign;
   wire                        est_valid;
   wire [       `HL_CTX_W-1:0] est_ctx;
   wire [     `HL_EST_U_W-1:0] est_u;
@@ -122,7 +122,7 @@ module hl_mimo #(
   wire [     `HL_SIGMA_W-1:0] list_sigma;
   wire [     `HL_ISIG2_W-1:0] list_isig2;
   wire [      `HL_PERM_W-1:0] list_perm;
-  wire [     `HL_GZERO_W-1:0] list_gzero;
+  wire [                 3:0] list_gzero;
 
   // LLR OUTPUT
   wire                        llr_valid;

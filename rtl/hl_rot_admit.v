@@ -23,7 +23,7 @@ module hl_rot_admit #(
     input  wire [    2*`HL_GEO_W-1:0] bank_nrx_m1_i,
     output wire                       swap_o,
     output wire                       swap_bank_o,
-    output wire [      `HL_BANKS-1:0] free_o,
+    output wire [                1:0] free_o,
     output wire                       adm_tagged_o,
     output wire                       adm_bank_o,
     output wire                       q_rd_o,
@@ -83,10 +83,10 @@ module hl_rot_admit #(
   wire room = tree ? room_tree : room_lin;
 
   // BANK MATCH
-  reg [`HL_BANKS-1:0] reading_hit;
-  reg [`HL_BANKS-1:0] ready_hit;
-  reg [`HL_BANKS-1:0] ready_older;
-  reg [`HL_BANKS-1:0] ready_newer;
+  reg [1:0] reading_hit;
+  reg [1:0] ready_hit;
+  reg [1:0] ready_older;
+  reg [1:0] ready_newer;
   reg [ST_W-1:0] state;
   reg [SET_W-1:0] age;
   integer b;
