@@ -42,7 +42,6 @@
 // APB
 `define HL_APB_ADDR_W 12
 `define HL_APB_DATA_W 32
-`define HL_APB_PROT_W 3
 
 // LATENCY AND ADMISSION
 `define HL_LAT_LIN 44
@@ -82,7 +81,6 @@
 `define HL_BANK_READING 3'd3
 `define HL_BANK_DRAINING 3'd4
 `define HL_GEO_W 2  // nss or nrx minus 1 of a bank
-`define HL_BANKS 2
 
 // NORMALIZED CHANNEL AND NOISE
 `define HL_EXP_W 4
