@@ -81,6 +81,7 @@
 `define HL_BANK_READING 3'd3
 `define HL_BANK_DRAINING 3'd4
 `define HL_GEO_W 2  // nss or nrx minus 1 of a bank
+`define HL_BANKS 2
 
 // NORMALIZED CHANNEL AND NOISE
 `define HL_EXP_W 4
