@@ -58,7 +58,8 @@ synthesis launches and captures at the ideal edge (``HL_CLOCK_IDEAL``).
 Layout repairs hold to a margin of 30 ps (``HOLD_SLACK_MARGIN``), because
 the flow repairs hold on estimated parasitics and not after detailed
 routing. With 10 ps the extracted routing of ``hl_lin`` and ``hl_tbuf`` came
-out 10.6 and 25.6 ps below the margin at BC.
+out 10.6 and 25.6 ps below the margin at BC. The ``hl_qrd_core`` unit uses
+70 ps, see `The hl_qrd_core unit`_.
 
 The model leaves these points to the integration:
 
@@ -204,9 +205,9 @@ Layout results
 ``make pnr PARTS=<unit>`` lays out a unit, its blocks first, and
 ``make pnr-block PNR_UNIT=<unit> PNR_BLOCK=<block>`` one block.
 ``make pnr-report`` prints a row per partition and per block, with a line on
-its interface clock, and fails on a missing report, as on ``hl_kbest`` and
-``hl_qrd_core`` today. Its last run here printed every row, with figures for
-the nine blocks of those two units. The flat units, ``hl_llr`` and
+its interface clock, and fails on a missing report, as on ``hl_kbest`` today.
+Its last run here printed every row, with figures for ``hl_qrd_core`` and the
+nine blocks of the two units. The flat units, ``hl_llr`` and
 ``hl_qrd_post`` showed as missing, because the build folder of their layout
 runs was not kept, and their rows below are from the reports of those runs.
 Every row with figures is of the current SDC and hold margin, with every net routed, no router DRC violation and positive
@@ -227,13 +228,13 @@ unit             layout  instances     WC setup  WC hold  BC setup  BC hold  DRC
 ``hl_qrd_post``  blocks  262,201       +406.1    +9.4     +1,357.8  +24.6    0    197 min   ``make pnr PARTS=hl_qrd_post``
 ``hl_llr``       blocks  335,249       +81.5     +34.8    +1,068.0  +26.3    0    151 min   ``make pnr PARTS=hl_llr``
 ``hl_kbest``     blocks  not routed                                                         ``make pnr PARTS=hl_kbest``
-``hl_qrd_core``  blocks  not routed                                                         ``make pnr PARTS=hl_qrd_core``
+``hl_qrd_core``  blocks  1,303,571     +173.1    +36.5    +728.0    +8.1     0    279 min   ``make pnr PARTS=hl_qrd_core``
 ===============  ======  ============  ========  =======  ========  =======  ===  ========  ==============================
 
-Every block of ``hl_kbest`` and ``hl_qrd_core`` is routed clean under the
-current SDC, but neither unit is routed. ``hl_kbest`` stopped in both of its
-runs, see `The hl_kbest unit`_, and the run of ``hl_qrd_core`` was stopped
-in detailed routing, see `The hl_qrd_core unit`_. Cells are of synthesis
+Every block of ``hl_kbest`` is routed clean under the current SDC, but the
+unit is not routed, because it stopped in both of its runs (see `The hl_kbest
+unit`_). ``hl_qrd_core`` is routed clean in its second run (see `The
+hl_qrd_core unit`_). Cells are of synthesis
 (see `Partitions`_), instances of one block layout, and the glue counts a
 block instance as one. Peaks are of the steps of the run, two
 threads each, and for the glue of its detailed routing. The run time of the
@@ -259,7 +260,7 @@ block                     cells   instances     WC setup  WC hold  BC setup  BC 
 ``hl_cordic_vec`` x 4     12,883  37,216        +204.9    +95.9    +816.9    +46.2    0    23 min    4.6 GB   ``make pnr-block``
 ``hl_qrd_step0``          31,380  91,970        +336.3    +56.0    +782.6    +11.7    0    69 min    12.6 GB  ``make pnr-block``
 ``hl_qrd_step1``          26,214  79,034        +173.1    +78.1    +728.0    +8.1     0    60 min    10.9 GB  ``make pnr-block``
-``hl_qrd_core`` glue      21,134  not laid out                                                                ``make pnr PARTS=hl_qrd_core``
+``hl_qrd_core`` glue      21,134  359,629       +352.2    +45.8    +981.2    +45.9    0    108 min   20.0 GB  ``make pnr PARTS=hl_qrd_core``
 ========================  ======  ============  ========  =======  ========  =======  ===  ========  =======  ==============================
 
 The hl_kbest unit
@@ -288,16 +289,28 @@ All four blocks of ``hl_qrd_core`` are routed clean. With a macro halo of
 rotation block as the reference. The tree is deep because it spans a
 506 um die of 22 blocks.
 
-The one layout run of the unit (``make pnr PARTS=hl_qrd_core``, 6 threads)
-got through placement, clock tree synthesis and global routing: 53,357
-instances, 907 hold endpoints repaired with 4,443 buffers, no setup
-violation after the tree, 32,166 nets routed globally with no overflow and
-+359.6 ps of WC setup slack on the global routes. Detailed routing left
-7,205 violations after its first pass and 613 after the second, at 65
-minutes and a peak of 20.4 GB, and was stopped there to free the machine
-for CI and synthesis. The unit has no routed layout. We count the run as its
-first attempt, and a complete run takes about 90 minutes more than this one
-had.
+Both layout runs of the unit used ``make pnr PARTS=hl_qrd_core`` with 6
+threads and the same placement.
+
+* The first run repaired hold to the common 30 ps margin, with 4,443 buffers
+  on 907 endpoints after clock tree synthesis and 161 more after global
+  routing (no overflow, +359.6 ps of WC setup slack). It was stopped once in
+  detailed routing and continued from its global routing. Detailed routing
+  then took 77 minutes at a peak of 20.1 GB and left no violation. Setup
+  was met at both corners (+339.7 ps WC, +983.9 ps BC on the glue), but hold
+  was not: -18.4 ps at WC on an input to a glue register (``in_h_i`` to
+  ``hold_h_reg``) and -3.9 ps at BC on a register-file read address in
+  ``g_tail``. The repair after global routing had left both at least 30 ps
+  above zero, so the extraction took 48.4 and 33.9 ps more from them than
+  the global-route estimate.
+* The second run restarted at clock tree synthesis with a 70 ps margin
+  (``HL_HOLD_SLACK_MARGIN_hl_qrd_core``), above the larger difference. The
+  repairs put 9,422 buffers on 1,786 endpoints after the tree and 1,077 after
+  global routing, again with no overflow (+366.2 ps of WC setup slack).
+  Detailed routing went from 7,275 violations after its first pass to none
+  after its eighth. The glue meets setup and hold at both corners, with
+  +45.8 ps (WC) and +45.9 ps (BC) of hold slack, and the unit's worst
+  figures are those of its blocks.
 
 Interface clock
 ~~~~~~~~~~~~~~~
@@ -312,33 +325,34 @@ latest routed pin, where a negative figure is optimistic, and names a
 partition with an optimistic figure without failing on it. The final timing report
 (``hl_sta.log``) shows the worst port paths with their clock trees.
 
-=====================  ===========  ===========  ============  ===========  ===============  ================
-partition              estimate,    estimate,    routed,       routed,      hold launch,     output capture,
-                       WC (ps)      BC (ps)      WC (ps)       BC (ps)      WC / BC (ps)     WC / BC (ps)
-=====================  ===========  ===========  ============  ===========  ===============  ================
-``hl_ctl``             123.1-138.5  66.5-77.2    117.1-131.4   62.4-71.4    0.0 / 0.0        -51.1 / +3.6
-``hl_csi``             143.8-173.0  87.4-110.6   122.0-148.9   71.6-89.5    1.1 / 1.1        -35.0 / +15.4
-``hl_out``             171.0-225.7  105.8-162.6  142.8-184.2   85.1-115.7   10.9 / 6.0       -37.8 / +19.9
-``hl_rot``             202.4-294.3  133.0-215.4  160.8-204.6   99.3-137.1   3.9 / 3.4        -28.8 / +32.7
-``hl_lin``             303.4-354.9  206.2-265.6  224.7-272.5   147.0-183.1  17.7 / 2.8       -18.7 / +59.0
-``hl_tbuf``            259.6-494.2  184.3-399.3  180.5-345.1   118.5-270.5  0.0 / 0.0        +3.5 / +65.5
-``hl_qrd_post``        365.2-604.2  243.5-395.5  311.2-567.1   198.2-329.4  -42.9 / -0.2     not read / +44.8
-``hl_llr``             523.8-774.8  367.8-584.0  270.5-495.0   195.7-353.7  67.3 / 18.7      +96.5 / +171.3
-``hl_qrd_post_solve``  210.9-262.9  137.1-179.9  160.0-196.7   97.0-124.7   0.9 / 0.3        -23.0 / +40.0
-``hl_qrd_post_smat``   120.1-143.5  72.9-91.2    103.9-123.5   61.2-73.9    5.1 / 2.7        -31.9 / +10.8
-``hl_qrd_post_snr``    213.4-262.1  141.2-179.1  160.4-194.3   98.5-122.8   1.7 / 1.8        -19.4 / +42.5
-``hl_llr_axis``        241.2-287.4  162.6-202.9  169.7-202.2   106.0-130.1  0.6 / 0.7        -7.7 / +56.0
-``hl_llr_bias``        192.1-228.1  121.0-152.0  149.4-171.4   89.7-104.2   7.3 / 3.3        -28.4 / +31.3
-``hl_enum_child``      198.6-232.7  129.1-155.5  159.0-180.9   96.6-113.7   0.2 / 0.2        -30.0 / +32.4
-``hl_kbest_const``     249.2-318.9  167.8-230.3  180.3-224.7   112.4-151.0  3.0 / 2.3        -13.3 / +54.6
-``hl_enum_window``     137.7-166.7  73.0-96.1    129.0-149.6   68.5-80.9    0.1 / 0.1        -57.0 / +3.5
-``hl_kbest_merge``     147.7-179.2  93.0-120.4   123.0-152.6   72.8-96.8    0.8 / 1.0        -30.0 / +20.2
-``hl_kbest_resid``     126.1-162.5  78.9-107.5   108.2-132.4   59.2-77.1    0.1 / 0.0        -30.2 / +18.8
-``hl_cordic_rot``      163.2-210.0  105.2-143.9  126.3-157.1   76.3-98.9    0.2 / 0.4        -21.3 / +28.7
-``hl_cordic_vec``      159.3-190.9  103.5-130.6  120.0-139.4   72.7-87.4    2.3 / 2.1        -17.0 / +30.3
-``hl_qrd_step0``       303.5-414.4  212.6-297.7  238.3-282.1   146.3-184.1  1.8 / 17.9       -26.3 / +65.7
-``hl_qrd_step1``       282.9-364.5  179.1-251.9  231.0-278.9   140.7-176.4  37.3 / 25.2      -52.0 / +38.3
-=====================  ===========  ===========  ============  ===========  ===============  ================
+=====================  ============  ============  ===========  ===========  =============  ================
+partition              estimate,     estimate,     routed,      routed,      hold launch,   output capture,
+                       WC (ps)       BC (ps)       WC (ps)      BC (ps)      WC / BC (ps)   WC / BC (ps)
+=====================  ============  ============  ===========  ===========  =============  ================
+``hl_ctl``             123.1-138.5   66.5-77.2     117.1-131.4  62.4-71.4    0.0 / 0.0      -51.1 / +3.6
+``hl_csi``             143.8-173.0   87.4-110.6    122.0-148.9  71.6-89.5    1.1 / 1.1      -35.0 / +15.4
+``hl_out``             171.0-225.7   105.8-162.6   142.8-184.2  85.1-115.7   10.9 / 6.0     -37.8 / +19.9
+``hl_rot``             202.4-294.3   133.0-215.4   160.8-204.6  99.3-137.1   3.9 / 3.4      -28.8 / +32.7
+``hl_lin``             303.4-354.9   206.2-265.6   224.7-272.5  147.0-183.1  17.7 / 2.8     -18.7 / +59.0
+``hl_tbuf``            259.6-494.2   184.3-399.3   180.5-345.1  118.5-270.5  0.0 / 0.0      +3.5 / +65.5
+``hl_qrd_post``        365.2-604.2   243.5-395.5   311.2-567.1  198.2-329.4  -42.9 / -0.2   not read / +44.8
+``hl_llr``             523.8-774.8   367.8-584.0   270.5-495.0  195.7-353.7  67.3 / 18.7    +96.5 / +171.3
+``hl_qrd_post_solve``  210.9-262.9   137.1-179.9   160.0-196.7  97.0-124.7   0.9 / 0.3      -23.0 / +40.0
+``hl_qrd_post_smat``   120.1-143.5   72.9-91.2     103.9-123.5  61.2-73.9    5.1 / 2.7      -31.9 / +10.8
+``hl_qrd_post_snr``    213.4-262.1   141.2-179.1   160.4-194.3  98.5-122.8   1.7 / 1.8      -19.4 / +42.5
+``hl_llr_axis``        241.2-287.4   162.6-202.9   169.7-202.2  106.0-130.1  0.6 / 0.7      -7.7 / +56.0
+``hl_llr_bias``        192.1-228.1   121.0-152.0   149.4-171.4  89.7-104.2   7.3 / 3.3      -28.4 / +31.3
+``hl_enum_child``      198.6-232.7   129.1-155.5   159.0-180.9  96.6-113.7   0.2 / 0.2      -30.0 / +32.4
+``hl_kbest_const``     249.2-318.9   167.8-230.3   180.3-224.7  112.4-151.0  3.0 / 2.3      -13.3 / +54.6
+``hl_enum_window``     137.7-166.7   73.0-96.1     129.0-149.6  68.5-80.9    0.1 / 0.1      -57.0 / +3.5
+``hl_kbest_merge``     147.7-179.2   93.0-120.4    123.0-152.6  72.8-96.8    0.8 / 1.0      -30.0 / +20.2
+``hl_kbest_resid``     126.1-162.5   78.9-107.5    108.2-132.4  59.2-77.1    0.1 / 0.0      -30.2 / +18.8
+``hl_cordic_rot``      163.2-210.0   105.2-143.9   126.3-157.1  76.3-98.9    0.2 / 0.4      -21.3 / +28.7
+``hl_cordic_vec``      159.3-190.9   103.5-130.6   120.0-139.4  72.7-87.4    2.3 / 2.1      -17.0 / +30.3
+``hl_qrd_step0``       303.5-414.4   212.6-297.7   238.3-282.1  146.3-184.1  1.8 / 17.9     -26.3 / +65.7
+``hl_qrd_step1``       282.9-364.5   179.1-251.9   231.0-278.9  140.7-176.4  37.3 / 25.2    -52.0 / +38.3
+``hl_qrd_core``        900.4-1638.9  649.5-1224.2  584.6-972.8  390.9-677.0  -21.0 / +27.3  +64.4 / +258.1
+=====================  ============  ============  ===========  ===========  =============  ================
 
 The routed trees of the flat units are 5 to 36 % shorter than the estimate
 and that of the ``hl_llr`` glue about 40 %. The setup launch of the flat
@@ -346,8 +360,13 @@ units stays 2 to 75 ps behind the latest routed pin, and that of
 ``hl_qrd_post`` lies 20.7 ps ahead of it at WC (against +794.4 ps of slack),
 read from its reports by hand. In ``make pnr-report`` the setup launch of the
 nine blocks of ``hl_kbest`` and ``hl_qrd_core`` lies 2.6 to 85.4 ps behind
-the latest routed pin.
-The WC output capture of ``hl_qrd_post`` was not read.
+the latest routed pin. The WC output capture of ``hl_qrd_post`` was not
+read.
+
+The routed tree of the ``hl_qrd_core`` glue is 35 to 45 % shorter than its
+estimate, so its output capture lies 64.4 ps (WC) and 258.1 ps (BC) behind
+the earliest routed pin, against +352.2 ps and +981.2 ps of setup slack, and
+its BC hold launch 27.3 ps behind it, against +45.9 ps of BC hold slack.
 
 In ``hl_qrd_step1`` the reference pin, the read clock of a register file,
 lies 37.3 ps (WC) and 25.2 ps (BC) behind the earliest routed pin, the most
@@ -412,6 +431,8 @@ partition          setting                     reason
                                                follows ``hl_llr``.
 ``hl_qrd_core``    macro halo 3 um             With 2 um the blocks sat 4 um apart, and the power grid left a piece of row in a corner between
                                                four blocks unconnected (PDN-0179).
+``hl_qrd_core``    hold margin 70 ps           With 30 ps the extracted routing came out 48.4 ps (WC) and 33.9 ps (BC) below the margin of the
+                                               repair after global routing, and the layout missed hold (-18.4 and -3.9 ps).
 ``hl_qrd_step0``   repair limit 35 %           About 2,100 input bits are registered off the ports. Against a fixed launch the default limit
                                                stopped the repair at 6,729 buffers. ``hl_qrd_step1`` has the same limit. Under the interface
                                                clock the repairs inserted 406 and 235 buffers.
@@ -432,10 +453,10 @@ release (801,455 cells) in one call, in 17 minutes with a peak of 4.9 GB,
 beside a layout run. The times below are of the single steps, run one after
 the other beside the full-size ``make synth``.
 
-==================  ==========================================================================================  =======
-target              result                                                                                      time
-==================  ==========================================================================================  =======
-``make gls-top``    1,897 cycles compared at every output port, 136 ``m_llr`` beats, 35 MMSE, 8 MMSE-SIC and   21 min
+==================  ========================================================================================  ======
+target              result                                                                                    time
+==================  ========================================================================================  ======
+``make gls-top``    1,897 cycles compared at every output port, 136 ``m_llr`` beats, 35 MMSE, 8 MMSE-SIC and  21 min
                     91 K-best vectors, no mismatch
-``make gls-reset``  138 checked bits known for 300 cycles after a one-cycle and an eight-cycle reset             5 min
-==================  ==========================================================================================  =======
+``make gls-reset``  138 checked bits known for 300 cycles after a one-cycle and an eight-cycle reset          5 min
+==================  ========================================================================================  ======
