@@ -79,32 +79,34 @@ that `make pnr-clock` measured (`doc/physical.rst`).
 
 ## Release 1.0
 
-This state of main is release 1.0. The table gives the acceptance of the
-requirements: every CI target, `make synth` and `make pnr` at 320 MHz on
+Release 1.0 is tagged `v1.0`. The table gives the acceptance of the
+requirements on the current main: every CI target, `make synth` and `make pnr` at 320 MHz on
 ASAP7, and the four targets that `make test` prints.
 
 | acceptance item | state | make target |
 |---|---|---|
 | lint, full size, 256-tone and reduced builds | passes | `make lint` |
 | elaboration without latch, loop or divider | passes | `make elab` |
-| tests | 148 passed, 0 failed, 10 listed known failures (`dv/known_failures.txt`) | `make test` |
+| tests | 153 passed, 0 failed, 10 listed known failures (`dv/known_failures.txt`) | `make test` |
 | coverage, 90 % of lines and branches | 93.0 % and 92.0 %, every cover point hit | `make coverage` |
 | proofs | 13 of 13 | `make formal` |
 | planted faults | 33 caught, 2 proved equivalent by eqy and waived | `make mutants` |
-| CI on a clean clone with an empty HOME | 153 passed, 0 failed in 22 min 33 s on 8 cores | `.ci/run` |
+| CI on a clean clone with an empty HOME | 158 passed, 0 failed in 15 min 6 s on 8 cores | `.ci/run` |
 | target: latency | met, 44 and 127 cycles at both sizes, constant | `make test` |
 | target: throughput | missed across a change from a tree packet to a linear one (known issues), one vector every two cycles otherwise | `make test` |
 | target: accuracy | met, worst BER ratio 1.095 against 1.3 | `make test` |
 | target: QR error | met, worst 3.34e-5 against 2^-12 | `make test` |
 | synthesis at 320 MHz, both sizes | met at WC in every unit and in the joined top (+774.5 ps full, +760.7 ps reduced) | `make synth`, `make synth SYN_SIZE=reduced` |
-| layout at 320 MHz, reduced size | eight of ten units routed clean; `hl_kbest` not routed after two attempts, `hl_qrd_core` stopped in detailed routing in its first (known issues) | `make pnr`, `make pnr-report` |
+| layout at 320 MHz, reduced size | nine of ten units routed clean; `hl_kbest` not routed after two attempts (known issues) | `make pnr`, `make pnr-report` |
 | gate-level checks of the reduced netlist | pass | `make gls` |
 
 CI, `make synth` at both sizes and the gate-level checks ran on the RTL of
 this release. The layouts ran on the RTL before its Verible formatting, the
 removal of eight overwritten assignments and the code-rule fixes, which
-yosys proved equal module by module or instance by instance. After the CI
-run only `README.md` and `doc/` changed.
+yosys proved equal module by module or instance by instance. Since the release the RTL has named widths in place of numbers in the
+K-best, enumerator, LLR, linear and `hl_rot` modules, each proved equal by
+yosys at every parameter set of the three builds. CI ran on the current
+RTL. After the CI run only `README.md` and `doc/` changed.
 
 ## Measured results
 
@@ -124,10 +126,10 @@ run only `README.md` and `doc/` changed.
 | line and branch coverage of `rtl/` | 90 % | 93.0 % and 92.0 %, every cover point hit | `make coverage` |
 | planted faults | every one caught or proved equivalent | 33 of 35 caught, 2 proved equivalent by eqy and waived | `make mutants` |
 | synthesis at 320 MHz, full size | every path met | every unit met at WC, the joined top +774.5 ps of setup and +2.4 ps of BC hold before clock tree synthesis, 3,608,948 cells | `make synth` |
-| layout at 320 MHz, reduced size | every net routed, no DRC violation, no negative slack | the six flat units (`hl_ctl`, `hl_csi`, `hl_out`, `hl_tbuf`, `hl_rot`, `hl_lin`), and `hl_llr` and `hl_qrd_post` with their blocks, routed with DRC 0 and positive setup and hold slack at WC and BC; every block of `hl_kbest` and `hl_qrd_core` routed clean in the same way; the `hl_kbest` unit not routed in two attempts and the `hl_qrd_core` unit stopped in detailed routing in its first (known issues) | `make pnr`, `make pnr-report` |
+| layout at 320 MHz, reduced size | every net routed, no DRC violation, no negative slack | the six flat units (`hl_ctl`, `hl_csi`, `hl_out`, `hl_tbuf`, `hl_rot`, `hl_lin`), and `hl_llr` and `hl_qrd_post` with their blocks, routed with DRC 0 and positive setup and hold slack at WC and BC; `hl_qrd_core` with its blocks and every block of `hl_kbest` routed clean in the same way; the `hl_kbest` unit not routed in two attempts (known issues) | `make pnr`, `make pnr-report` |
 | reduced netlist in a top-level test | matches | 1,897 cycles compared at every output port, 136 LLR beats, no mismatch | `make gls-top` |
 | reduced netlist started from X | every control output known after reset | 138 checked bits known for 300 cycles after a 1-cycle and an 8-cycle reset | `make gls-reset` |
-| CI wall time | half an hour (aim) | 22 min 33 s on 8 cores beside two synthesis runs, 153 passed, 0 failed | `.ci/run` |
+| CI wall time | half an hour (aim) | 15 min 6 s on 8 cores beside the end of a layout run, 158 passed, 0 failed | `.ci/run` |
 
 The accuracy points use one seed each and at least 200 bit errors of the
 exhaustive detector. The reduced build runs 54 top-level test lines (`_small` in the name).
@@ -165,15 +167,15 @@ Every synthesis and layout figure is in `doc/physical.rst`.
   20 um of the upper half of the left edge, on input port nets and hold
   buffers. Its five blocks are routed clean. A run with the pins spread
   over more edges or a larger die has not been made.
-- The `hl_qrd_core` unit is not routed, so `make pnr-report` fails on its
-  row. Its four blocks are routed clean. Its one layout run got through
-  placement, clock tree synthesis (4,443 hold buffers) and global routing
-  with no overflow and +359.6 ps of WC setup slack, and was stopped in
-  detailed routing with 613 violations left after the second pass (65
-  minutes, 20.4 GB), to free the machine for CI and synthesis. A complete
-  run has not been made.
+- The `hl_qrd_core` unit is routed clean in its second run, with a hold
+  margin of 70 ps (`HL_HOLD_SLACK_MARGIN_hl_qrd_core`). Its first run, at
+  30 ps, missed hold after routing (-18.4 ps WC, -3.9 ps BC). Its routed
+  tree is 35 to 45 % shorter than the estimate of its SDC figures, so its
+  output capture is optimistic by up to 258.1 ps (BC) and its BC hold
+  launch by 27.3 ps, against +352.2 ps of WC setup and +45.9 ps of BC hold
+  slack on the glue.
 - `make pnr-report` needs the build folder of the layout runs. Its last run
-  had those of the nine blocks of `hl_kbest` and `hl_qrd_core` only, so it
+  had those of `hl_qrd_core` and the nine blocks of `hl_kbest` and `hl_qrd_core` only, so it
   printed the flat units, `hl_llr` and `hl_qrd_post` as missing. Their
   figures in `doc/physical.rst` come from the reports of their own runs.
 - The block `hl_qrd_step0` skips the hold repair after global routing,
@@ -256,7 +258,7 @@ Every synthesis and layout figure is in `doc/physical.rst`.
   the Q and R read-request registers of `hl_tbuf`, the global power
   connections of the unit and block grid scripts).
 - `.ci/run` has not run on two cores with the current tests. Its steps
-  take 6,450 s of CPU time, so on two cores it is expected well above the
+  take 5,239 s of CPU time, so on two cores it is expected well above the
   half-hour aim and under the two-hour limit.
 - Coverage is measured on the full-size builds and the unit testbenches,
   so the tests of the reduced build add nothing to it.
