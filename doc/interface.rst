@@ -196,6 +196,16 @@ and exponent, sigma is ``isqrt(N)`` in Q1.16 (17 bits, unsigned). When N is
 A written tone with the flag counts in ``CSI_CLAMP`` and sets status bit
 ``SIGMA_CLAMP``.
 
+The tone also gets a noise shift n, which the tree search uses to work in
+noise units. For N below 2^34, n is the largest integer from 0 to 12 with
+N * 4^n below 2^34, so n is 12 for N = 0. For a clamped tone n is 0. The
+noise-unit sigma is ``sn = isqrt(N * 4^n)`` in Q1.16, or 2^17 - 1 for a
+clamped tone. Note that ``sigma = sn >> n`` exactly. When n is below 12, or
+N is at least 2^8, sn lies in [2^16, 2^17), that is sigma * 2^n is in [1, 2).
+Only a normalized sigma below 2^-12 of full scale, which is above the
+supported signal-to-noise ratio, leaves sn below 2^16. We call n = 12 the
+cap of the noise shift.
+
 QR decomposition
 ----------------
 
@@ -271,43 +281,52 @@ Channel record
 --------------
 
 The back end turns the working values into the record of the tone. Indices
-i and j run over sorted streams.
+i and j run over sorted streams, n is the noise shift and sn the noise-unit
+sigma of the tone. The value ``rd[i] = usat(rnd(R[i][i], 6), 19)`` in Q4.16
+is not stored but used by the fields below.
 
 =============== ========= ===========================================================
 field           format    value
 =============== ========= ===========================================================
 ``qh[i][r]``    Q2.16     ``sat(rnd(B[i][r], 6), 18)``, complex
-``rdiag[i]``    Q4.16     ``usat(rnd(R[i][i], 6), 19)``, unsigned in 20 bits
-``rinv[i]``     Q12.16    ``rcp(32, rdiag[i], 28)``
-``rank[i]``     flag      ``rdiag[i] <= 16``
+``nshift``      4 bits    noise shift n
+``rdiag[i]``    Q15.8     ``usat(rnd(R[i][i] << n, 14), 23)``, unsigned in 23 bits
+``rinv[i]``     Q12.16    ``rcp(32, rd[i], 28)``
+``rank[i]``     flag      ``rd[i] <= 16``
 ``rtil[i][j]``  Q11.16    ``sat(rnd(sat(rnd(R[i][j], 6), 20) * rinv[i], 16), 27)``, j > i, complex
-``roff[i][j]``  Q3.16     ``sat(rnd(R[i][j], 6), 19)``, j > i, complex
-``isig2``       Q16.8     ``rcp(40, sigma * sigma, 24)``
-``sigma``       Q1.16     sigma of the tone
+``roff[i][j]``  Q16.8     ``sat(rnd(R[i][j] << n, 14), 24)``, j > i, complex
+``ninv``        Q1.16     ``rcp(48, max(sn * sn, 2^32), 17)``, in (2^14, 2^16]
+``sigma``       Q1.16     sn
 ``perm[i]``     2 bits    column of sorted stream i
 ``exp``         4 bits    tone exponent e
 ``clamp``       flag      sigma was clamped
 =============== ========= ===========================================================
 
-The linear detectors need, per stream, a post-detection SINR and an unbias
-factor, one pair for MMSE and one for MMSE-SIC. Both come from a value w in
-Q1.24. The back end forms S = sigma R^-1 by
+``rdiag`` and ``roff`` are the R values of the tree search, scaled by 2^n, so
+that sigma of the tone is one unit in them, and ``ninv`` is 1 / (sigma 2^n)^2.
+They cannot saturate, because every entry of R is below 2^2 in magnitude for
+up to four receive chains and below 2^2.05 for eight.
 
-* ``S[i][i] = sat(rnd(sigma * rinv[i], 16), 20)``, real,
-* ``S[i][j] = sat(-rnd(sum over k = i+1 to j of rtil[i][k] * S[k][j], 16), 20)``
+The linear detectors need, per stream, a post-detection SINR and an unbias
+factor, one pair for MMSE and one for MMSE-SIC. Both come from the scaled
+matrix S = sn R^-1, which is 2^n sigma R^-1. The back end forms
+
+* ``S[i][i] = sat(rnd(sn * rinv[i], 16), 30)``, real,
+* ``S[i][j] = sat(-rnd(sum over k = i+1 to j of rtil[i][k] * S[k][j], 16), 30)``
   for j > i, complex, computed from the last row up,
 
-and with ``|z|^2 = (Re z)^2 + (Im z)^2``
+in Q14.16, and with ``|z|^2 = (Re z)^2 + (Im z)^2`` the scaled error variances
 
-* ``wm[i] = min(2^24, (sum over j = i to nss-1 of |S[i][j]|^2) >> 8)``,
-* ``ws[i] = min(2^24, (S[i][i]^2) >> 8)``.
+* ``wm[i] = min(2^(24+2n), (sum over j = i to nss-1 of |S[i][j]|^2) >> 8)``,
+* ``ws[i] = min(2^(24+2n), (S[i][i]^2) >> 8)``,
 
-For each w the SINR is ``sinr = min(2^24 - 1, rcp(34, w, 32) - 1024)`` in
-Q14.10 (2^24 - 1 when w is zero) and the unbias factor is
-``unb = rcp(40, 2^24 - w, 24)`` in Q8.16. The MMSE pair ``sinr_m``,
+in Q.24. For each w the SINR is ``sinr = min(2^33 - 1, rcp(34 + 2n, w, 34) - 1024)``
+in Q23.10, which is 2^33 - 1 when w is zero, and the unbias factor is
+``unb = rcp(40, 2^24 - (w >> 2n), 24)`` in Q8.16. The MMSE pair ``sinr_m``,
 ``unb_m`` comes from wm and the MMSE-SIC pair ``sinr_s``, ``unb_s`` from ws.
 Streams at or above ``nss`` have their values computed by the same formulas,
-with the sums of wm running up to ``nss - 1``, and are never used.
+with the sums of wm running up to ``nss - 1``, and are never used. The SINR
+field holds 69 dB, above the SINR of any stream at 60 dB per receive chain.
 
 A record has two groups, stored in the bank as words of the Q group and the
 R group. Bit positions are given in the shared include file. Complex fields
@@ -318,19 +337,20 @@ group field      lsb     layout
 ================ ======= =======================================================
 Q ``qh``         0       16 entries of 36 bits, entry (i, r) at (4i + r) * 36
 Q ``exp``        576     4 bits
-R ``rdiag``      0       4 x 20
-R ``rtil``       80      6 x 54, pairs (0,1) (0,2) (0,3) (1,2) (1,3) (2,3)
-R ``rinv``       404     4 x 28
-R ``sinr_m``     516     4 x 24
-R ``unb_m``      612     4 x 24
-R ``sinr_s``     708     4 x 24
-R ``unb_s``      804     4 x 24
-R ``isig2``      900     24
-R ``sigma``      924     17
-R ``perm``       941     4 x 2
-R ``rank``       949     4 x 1
-R ``clamp``      953     1
-R ``roff``       954     6 x 38, pairs as ``rtil``
+Q ``nshift``     580     4 bits
+R ``rdiag``      0       4 x 23
+R ``rtil``       92      6 x 54, pairs (0,1) (0,2) (0,3) (1,2) (1,3) (2,3)
+R ``rinv``       416     4 x 28
+R ``sinr_m``     528     4 x 33
+R ``unb_m``      660     4 x 24
+R ``sinr_s``     756     4 x 33
+R ``unb_s``      888     4 x 24
+R ``ninv``       984     17
+R ``sigma``      1001    17
+R ``perm``       1018    4 x 2
+R ``rank``       1026    4 x 1
+R ``clamp``      1030    1
+R ``roff``       1031    6 x 48, pairs as ``rtil``
 ================ ======= =======================================================
 
 The record is not visible at the ports. It is given because every LLR
@@ -350,11 +370,14 @@ once in ``SAT_IN`` if any I or Q sample of a lane below ``nrx`` has magnitude
 32767. Lanes at or above ``nrx`` are taken as zero.
 
 **Normalization and rotation.** ``yn[r] = sat(y[r] << (exp + 1), 20)`` in
-Q4.16, and ``yr[i] = sat(rnd(sum over r of qh[i][r] * yn[r], 16), 20)``.
-Then ``yt[i] = rnd(yr[i] * rinv[i], 16)``, complex times real, in Q17.16
-(33 bits), which cannot overflow. The vector counts once in ``SAT_ROT`` if a
-saturation changed a value of yn on a lane below ``nrx``, or of yr on a
-sorted stream below ``nss``.
+Q4.16, and with the exact sum ``p[i] = sum over r of qh[i][r] * yn[r]`` in
+Q.32, ``yr[i] = sat(rnd(p[i], 16), 20)`` in Q4.16 for a vector of the linear
+class. A vector of the tree class takes y' in noise units instead,
+``yr[i] = sat(rnd(p[i], 24 - n), 24)`` in Q16.8, with n the ``nshift`` of the
+record. For the linear class ``yt[i] = rnd(yr[i] * rinv[i], 16)``, complex
+times real, in Q17.16 (33 bits), which cannot overflow. The vector counts once
+in ``SAT_ROT`` if a saturation changed a value of yn on a lane below ``nrx``,
+or of yr (in the format of its class) on a sorted stream below ``nss``.
 
 **Per-stream constants.** Sorted stream i has the modulation of original
 stream ``perm[i]``. The tables hold, per modulation, a = 1 / sqrt(n) for the
@@ -376,8 +399,9 @@ With the unbias factor and SINR of the detector (``unb_m``, ``sinr_m`` for
 MMSE, ``unb_s``, ``sinr_s`` for MMSE-SIC):
 
 * ``gu[i] = usat(rnd(unb[i] * IA, 10), 26)`` in Q10.16,
-* ``gl[i] = usat(rnd(sinr[i] * A2 * scale, 22), 24)`` in Q8.16, where scale is
-  the ``SCALE`` field of the vector's LLR register.
+* ``gl[i] = usat(rnd(sinr[i] * A2 * scale, 22), 32)`` in Q16.16, where scale is
+  the ``SCALE`` field of the vector's LLR register. Note that gl saturates only
+  where every LLR with D not zero saturates as well.
 
 **MMSE.** For i from ``nss - 1`` down to 0,
 ``x[i] = sat(yt[i] - rnd(sum over j = i+1 to nss-1 of rtil[i][j] * x[j], 16), 20)``.
@@ -424,9 +448,9 @@ A vector whose mode has DET = 2 is detected by a breadth-first tree search
 over its sorted streams, from stream ``nss - 1`` (the root level) down to
 stream 0. Every level keeps a list of at most K candidate paths, with
 K = 4(KSEL + 1). The search runs on the extended R, so its metric contains
-sigma^2 \|x\|^2, and that bias is removed before the LLRs are formed. Input,
-normalization, rotation and yt are as in the linear modes, and so are the
-``SAT_IN`` and ``SAT_ROT`` counts.
+sigma^2 \|x\|^2, and that bias is removed before the LLRs are formed. Input
+and normalization are as in the linear modes, rotation gives yr of the tree
+class, and the ``SAT_IN`` and ``SAT_ROT`` counts are as above.
 
 **Symbols.** A point of sorted stream i is s = LI + j LQ on the lattice of
 odd integers, with levels L = 2m - P + 1 for level index m = 0 to P - 1 per
@@ -436,40 +460,47 @@ of a point is that of
 the linear modes: the Gray label of the I level index, then that of the Q
 level index, most significant bit first.
 
+The search runs in noise units. A value of 1 in yr, ``rdiag``, ``roff`` and
+the quantities below is 2^-n of full scale, which is between sigma / 2 and
+sigma of the tone below the cap of the noise shift, and a metric of 1 is the
+square of that unit.
+
 **Level constants.** For every sorted stream l below ``nss`` and every j
 with l < j < ``nss``:
 
-* ``g[l] = rnd(rdiag[l] * A_l, 20)``, unsigned Q5.12, half the point spacing
-  of stream l as it appears in the rotated vector,
-* ``pj[l][j] = rnd(roff[l][j] * A_j, 16)``, complex Q3.16.
+* ``g[l] = rnd(rdiag[l] * A_l, 10)``, unsigned Q15.14 in 29 bits, half the
+  point spacing of stream l as it appears in the rotated vector,
+* ``pj[l][j] = rnd(roff[l][j] * A_j, 10)``, complex Q16.14 in 30 bits.
 
 **Residual.** A parent at level l has a path of points s_j for j = l + 1 to
 ``nss - 1`` (the root parent has an empty path). Its residual is
 
-``b = sat(rnd(yr[l] - sum over j = l+1 to nss-1 of pj[l][j] * s_j, 4), 20)``
+``b = sat(rnd((yr[l] << 6) - sum over j = l+1 to nss-1 of pj[l][j] * s_j, 6), 24)``
 
-in Q8.12, per part. The sum is exact before the rounding.
+in Q16.8, per part. The sum is exact before the rounding. The residual of the
+root parent is yr of the root stream.
 
 **Partial metric.** For a level L of one axis, with bp the part of b on that
-axis, ``d = |bp - g[l] * L|`` in Q.12 and
-``t = rnd(min(d, 2^15)^2, 8)`` in Q.16, at most 2^22. The partial metric of
+axis, the distance ``d = |(bp << 6) - g[l] * L|`` is exact in Q.14. It is
+rounded and limited to ``dq = min(rnd(d, 6), 2^15 - 1)`` in Q7.8, and
+``t = rnd(dq^2, 8)`` in Q14.8, which is below 2^22. The partial metric of
 point s is ``t(LI) + t(LQ)``, where the I term uses Re b and the Q term uses
 Im b (for BPSK, the Q term is that of LQ = 0).
 
 **Preselection.** Preselection acts at the root level only. With PRESEL
 set, a point of the root stream r = ``nss - 1`` is excluded when both its I
-sign and its Q sign are opposite to those of yt[r], which is also the MMSE
-estimate x[r] of that stream. Signs are taken with zero as positive: a point
-is excluded when (LI < 0) differs from (Re yt[r] < 0) and (LQ < 0) differs
-from (Im yt[r] < 0). BPSK points are never excluded. With PRESEL clear, and
-at every level below the root, no point is excluded.
+sign and its Q sign are opposite to those of yr[r], whose signs are those of
+the MMSE estimate x[r] of that stream. Signs are taken with zero as positive:
+a point is excluded when (LI < 0) differs from (Re yr[r] < 0) and (LQ < 0)
+differs from (Im yr[r] < 0). BPSK points are never excluded. With PRESEL
+clear, and at every level below the root, no point is excluded.
 
 **Children.** The levels of one axis are ranked in ascending order of
 (d, L), so the nearest level has rank 0 and of two levels at the same
 distance the lower comes first. The points that are not excluded form one
 rectangle, or with preselection at a root that is not BPSK two: rectangle A
-holds the points whose I sign is that of yt[r], and rectangle B the points
-whose I sign is the other one and whose Q sign is that of yt[r]. Without
+holds the points whose I sign is that of yr[r], and rectangle B the points
+whose I sign is the other one and whose Q sign is that of yr[r]. Without
 preselection rectangle A holds every point. The children of a parent are
 the points that are not excluded, in ascending order of the key (partial
 metric, rectangle, I rank, Q rank), with A before B. A parent at the root
@@ -482,7 +513,7 @@ with the rank, so the first n children of a rectangle have ranks (i, j) with
 (i + 1)(j + 1) <= n.
 
 **Lists.** The accumulated metric of a child is the metric of its parent
-plus its partial metric, unsigned Q10.16 in 26 bits, which cannot overflow.
+plus its partial metric, limited to 2^22 - 1, unsigned Q14.8 in 22 bits.
 The root parent has metric 0. The list of the root level is the root
 parent's children in order. The list of every later level holds the first
 min(K, c) children of all its parents, where c is the number of children,
@@ -492,18 +523,19 @@ level above, starting at 0. The list of level 0 is the final list. A list
 has fewer than K entries only when its level has fewer than K children.
 
 **Bias removal.** For each sorted stream i below ``nss`` let
-``c[i] = rnd(sigma * sigma * A2_i, 32)`` in Q.24, with sigma of the record
-and A2_i the constant of stream i. Entry e of the final list, with metric
-M_e and points s_i, has the corrected metric
+``c[i] = rnd(sigma * sigma * A2_i, 32)`` in Q3.24, with sigma of the record
+(the noise-unit sigma sn) and A2_i the constant of stream i. Entry e of the
+final list, with metric M_e and points s_i, has the corrected metric
 
-``M'_e = M_e - rnd(sum over i < nss of c[i] * (LI_i^2 + LQ_i^2), 8)``
+``M'_e = M_e - rnd(sum over i < nss of c[i] * (LI_i^2 + LQ_i^2), 16)``
 
-in signed Q.16. The sum is exact before the rounding.
+in signed Q15.8, 23 bits. The sum is exact before the rounding, and the
+subtracted term is below 2^14.
 
-**LLRs.** Let ``gt = usat(rnd(isig2 * scale, 4), 24)`` in Q16.8, with scale
-the ``SCALE`` field. For every label bit of every stream below ``nss``, let
-H0 be the entries whose point has that bit at 0 and H1 those with the bit at
-1.
+**LLRs.** Let ``gt = rnd(ninv * scale, 4)`` in Q4.16, with scale the
+``SCALE`` field. It is below 2^20 and cannot saturate. For every label bit of
+every stream below ``nss``, let H0 be the entries whose point has that bit at
+0 and H1 those with the bit at 1.
 
 * When g of the bit's sorted stream is 0, the LLR is 0. The search cannot
   tell the points of such a stream apart.
@@ -512,6 +544,11 @@ H0 be the entries whose point has that bit at 0 and H1 those with the bit at
   ``CLIP`` field.
 * When g is not 0 and H1 is empty the LLR is C, and when H0 is empty it
   is -C.
+
+With SCALE at least one code, gt is at least 2^10, so every LLR whose \|D\|
+is 2^21 or more clips. The metric limit of 2^22 - 1 lies above that. A
+limited metric therefore changes no LLR of a vector whose best final entry
+has a metric below 2^21 - 2^14, that is below about 8,000 noise variances.
 
 A positive LLR favours a 0 bit, as in the linear modes. The vector counts
 once in ``SAT_LLR`` if \|v\| > C for a bit with both sets non-empty and g not

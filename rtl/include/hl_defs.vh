@@ -87,6 +87,8 @@
 `define HL_EXP_W 4
 `define HL_SIGMA_W 17
 `define HL_SIGMA_MAX 17'h1FFFF
+`define HL_NSHIFT_W 4  // noise shift n of a tone
+`define HL_NSHIFT_MAX 4'd12  // cap of the noise shift
 
 // QR INTERNAL ARITHMETIC
 `define HL_QR_W 26
@@ -99,46 +101,50 @@
 
 // RECORD FIELD WIDTHS
 `define HL_QH_W 18
-`define HL_R_W 20
+`define HL_R_W 20  // rd, Q4.16, not stored
+`define HL_RDIAG_W 23  // rdiag in noise units, Q15.8
 `define HL_RTIL_W 27
-`define HL_ROFF_W 19
+`define HL_ROFF_W 24  // roff in noise units, Q16.8
 `define HL_RINV_W 28
-`define HL_SINR_W 24
+`define HL_SINR_W 33
 `define HL_UNB_W 24
-`define HL_ISIG2_W 24
-`define HL_W_W 25
+`define HL_NINV_W 17  // 1 / (sigma 2^n)^2, Q1.16
+`define HL_S_W 30  // scaled S = sn R^-1, Q14.16
+`define HL_W_W 49  // scaled error variance, Q.24 up to 2^48
 `define HL_PERM_W 8
 `define HL_RANK_THRESHOLD 20'd16
 
 // Q GROUP: qh[i][r] at ((i*4 + r) * 36), real part low; exponent on top
 `define HL_QGRP_QH_LSB 0
 `define HL_QGRP_EXP_LSB 576
-`define HL_QGRP_W 580
+`define HL_QGRP_NSHIFT_LSB 580
+`define HL_QGRP_W 584
 
 // R GROUP
 `define HL_RGRP_RDIAG_LSB 0
-`define HL_RGRP_RTIL_LSB 80
-`define HL_RGRP_RINV_LSB 404
-`define HL_RGRP_SINRM_LSB 516
-`define HL_RGRP_UNBM_LSB 612
-`define HL_RGRP_SINRS_LSB 708
-`define HL_RGRP_UNBS_LSB 804
-`define HL_RGRP_ISIG2_LSB 900
-`define HL_RGRP_SIGMA_LSB 924
-`define HL_RGRP_PERM_LSB 941
-`define HL_RGRP_RANK_LSB 949
-`define HL_RGRP_CLAMP_BIT 953
-`define HL_RGRP_ROFF_LSB 954
-`define HL_RGRP_W 1182
+`define HL_RGRP_RTIL_LSB 92
+`define HL_RGRP_RINV_LSB 416
+`define HL_RGRP_SINRM_LSB 528
+`define HL_RGRP_UNBM_LSB 660
+`define HL_RGRP_SINRS_LSB 756
+`define HL_RGRP_UNBS_LSB 888
+`define HL_RGRP_NINV_LSB 984
+`define HL_RGRP_SIGMA_LSB 1001
+`define HL_RGRP_PERM_LSB 1018
+`define HL_RGRP_RANK_LSB 1026
+`define HL_RGRP_CLAMP_BIT 1030
+`define HL_RGRP_ROFF_LSB 1031
+`define HL_RGRP_W 1319
 
 // VECTOR PIPE ARITHMETIC
-`define HL_Y_W 20
+`define HL_Y_W 20  // yr of the linear class, Q4.16
+`define HL_YN_W 24  // yr of the tree class, Q16.8
 `define HL_X_W 20
 `define HL_SICP_W 27
 `define HL_GU_W 26
 `define HL_U_W 18
 `define HL_U_F 10
-`define HL_GL_W 24
+`define HL_GL_W 32
 `define HL_A_W 17
 `define HL_INVA_W 17
 `define HL_A2_W 25
@@ -220,7 +226,7 @@
 `define HL_QR_MAT_W 832
 
 // RECEIVE PIPE BUNDLES
-`define HL_YR_W 160
+`define HL_YR_W 192  // 4 x 2 fields of HL_YN_W; a linear vector sign-extends its yr
 `define HL_EST_U_W 144
 `define HL_EST_GL_W 96
 `define HL_YT_SIGN_W 8  // yt signs, real and imaginary part of each stream
@@ -243,12 +249,13 @@
 `define HL_SYM_W 12  // point of one stream: m of I low, m of Q high
 `define HL_PATH_W 48  // points of the four sorted streams
 `define HL_GZERO_W 4  // zero spacing flag of each sorted stream
-`define HL_MET_W 26  // accumulated metric, Q10.16
-`define HL_PART_W 24  // partial metric, Q8.16
-`define HL_B_W 20  // residual, Q8.12
-`define HL_G_W 17  // half point spacing, Q5.12
-`define HL_D_CAP 15  // distance limit 2^15 before squaring
-`define HL_GT_W 24  // LLR gain, Q16.8
-`define HL_CM_W 27  // corrected metric, signed Q.16
+`define HL_MET_W 22  // accumulated metric, Q14.8, limited to 2^22 - 1
+`define HL_PART_W 23  // partial metric, Q15.8
+`define HL_B_W 24  // residual, Q16.8
+`define HL_G_W 29  // half point spacing, Q15.14
+`define HL_PJ_W 30  // off-diagonal constant pj, Q16.14
+`define HL_DQ_W 15  // rounded and limited distance, Q7.8
+`define HL_GT_W 20  // LLR gain, Q4.16
+`define HL_CM_W 23  // corrected metric, signed Q15.8
 
 `endif
