@@ -228,7 +228,7 @@
 // RECEIVE PIPE BUNDLES
 `define HL_YR_W 192  // 4 x 2 fields of HL_YN_W; a linear vector sign-extends its yr
 `define HL_EST_U_W 144
-`define HL_EST_GL_W 96
+`define HL_EST_GL_W 128  // 4 x HL_GL_W
 `define HL_YT_SIGN_W 8  // yt signs, real and imaginary part of each stream
 
 // RECEIVE PIPE TIMING
