@@ -60,6 +60,8 @@ module hl_mimo #(
   wire [      `HL_HMAT_W-1:0] tone_h;
   wire [       `HL_EXP_W-1:0] tone_exp;
   wire [     `HL_SIGMA_W-1:0] tone_sigma;
+  wire [    `HL_NSHIFT_W-1:0] tone_nshift;
+  wire [     `HL_SIGMA_W-1:0] tone_sn;
   wire                        tone_clamp;
   wire [                 1:0] tone_nss_m1;
   wire [                 1:0] tone_nrx_m1;
@@ -106,7 +108,6 @@ module hl_mimo #(
   wire [       `HL_CTX_W-1:0] vec_ctx;
   wire [        `HL_YR_W-1:0] vec_yr;
   wire [      `HL_RGRP_W-1:0] vec_rgrp;
-  wire [                 7:0] yt_sign;
   wire                        est_valid;
   wire [       `HL_CTX_W-1:0] est_ctx;
   wire [     `HL_EST_U_W-1:0] est_u;
@@ -120,7 +121,7 @@ module hl_mimo #(
   wire [ K_MAX*`HL_MET_W-1:0] list_metric;
   wire [K_MAX*`HL_PATH_W-1:0] list_path;
   wire [     `HL_SIGMA_W-1:0] list_sigma;
-  wire [     `HL_ISIG2_W-1:0] list_isig2;
+  wire [      `HL_NINV_W-1:0] list_ninv;
   wire [      `HL_PERM_W-1:0] list_perm;
   wire [                 3:0] list_gzero;
 
@@ -191,6 +192,8 @@ module hl_mimo #(
       .tone_h_o      (tone_h),
       .tone_exp_o    (tone_exp),
       .tone_sigma_o  (tone_sigma),
+      .tone_nshift_o (tone_nshift),
+      .tone_sn_o     (tone_sn),
       .tone_clamp_o  (tone_clamp),
       .tone_nss_m1_o (tone_nss_m1),
       .tone_nrx_m1_o (tone_nrx_m1),
@@ -216,6 +219,8 @@ module hl_mimo #(
       .tone_h_i       (tone_h),
       .tone_exp_i     (tone_exp),
       .tone_sigma_i   (tone_sigma),
+      .tone_nshift_i  (tone_nshift),
+      .tone_sn_i      (tone_sn),
       .tone_clamp_i   (tone_clamp),
       .tone_nss_m1_i  (tone_nss_m1),
       .tone_nrx_m1_i  (tone_nrx_m1),
@@ -331,7 +336,6 @@ module hl_mimo #(
       .vec_ctx_i   (vec_ctx),
       .vec_yr_i    (vec_yr),
       .vec_rgrp_i  (vec_rgrp),
-      .yt_sign_o   (yt_sign),
       .est_valid_o (est_valid),
       .est_ctx_o   (est_ctx),
       .est_u_o     (est_u),
@@ -350,14 +354,13 @@ module hl_mimo #(
       .vec_ctx_i    (vec_ctx),
       .vec_yr_i     (vec_yr),
       .vec_rgrp_i   (vec_rgrp),
-      .yt_sign_i    (yt_sign),
       .list_valid_o (list_valid),
       .list_ctx_o   (list_ctx),
       .list_live_o  (list_live),
       .list_metric_o(list_metric),
       .list_path_o  (list_path),
       .list_sigma_o (list_sigma),
-      .list_isig2_o (list_isig2),
+      .list_ninv_o  (list_ninv),
       .list_perm_o  (list_perm),
       .list_gzero_o (list_gzero)
   );
@@ -379,7 +382,7 @@ module hl_mimo #(
       .list_metric_i(list_metric),
       .list_path_i  (list_path),
       .list_sigma_i (list_sigma),
-      .list_isig2_i (list_isig2),
+      .list_ninv_i  (list_ninv),
       .list_perm_i  (list_perm),
       .list_gzero_i (list_gzero),
       .llr_valid_o  (llr_valid),
