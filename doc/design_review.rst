@@ -404,3 +404,33 @@ README.
      - Reset ends the gap, as the admission counter is cleared.
      - ``top_bank_read_corners`` (both sizes) resets inside the gap and
        admits a linear beat in the first accepting cycle
+
+Noise-unit tree search
+----------------------
+
+A later review read the requirements, the plan of the noise-unit tree search
+and of eight receive chains, and the specification of the built arithmetic.
+Its finding on the tree search is below. Its findings on eight receive
+chains are taken up with that feature.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 6 30 30 29
+
+   * - id
+     - severity
+     - failing case
+     - fix
+     - check
+   * - NR5
+     - medium
+     - An acceptance of each lane within 1 +- 1/16 of float K-best max-log
+       cannot hold. A float LLR of 2.4 gives at best 2, a ratio of 0.83, and
+       every lane below 8 in magnitude is off by rounding alone.
+     - The LLR gain is fitted over the lanes that do not clip and must lie
+       within 1 +- 1/16, and no lane whose float LLR is at least one LSB may
+       have the other sign.
+     - ``top_sinr_cap_cond10``, ``top_sinr_cap_cond100``, their ``_b`` seeds
+       and ``_small`` lines apply the rule to K-best, MMSE and MMSE-SIC from
+       40 to 60 dB. Condition 1,000 is measured and reported
+       (``top_sinr_cap_cond1000``, both sizes).
