@@ -58,6 +58,8 @@ module hl_rot #(
   localparam GEO_W = `HL_GEO_W;  // nss or nrx minus 1
   localparam SW = `HL_SAMPLE_W;
   localparam YW = `HL_Y_W;
+  localparam TW = `HL_YN_W;  // yr field, also the tree format
+  localparam NW = `HL_NSHIFT_W;
   localparam QE_W = 2 * `HL_QH_W;  // complex qh entry
   localparam MS = MAX_STREAMS;
   localparam MR = MAX_RX;
@@ -69,13 +71,20 @@ module hl_rot #(
   localparam K_W = 35;
   localparam S_W = 37;
   localparam C_W = 22;
-  localparam ROUND_SHIFT = 16;
+  localparam A_W = C_W + 3;  // correction less the rounding half
   localparam SH_W = S_W + 16;
-  localparam V_W = SH_W - ROUND_SHIFT;
   localparam SHIFT_W = 32;
   localparam signed [SHIFT_W-1:0] YN_MAX = (1 << (YW - 1)) - 1;
+
+  // Rounding position of p (Q.32): 16 for the linear class, 24 - nshift for
+  // the tree class. Bits below the lowest position are dropped after the add.
+  localparam [NW-1:0] N_MAX = `HL_NSHIFT_MAX;
+  localparam ROUND_LOW = 24 - N_MAX;
+  localparam DROP_LIN = 16 - ROUND_LOW;
+  localparam FMT_W = NW + 1;  // {tree, drop}
+  localparam V_W = SH_W - ROUND_LOW;
   localparam signed [V_W-1:0] YR_MAX = (1 << (YW - 1)) - 1;
-  localparam signed [SH_W-1:0] ROUND = 1 << (ROUND_SHIFT - 1);
+  localparam signed [V_W-1:0] YT_MAX = (1 << (TW - 1)) - 1;
   localparam [SW-1:0] S_MIN = {1'b1, {(SW - 1) {1'b0}}};
   localparam [SW-1:0] S_POS_FULL = {1'b0, {(SW - 1) {1'b1}}};
   localparam [SW-1:0] S_NEG_FULL = {1'b1, {(SW - 2) {1'b0}}, 1'b1};
@@ -91,7 +100,7 @@ module hl_rot #(
       p = 0;
       for (i = 0; i < 4; i = i + 1) begin
         if (i >= streams) begin
-          rgrp_mask[`HL_RGRP_RDIAG_LSB+i*`HL_R_W+:`HL_R_W] = {`HL_R_W{1'b0}};
+          rgrp_mask[`HL_RGRP_RDIAG_LSB+i*`HL_RDIAG_W+:`HL_RDIAG_W] = {`HL_RDIAG_W{1'b0}};
           rgrp_mask[`HL_RGRP_RINV_LSB+i*`HL_RINV_W+:`HL_RINV_W] = {`HL_RINV_W{1'b0}};
           rgrp_mask[`HL_RGRP_SINRM_LSB+i*`HL_SINR_W+:`HL_SINR_W] = {`HL_SINR_W{1'b0}};
           rgrp_mask[`HL_RGRP_UNBM_LSB+i*`HL_UNB_W+:`HL_UNB_W] = {`HL_UNB_W{1'b0}};
@@ -188,6 +197,8 @@ module hl_rot #(
   reg sat_in_reg;
   reg sat_in_next;
   wire [`HL_EXP_W-1:0] q_exp = q_data_i[`HL_QGRP_EXP_LSB+:`HL_EXP_W];
+  wire [NW-1:0] q_nshift = q_data_i[`HL_QGRP_NSHIFT_LSB+:NW];
+  wire tree_2 = ctx_reg[2][`HL_CTX_MW_LSB+`HL_MW_DET_LSB+:`HL_DET_W] == `HL_DET_KBEST;
   wire [GEO_W-1:0] nrx_m1 = ctx_reg[2][`HL_CTX_NRX_LSB+:GEO_W];
   wire err_2 = ctx_reg[2][`HL_CTX_ERR_BIT] | (ctx_reg[2][`HL_CTX_TAGGED_BIT] & ~q_written_i);
   integer r;
@@ -294,12 +305,15 @@ module hl_rot #(
   reg [UNITS*QE_W-1:0] hold_q_next;
   reg [`HL_EXP_W-1:0] exp_m_reg;
   reg [`HL_EXP_W-1:0] exp_m_next;
+  reg [FMT_W-1:0] fmt_m_reg;
+  reg [FMT_W-1:0] fmt_m_next;
   integer j;
 
   always @(*) begin
     if (valid_reg[2]) begin
       lane_next   = lane;
       exp_m_next  = q_exp;
+      fmt_m_next  = {tree_2, tree_2 ? N_MAX - q_nshift : DROP_LIN[NW-1:0]};
       hold_q_next = {UNITS * QE_W{1'b0}};
       for (j = 0; j < SLOTS; j = j + 1) begin
         for (r = 0; r < MR; r = r + 1) begin
@@ -312,6 +326,7 @@ module hl_rot #(
     end else begin
       lane_next   = lane_reg;
       exp_m_next  = exp_m_reg;
+      fmt_m_next  = fmt_m_reg;
       mul_q_next  = hold_q_reg;
       hold_q_next = hold_q_reg;
     end
@@ -320,6 +335,7 @@ module hl_rot #(
   always @(posedge clk) begin
     lane_reg   <= lane_next;
     exp_m_reg  <= exp_m_next;
+    fmt_m_reg  <= fmt_m_next;
     mul_q_reg  <= mul_q_next;
     hold_q_reg <= hold_q_next;
   end
@@ -355,6 +371,8 @@ module hl_rot #(
   reg [SLOTS*2*C_W-1:0] corr_k_next;
   reg [`HL_EXP_W-1:0] exp_k_reg;
   reg [`HL_EXP_W-1:0] exp_k_next;
+  reg [FMT_W-1:0] fmt_k_reg;
+  reg [FMT_W-1:0] fmt_k_next;
 
   always @(*) begin
     for (j = 0; j < SLOTS; j = j + 1) begin
@@ -383,11 +401,13 @@ module hl_rot #(
       corr_k_next[2*C_W*j+:2*C_W] = {corr_im, corr_re};
     end
     exp_k_next = exp_m_reg;
+    fmt_k_next = fmt_m_reg;
   end
 
   always @(posedge clk) begin
     corr_k_reg <= corr_k_next;
     exp_k_reg  <= exp_k_next;
+    fmt_k_reg  <= fmt_k_next;
   end
 
   // LANE SUMS
@@ -398,10 +418,14 @@ module hl_rot #(
   reg signed [S_W-1:0] k3;
   reg [SLOTS*2*S_W-1:0] sum_reg;
   reg [SLOTS*2*S_W-1:0] sum_next;
-  reg [SLOTS*2*C_W-1:0] corr_s_reg;
-  reg [SLOTS*2*C_W-1:0] corr_s_next;
+  reg [SLOTS*2*A_W-1:0] adj_s_reg;
+  reg [SLOTS*2*A_W-1:0] adj_s_next;
   reg [`HL_EXP_W-1:0] exp_s_reg;
   reg [`HL_EXP_W-1:0] exp_s_next;
+  reg [FMT_W-1:0] fmt_s_reg;
+  reg [FMT_W-1:0] fmt_s_next;
+  reg [A_W-1:0] round;
+  integer k;
 
   always @(*) begin
     for (j = 0; j < SLOTS; j = j + 1) begin
@@ -416,57 +440,70 @@ module hl_rot #(
       end
       sum_next[2*S_W*j+:2*S_W] = {sum_im, sum_re};
     end
-    corr_s_next = corr_k_reg;
-    exp_s_next  = exp_k_reg;
+    round = {{(A_W - 1) {1'b0}}, 1'b1} << (ROUND_LOW - 1 + fmt_k_reg[NW-1:0]);
+    for (k = 0; k < 2 * SLOTS; k = k + 1) begin
+      adj_s_next[A_W*k+:A_W] = {{(A_W - C_W) {corr_k_reg[C_W*k+C_W-1]}}, corr_k_reg[C_W*k+:C_W]}
+          - round;
+    end
+    exp_s_next = exp_k_reg;
+    fmt_s_next = fmt_k_reg;
   end
 
   always @(posedge clk) begin
-    sum_reg    <= sum_next;
-    corr_s_reg <= corr_s_next;
-    exp_s_reg  <= exp_s_next;
+    sum_reg   <= sum_next;
+    adj_s_reg <= adj_s_next;
+    exp_s_reg <= exp_s_next;
+    fmt_s_reg <= fmt_s_next;
   end
 
   // SHIFT AND ROUND
+  // The rounding half of the vector's class is already in adj. The sum is cut
+  // at the lowest rounding position here, and the next stage shifts it down
+  // to the position of the class.
   reg signed [SH_W-1:0] shifted;
   reg [SLOTS*2*V_W-1:0] v_reg;
   reg [SLOTS*2*V_W-1:0] v_next;
-  integer k;
+  reg [FMT_W-1:0] fmt_v_reg;
+  reg [FMT_W-1:0] fmt_v_next;
 
   always @(*) begin
     for (k = 0; k < 2 * SLOTS; k = k + 1) begin
       shifted = {{(SH_W - S_W) {sum_reg[S_W*k+S_W-1]}}, sum_reg[S_W*k+:S_W]} << exp_s_reg;
-      shifted = (shifted <<< 1) - {{(SH_W - C_W) {corr_s_reg[C_W*k+C_W-1]}}, corr_s_reg[C_W*k+:C_W]}
-          + ROUND;
-      v_next[V_W*k+:V_W] = shifted[SH_W-1:ROUND_SHIFT];
+      shifted = (shifted <<< 1) - {{(SH_W - A_W) {adj_s_reg[A_W*k+A_W-1]}}, adj_s_reg[A_W*k+:A_W]};
+      v_next[V_W*k+:V_W] = shifted[SH_W-1:ROUND_LOW];
     end
+    fmt_v_next = fmt_s_reg;
   end
 
-  wire unused_fraction = ^shifted[ROUND_SHIFT-1:0];
+  wire unused_fraction = ^shifted[ROUND_LOW-1:0];
 
   always @(posedge clk) begin
     v_reg <= v_next;
+    fmt_v_reg <= fmt_v_next;
   end
 
   // SATURATE
-  reg [SLOTS*2*YW-1:0] yr_reg;
-  reg [SLOTS*2*YW-1:0] yr_next;
+  // A linear value saturates at 20 bits and fills its field sign-extended.
+  reg [SLOTS*2*TW-1:0] yr_reg;
+  reg [SLOTS*2*TW-1:0] yr_next;
   reg [SLOTS-1:0] yr_sat_reg;  // per stream of the half
   reg [SLOTS-1:0] yr_sat_next;
   reg signed [V_W-1:0] value;
+  wire signed [V_W-1:0] limit = fmt_v_reg[NW] ? YT_MAX : YR_MAX;
 
   always @(*) begin
     yr_sat_next = {SLOTS{1'b0}};
-    yr_next = {SLOTS * 2 * YW{1'b0}};
+    yr_next = {SLOTS * 2 * TW{1'b0}};
     for (k = 0; k < 2 * SLOTS; k = k + 1) begin
-      value = v_reg[V_W*k+:V_W];
-      if (value > YR_MAX) begin
-        yr_next[YW*k+:YW] = YR_MAX[YW-1:0];
+      value = $signed(v_reg[V_W*k+:V_W]) >>> fmt_v_reg[NW-1:0];
+      if (value > limit) begin
+        yr_next[TW*k+:TW] = limit[TW-1:0];
         yr_sat_next[k>>1] = 1'b1;
-      end else if (value < -YR_MAX) begin
-        yr_next[YW*k+:YW] = -YR_MAX[YW-1:0];
+      end else if (value < -limit) begin
+        yr_next[TW*k+:TW] = -limit[TW-1:0];
         yr_sat_next[k>>1] = 1'b1;
       end else begin
-        yr_next[YW*k+:YW] = value[YW-1:0];
+        yr_next[TW*k+:TW] = value[TW-1:0];
       end
     end
   end
@@ -485,8 +522,8 @@ module hl_rot #(
   // VECTOR OUTPUT
   localparam STREAMS = 1 << GEO_W;
 
-  reg [SLOTS*2*YW-1:0] first_yr_reg;  // first streams, one cycle ahead
-  reg [SLOTS*2*YW-1:0] first_yr_next;
+  reg [SLOTS*2*TW-1:0] first_yr_reg;  // first streams, one cycle ahead
+  reg [SLOTS*2*TW-1:0] first_yr_next;
   reg [SLOTS-1:0] first_sat_reg;
   reg [SLOTS-1:0] first_sat_next;
   reg [STREAMS-1:0] present;
@@ -506,10 +543,10 @@ module hl_rot #(
     yr_all = {`HL_YR_W{1'b0}};
     stream_sat = {STREAMS{1'b0}};
     for (j = 0; j < SLOTS; j = j + 1) begin
-      yr_all[2*YW*j+:2*YW] = first_yr_reg[2*YW*j+:2*YW];
+      yr_all[2*TW*j+:2*TW] = first_yr_reg[2*TW*j+:2*TW];
       stream_sat[j] = first_sat_reg[j];
       if (SLOTS + j < MS) begin
-        yr_all[2*YW*(SLOTS+j)+:2*YW] = yr_reg[2*YW*j+:2*YW];
+        yr_all[2*TW*(SLOTS+j)+:2*TW] = yr_reg[2*TW*j+:2*TW];
         stream_sat[SLOTS+j] = yr_sat_reg[j];
       end
     end

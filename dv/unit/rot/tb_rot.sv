@@ -105,6 +105,9 @@ module tb_rot #(
   int cov_full_lin;
   int cov_full_tree;
   int cov_satr;
+  int cov_satr_tree;
+  int cov_satr_lin;
+  int cov_nshift[16];
   int cov_sat_in;
   int cov_err;
   int cov_oob;
@@ -157,12 +160,23 @@ module tb_rot #(
     return v[15:0];
   endfunction
 
+  function automatic logic [`HL_NSHIFT_W-1:0] rand_nshift();
+    case (rnd(
+        4
+    ))
+      0: return '0;
+      1: return `HL_NSHIFT_MAX;
+      default: return `HL_NSHIFT_W'(rnd(int'(`HL_NSHIFT_MAX) + 1));
+    endcase
+  endfunction
+
   task automatic fill_bank(input int b);
     for (int t = 0; t < TONES; t++) begin
       for (int e = 0; e < 32; e++) begin
         qmem[b][t][18*e+:18] = rand_qh();
       end
       qmem[b][t][`HL_QGRP_EXP_LSB+:`HL_EXP_W] = (rnd(3) == 0) ? 4'(rnd(16)) : 4'(rnd(3));
+      qmem[b][t][`HL_QGRP_NSHIFT_LSB+:`HL_NSHIFT_W] = rand_nshift();
       for (int w = 0; w < `HL_RGRP_W; w += 32) begin
         rmem[b][t][w+:32] = $urandom;
       end
@@ -180,16 +194,16 @@ module tb_rot #(
       for (int j = i + 1; j < 4; j++) begin
         if (j >= MaxStreams) begin
           mask[`HL_RGRP_RTIL_LSB+54*pair+:54] = '0;
-          mask[`HL_RGRP_ROFF_LSB+38*pair+:38] = '0;
+          mask[`HL_RGRP_ROFF_LSB+48*pair+:48] = '0;
         end
         pair++;
       end
       if (i >= MaxStreams) begin
-        mask[`HL_RGRP_RDIAG_LSB+20*i+:20] = '0;
+        mask[`HL_RGRP_RDIAG_LSB+23*i+:23] = '0;
         mask[`HL_RGRP_RINV_LSB+28*i+:28] = '0;
-        mask[`HL_RGRP_SINRM_LSB+24*i+:24] = '0;
+        mask[`HL_RGRP_SINRM_LSB+33*i+:33] = '0;
         mask[`HL_RGRP_UNBM_LSB+24*i+:24] = '0;
-        mask[`HL_RGRP_SINRS_LSB+24*i+:24] = '0;
+        mask[`HL_RGRP_SINRS_LSB+33*i+:33] = '0;
         mask[`HL_RGRP_UNBS_LSB+24*i+:24] = '0;
         mask[`HL_RGRP_PERM_LSB+2*i+:2] = '0;
         mask[`HL_RGRP_RANK_LSB+i] = 1'b0;
@@ -302,9 +316,11 @@ module tb_rot #(
     return v;
   endfunction
 
+  // A tree vector takes yr in noise units, rounded at 24 - nshift and held in 24 bits.
   task automatic model_vector(input logic [127:0] y, input int nrx_m1, input int nss_m1,
-                              input logic [`HL_QGRP_W-1:0] q, output logic [159:0] yr,
-                              output bit satr, output bit satin);
+                              input bit tree, input logic [`HL_QGRP_W-1:0] q,
+                              output logic [`HL_YR_W-1:0] yr, output bit satr, output bit satin,
+                              output bit satr_yr);
     longint yn[4][2];
     longint s;
     longint v;
@@ -312,9 +328,15 @@ module tb_rot #(
     longint qre;
     longint qim;
     int e;
+    int pos;
+    int width;
     satr = 0;
     satin = 0;
+    satr_yr = 0;
+    yr = '0;
     e = int'(q[`HL_QGRP_EXP_LSB+:4]);
+    pos = tree ? 24 - int'(q[`HL_QGRP_NSHIFT_LSB+:`HL_NSHIFT_W]) : 16;
+    width = tree ? 24 : 20;
     for (int r = 0; r < 4; r++) begin
       for (int p = 0; p < 2; p++) begin
         s = longint'($signed(y[32*r+16*p+:16]));
@@ -336,10 +358,10 @@ module tb_rot #(
         acc[1] += qre * yn[r][1] + qim * yn[r][0];
       end
       for (int p = 0; p < 2; p++) begin
-        v = (acc[p] + 32768) >>> 16;
-        s = sat(v, 20);
-        if (s != v && i <= nss_m1) satr = 1;
-        yr[40*i+20*p+:20] = (i < MaxStreams) ? s[19:0] : 20'd0;
+        v = (acc[p] + (64'sd1 <<< (pos - 1))) >>> pos;
+        s = sat(v, width);
+        if (s != v && i <= nss_m1) satr_yr = 1;
+        yr[48*i+24*p+:24] = (i < MaxStreams) ? s[23:0] : 24'd0;
       end
     end
   endtask
@@ -437,6 +459,7 @@ module tb_rot #(
       bit err;
       bit satr;
       bit satin;
+      bit satr_yr;
       int nrx_m1;
       int nss_m1;
       flight_t f;
@@ -474,10 +497,13 @@ module tb_rot #(
         v.rgrp = '0;
         satr   = 0;
         satin  = 0;
+        satr_yr = 0;
         cov_err++;
         expect_err.push_back(cyc + 3);
       end else begin
-        model_vector(s_rx_tdata, nrx_m1, nss_m1, qmem[e_bank][tone], v.yr, satr, satin);
+        model_vector(s_rx_tdata, nrx_m1, nss_m1, e_tree, qmem[e_bank][tone], v.yr, satr, satin,
+                     satr_yr);
+        if (e_tree) cov_nshift[qmem[e_bank][tone][`HL_QGRP_NSHIFT_LSB+:`HL_NSHIFT_W]]++;
         v.rgrp = rmem[e_bank][tone] & record_mask();
         if (satin) begin
           cov_sat_in++;
@@ -485,6 +511,9 @@ module tb_rot #(
         end
       end
       if (satr) cov_satr++;
+      if (satr_yr && e_tree) cov_satr_tree++;
+      if (satr_yr && !e_tree) cov_satr_lin++;
+      satr = satr | satr_yr;
       v.ctx[`HL_CTX_SATR_BIT] = satr;
       expect_vec.push_back(v);
       f.adm = cyc;
@@ -718,13 +747,17 @@ module tb_rot #(
              cov_discard);
     $display("tree %0d, gap blocks %0d, full lin %0d, full tree %0d, flags %0d", cov_tree,
              cov_gap_block, cov_full_lin, cov_full_tree, cov_flag);
-    $display("err %0d (range %0d, unwritten %0d), satr %0d, sat_in %0d", cov_err, cov_oob,
+    $display("err %0d (range %0d, unwritten %0d), yn saturations %0d, sat_in %0d", cov_err, cov_oob,
              cov_unwritten, cov_satr, cov_sat_in);
+    $display("yr saturations linear %0d tree %0d, tree vectors with nshift 0 %0d, 12 %0d",
+             cov_satr_lin, cov_satr_tree, cov_nshift[0], cov_nshift[`HL_NSHIFT_MAX]);
     $display("long waits %0d, unlimited waits %0d", cov_wait_long, cov_wait_unlimited);
     if (cov_rule[1] == 0 || cov_rule[2] == 0 || cov_rule[3] == 0 || cov_rule[4] == 0 ||
         cov_giveup_newer == 0 || cov_giveup_timeout == 0 || cov_discard == 0 ||
         cov_tree == 0 || cov_gap_block == 0 || cov_full_lin == 0 || cov_full_tree == 0 ||
         cov_flag == 0 || cov_oob == 0 || cov_unwritten == 0 || cov_satr == 0 ||
+        cov_satr_lin == 0 || cov_satr_tree == 0 || cov_nshift[0] == 0 ||
+        cov_nshift[`HL_NSHIFT_MAX] == 0 ||
         cov_sat_in == 0 || cov_wait_long == 0 || cov_wait_unlimited == 0) begin
       $display("coverage hole");
       errors++;
