@@ -4,19 +4,18 @@
 module hl_lin #(
     parameter MAX_STREAMS = 4
 ) (
-    input  wire                     clk,
-    input  wire                     rst_n,
-    input  wire                     vec_valid_i,
-    input  wire [    `HL_CTX_W-1:0] vec_ctx_i,
-    input  wire [     `HL_YR_W-1:0] vec_yr_i,
-    input  wire [   `HL_RGRP_W-1:0] vec_rgrp_i,
-    output wire [`HL_YT_SIGN_W-1:0] yt_sign_o,    // 5 cycles after vec_valid_i
-    output wire                     est_valid_o,
-    output wire [    `HL_CTX_W-1:0] est_ctx_o,
-    output wire [  `HL_EST_U_W-1:0] est_u_o,
-    output wire [ `HL_EST_GL_W-1:0] est_gl_o,
-    output wire [   `HL_PERM_W-1:0] est_perm_o,
-    output wire                     ev_sat_rot_o
+    input  wire                    clk,
+    input  wire                    rst_n,
+    input  wire                    vec_valid_i,
+    input  wire [   `HL_CTX_W-1:0] vec_ctx_i,
+    input  wire [    `HL_YR_W-1:0] vec_yr_i,
+    input  wire [  `HL_RGRP_W-1:0] vec_rgrp_i,
+    output wire                    est_valid_o,
+    output wire [   `HL_CTX_W-1:0] est_ctx_o,
+    output wire [ `HL_EST_U_W-1:0] est_u_o,
+    output wire [`HL_EST_GL_W-1:0] est_gl_o,
+    output wire [  `HL_PERM_W-1:0] est_perm_o,
+    output wire                    ev_sat_rot_o
 );
 
   // A vector arrives at most every second cycle, so most units take the real
@@ -28,12 +27,15 @@ module hl_lin #(
   localparam HALF_W = `HL_HALF_W;
   localparam SIDE_W = `HL_MOD_W + 2;
   localparam YW = `HL_Y_W;
+  localparam FW = `HL_YN_W;  // yr field
   localparam YT_W = `HL_Y_W + `HL_RINV_W - 15;  // Q17.16
   localparam XW = `HL_X_W;
   localparam RW = `HL_RTIL_W;
   localparam GL_UNITS = (NS + 1) / 2;
   localparam GL_LANE_W = `HL_SCALE_W + GL_UNITS * (`HL_MOD_W + `HL_SINR_W);
   localparam GL_DELAY = LATENCY - 5;
+  localparam MACRO_W = 64;  // width of one register-file macro
+  localparam GL_RAM_W = (GL_LANE_W < MACRO_W) ? GL_LANE_W : MACRO_W;
 
   // Higher stream of the pair (0,1) (0,2) (0,3) (1,2) (1,3) (2,3)
   function integer pair_top;
@@ -113,7 +115,7 @@ module hl_lin #(
 
   always @(*) begin
     for (i = 0; i < NS; i = i + 1) begin
-      yr_im_c1_next[i*YW+:YW] = vec_yr_i[2*i*YW+YW+:YW];
+      yr_im_c1_next[i*YW+:YW] = vec_yr_i[2*i*FW+FW+:YW];
     end
     rinv_c1_next = vec_rgrp_i[`HL_RGRP_RINV_LSB+:NS*`HL_RINV_W];
     unb_c1_next = unb;
@@ -152,7 +154,7 @@ module hl_lin #(
           .YT_W(YT_W)
       ) u_yt (
           .clk(clk),
-          .y_i(vld[1] ? yr_im_c1_reg[g*YW+:YW] : vec_yr_i[2*g*YW+:YW]),
+          .y_i(vld[1] ? yr_im_c1_reg[g*YW+:YW] : vec_yr_i[2*g*FW+:YW]),
           .rinv_i(vld[1] ? rinv_c1_reg[g*`HL_RINV_W+:`HL_RINV_W]
               : vec_rgrp_i[`HL_RGRP_RINV_LSB+g*`HL_RINV_W+:`HL_RINV_W]),
           .used_i(vld[1] ? used_c1_reg[g] : used[g]),
@@ -162,46 +164,18 @@ module hl_lin #(
     end
   endgenerate
 
-  wire unused_x = ^x_lane[0+:(NS-1)*XW];
-
-  // YT SIGNS
-  // Held until the next vector, so the tree search may sample them late.
-  reg [NS-1:0] yt_re_sign_reg;
-  reg [NS-1:0] yt_re_sign_next;
-  reg [2*NS-1:0] yt_sign_reg;
-  reg [2*NS-1:0] yt_sign_next;
-
-  always @(*) begin
-    yt_re_sign_next = yt_re_sign_reg;
-    yt_sign_next = yt_sign_reg;
-    for (i = 0; i < NS; i = i + 1) begin
-      if (vld[3]) begin
-        yt_re_sign_next[i] = yt_lane[i*YT_W+YT_W-1];
-      end
-      if (vld[4]) begin
-        yt_sign_next[2*i]   = yt_re_sign_reg[i];
-        yt_sign_next[2*i+1] = yt_lane[i*YT_W+YT_W-1];
-      end
-    end
-  end
-
-  always @(posedge clk) begin
-    yt_re_sign_reg <= yt_re_sign_next;
-    yt_sign_reg <= yt_sign_next;
-  end
-
-  assign yt_sign_o = {{(2 * (STREAMS - NS)) {1'b0}}, yt_sign_reg};
+  wire                       unused_x = ^x_lane[0+:(NS-1)*XW];
 
   // LATTICE GAINS
   // Unit a takes stream 3 at cycle 1 and stream 2 at cycle 2, unit b streams
   // 1 and 0; a build of two streams has no unit a.
-  wire [`HL_GU_W+SIDE_W-1:0] gain_lane   [0:1];
-  reg  [      `HL_UNB_W-1:0] unb_c2_reg  [0:1];
-  reg  [      `HL_UNB_W-1:0] unb_c2_next [0:1];
-  reg  [      `HL_MOD_W-1:0] mod_c2_reg  [0:1];
-  reg  [      `HL_MOD_W-1:0] mod_c2_next [0:1];
-  reg                        used_c2_reg [0:1];
-  reg                        used_c2_next[0:1];
+  wire [`HL_GU_W+SIDE_W-1:0] gain_lane                        [0:1];
+  reg  [      `HL_UNB_W-1:0] unb_c2_reg                       [0:1];
+  reg  [      `HL_UNB_W-1:0] unb_c2_next                      [0:1];
+  reg  [      `HL_MOD_W-1:0] mod_c2_reg                       [0:1];
+  reg  [      `HL_MOD_W-1:0] mod_c2_next                      [0:1];
+  reg                        used_c2_reg                      [0:1];
+  reg                        used_c2_next                     [0:1];
   reg                        sic_c2_reg;
   reg                        sic_c2_next;
 
@@ -354,15 +328,30 @@ module hl_lin #(
     end
   end
 
+  // Bits past one macro width go through flops, which take less area than a
+  // second, mostly empty macro.
   hl_lin_rdelay #(
-      .WIDTH(GL_LANE_W),
+      .WIDTH(GL_RAM_W),
       .DEPTH(GL_DELAY)
   ) u_gl_rdelay (
       .clk  (clk),
       .rst_n(rst_n),
-      .d_i  (gl_in),
-      .q_o  (gl_lane)
+      .d_i  (gl_in[0+:GL_RAM_W]),
+      .q_o  (gl_lane[0+:GL_RAM_W])
   );
+
+  generate
+    if (GL_LANE_W > GL_RAM_W) begin : g_gl_spill
+      hl_lin_delay #(
+          .WIDTH(GL_LANE_W - GL_RAM_W),
+          .DEPTH(GL_DELAY)
+      ) u_gl_delay (
+          .clk(clk),
+          .d_i(gl_in[GL_LANE_W-1:GL_RAM_W]),
+          .q_o(gl_lane[GL_LANE_W-1:GL_RAM_W])
+      );
+    end
+  endgenerate
 
   reg [`HL_SCALE_W-1:0] scale_c14_reg;
   reg [`HL_SCALE_W-1:0] scale_c14_next;

@@ -1,4 +1,4 @@
-// LLR gain gl = usat(rnd(sinr * A2 * scale, 22), 24) of one stream per cycle, four stages.
+// LLR gain gl = usat(rnd(sinr * A2 * scale, 22), 32) of one stream per cycle, four stages.
 `include "hl_defs.vh"
 
 module hl_lin_gl (
@@ -19,7 +19,7 @@ module hl_lin_gl (
   localparam FRAC = 21;
   localparam R_W = Y_W - FRAC;
   localparam [Y_W-1:0] HALF = 1 << (FRAC - 1);
-  localparam [R_W-1:0] GL_MAX = (1 << `HL_GL_W) - 1;
+  localparam [R_W-1:0] GL_MAX = {{(R_W - `HL_GL_W) {1'b0}}, {`HL_GL_W{1'b1}}};
 
   wire [`HL_A_W-1:0] a_unused;
   wire [`HL_INVA_W-2:0] ia_unused;

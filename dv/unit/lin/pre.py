@@ -19,23 +19,31 @@ CTX_SATR = 60
 MW_MOD = 5
 MW_SCALE = 17
 MW_CLIP = 25
-RGRP_W = 1182
+RGRP_W = 1319
 RDIAG = 0
-RTIL = 80
-RINV = 404
-SINR_M = 516
-UNB_M = 612
-SINR_S = 708
-UNB_S = 804
-ISIG2 = 900
-SIGMA = 924
-PERM = 941
-RANK = 949
-CLAMP = 953
-ROFF = 954
+RTIL = 92
+RINV = 416
+SINR_M = 528
+UNB_M = 660
+SINR_S = 756
+UNB_S = 888
+NINV = 984
+SIGMA = 1001
+PERM = 1018
+RANK = 1026
+CLAMP = 1030
+ROFF = 1031
+RDIAG_W = 23
 RTIL_W = 27
 RINV_W = 28
+SINR_W = 33
+ROFF_W = 24
 SICP_W = 27
+Y_W = 20
+YR_FIELD_W = 24
+YR_W = 8 * YR_FIELD_W
+GL_W = 32
+DET_KBEST = 2
 PAIRS = [(0, 1), (0, 2), (0, 3), (1, 2), (1, 3), (2, 3)]
 
 # modulation: A (Q1.16), IA (Q7.10), A2 (Q1.24), PAM size
@@ -72,7 +80,7 @@ def detect(vec, yt_limit=None):
     unb = vec["unb_s"] if sic else vec["unb_m"]
     sinr = vec["sinr_s"] if sic else vec["sinr_m"]
     gu = [usat(rnd(unb[i] * TABLE[mods[i]][1], 10), 26) for i in range(4)]
-    gl = [usat(rnd(sinr[i] * TABLE[mods[i]][2] * vec["scale"], 22), 24) for i in range(4)]
+    gl = [usat(rnd(sinr[i] * TABLE[mods[i]][2] * vec["scale"], 22), GL_W) for i in range(4)]
     x = [None] * 4
     s = [None] * 4
     u = [(0, 0)] * 4
@@ -104,12 +112,10 @@ def detect(vec, yt_limit=None):
     return u, gl, flag, yt
 
 
-def signs(values, nss):
-    """Bit 2i for Re and 2i + 1 for Im of stream i, 1 when negative."""
-    word = 0
-    for i in range(nss):
-        word |= int(values[i][0] < 0) << (2 * i) | int(values[i][1] < 0) << (2 * i + 1)
-    return word
+def low_signed(field, width):
+    """The low width bits of a field as a signed value."""
+    value = field & ((1 << width) - 1)
+    return value - (1 << width) if value >> (width - 1) else value
 
 
 # STIMULUS
@@ -148,8 +154,8 @@ def random_vector(rng, index, max_streams):
         vec["rinv"] = [rng.choice([0, 1, (1 << RINV_W) - 1, 1 << 16, 1 << 24]) for _ in range(4)]
         vec["unb_m"] = [rng.choice([0, (1 << 24) - 1, 1 << 16]) for _ in range(4)]
         vec["unb_s"] = [rng.choice([0, (1 << 24) - 1, 1 << 16]) for _ in range(4)]
-        vec["sinr_m"] = [rng.choice([0, (1 << 24) - 1, 1024]) for _ in range(4)]
-        vec["sinr_s"] = [rng.choice([0, (1 << 24) - 1, 1024]) for _ in range(4)]
+        vec["sinr_m"] = [rng.choice([0, (1 << SINR_W) - 1, 1 << 24, 1024]) for _ in range(4)]
+        vec["sinr_s"] = [rng.choice([0, (1 << SINR_W) - 1, 1 << 24, 1024]) for _ in range(4)]
     elif rng.random() < 0.04:
         extreme_values(rng, vec)
     elif rng.random() < 0.3:
@@ -163,12 +169,19 @@ def random_vector(rng, index, max_streams):
         vec["rinv"] = [spread(rng, RINV_W, False) for _ in range(4)]
         vec["unb_m"] = [spread(rng, 24, False) for _ in range(4)]
         vec["unb_s"] = [spread(rng, 24, False) for _ in range(4)]
-        vec["sinr_m"] = [spread(rng, 24, False) for _ in range(4)]
-        vec["sinr_s"] = [spread(rng, 24, False) for _ in range(4)]
+        vec["sinr_m"] = [spread(rng, SINR_W, False) for _ in range(4)]
+        vec["sinr_s"] = [spread(rng, SINR_W, False) for _ in range(4)]
     vec["other"] = rng.getrandbits(CTX_W)
-    vec["rdiag"] = [rng.getrandbits(20) for _ in range(4)]
-    vec["tail"] = rng.getrandbits(24 + 17 + 5)
-    vec["roff"] = rng.getrandbits(6 * 38)
+    vec["rdiag"] = [rng.getrandbits(RDIAG_W) for _ in range(4)]
+    vec["tail"] = rng.getrandbits(17 + 17 + 5)
+    vec["roff"] = rng.getrandbits(6 * 2 * ROFF_W)
+    # A linear vector fills its 24-bit fields sign-extended. A tree vector has
+    # yr in noise units there, of which the unit reads the low 20 bits.
+    if vec["det"] == DET_KBEST:
+        vec["yr_field"] = [tuple(spread(rng, YR_FIELD_W, True) for _ in range(2)) for _ in range(4)]
+        vec["yr"] = [tuple(low_signed(f, Y_W) for f in field) for field in vec["yr_field"]]
+    else:
+        vec["yr_field"] = vec["yr"]
     return vec
 
 
@@ -196,7 +209,7 @@ def stream_gains(rng, vec):
     for key in ("unb_m", "unb_s"):
         vec[key] = [(1 << 16) + rng.randint(0, 1 << 15) for _ in range(4)]
     for key in ("sinr_m", "sinr_s"):
-        vec[key] = [rng.randint(1 << 10, 1 << 20) for _ in range(4)]
+        vec[key] = [rng.randint(1 << 10, 1 << rng.choice([20, 20, 27, SINR_W])) for _ in range(4)]
 
 
 def lattice_values(rng, vec):
@@ -271,21 +284,21 @@ def pack_ctx(vec):
 def pack_rgrp(vec):
     word = 0
     for i in range(4):
-        word |= vec["rdiag"][i] << (RDIAG + 20 * i)
+        word |= vec["rdiag"][i] << (RDIAG + RDIAG_W * i)
         word |= vec["rinv"][i] << (RINV + RINV_W * i)
-        word |= vec["sinr_m"][i] << (SINR_M + 24 * i)
+        word |= vec["sinr_m"][i] << (SINR_M + SINR_W * i)
         word |= vec["unb_m"][i] << (UNB_M + 24 * i)
-        word |= vec["sinr_s"][i] << (SINR_S + 24 * i)
+        word |= vec["sinr_s"][i] << (SINR_S + SINR_W * i)
         word |= vec["unb_s"][i] << (UNB_S + 24 * i)
         word |= vec["perm"][i] << (PERM + 2 * i)
     for n, pair in enumerate(PAIRS):
         r = vec["rtil"][pair]
         word |= (to_bits(r[0], RTIL_W) | to_bits(r[1], RTIL_W) << RTIL_W) << (RTIL + 2 * RTIL_W * n)
     tail = vec["tail"]
-    word |= (tail & ((1 << 24) - 1)) << ISIG2
-    word |= ((tail >> 24) & ((1 << 17) - 1)) << SIGMA
-    word |= ((tail >> 41) & 15) << RANK
-    word |= ((tail >> 45) & 1) << CLAMP
+    word |= (tail & ((1 << 17) - 1)) << NINV
+    word |= ((tail >> 17) & ((1 << 17) - 1)) << SIGMA
+    word |= ((tail >> 34) & 15) << RANK
+    word |= ((tail >> 38) & 1) << CLAMP
     word |= vec["roff"] << ROFF
     return word
 
@@ -293,7 +306,8 @@ def pack_rgrp(vec):
 def pack_yr(vec):
     word = 0
     for i in range(4):
-        word |= (to_bits(vec["yr"][i][0], 20) | to_bits(vec["yr"][i][1], 20) << 20) << (40 * i)
+        re, im = vec["yr_field"][i]
+        word |= (to_bits(re, YR_FIELD_W) | to_bits(im, YR_FIELD_W) << YR_FIELD_W) << (2 * YR_FIELD_W * i)
     return word
 
 
@@ -304,6 +318,8 @@ def main(out, max_streams=4):
     expect = []
     wide = {False: 0, True: 0}
     changed = {False: 0, True: 0}
+    gl_seen = {False: 0, True: 0}
+    gl_wide = 0
     for index in range(COUNT):
         vec = random_vector(rng, index, max_streams)
         u, gl, flag, yt = detect(vec)
@@ -313,25 +329,32 @@ def main(out, max_streams=4):
             wide[sic] += 1
             if detect(vec, 20)[0][:nss] != u[:nss]:
                 changed[sic] += 1
-        word = pack_ctx(vec) | pack_yr(vec) << CTX_W | pack_rgrp(vec) << (CTX_W + 160)
-        stim.append("%0*x" % ((CTX_W + 160 + RGRP_W + 3) // 4, word))
+        word = pack_ctx(vec) | pack_yr(vec) << CTX_W | pack_rgrp(vec) << (CTX_W + YR_W)
+        stim.append("%0*x" % ((CTX_W + YR_W + RGRP_W + 3) // 4, word))
         uword = 0
         glword = 0
         for i in range(4):
             uword |= (to_bits(u[i][0], 18) | to_bits(u[i][1], 18) << 18) << (36 * i)
             if i < max_streams:
-                glword |= gl[i] << (24 * i)
+                glword |= gl[i] << (GL_W * i)
+                gl_seen[gl[i] == (1 << GL_W) - 1] += 1
+                gl_wide += (1 << 24) <= gl[i] < (1 << GL_W) - 1
         permword = sum(p << (2 * i) for i, p in enumerate(vec["perm"]) if i < max_streams)
         mask = (1 << vec["nss"]) - 1
-        exp = uword | glword << 144 | permword << 240 | mask << 248 | int(flag) << 252
-        exp |= signs(yt, vec["nss"]) << 253
-        expect.append("%066x" % exp)
+        exp = uword | glword << 144 | permword << 272 | mask << 280 | int(flag) << 284
+        expect.append("%072x" % exp)
     # Vectors whose yt would have saturated, and those among them whose
     # estimates the former 20-bit yt would have changed.
     print("FIGURE lin_wide_yt_vectors mmse %d sic %d" % (wide[False], wide[True]))
     print("FIGURE lin_wide_yt_changed mmse %d sic %d" % (changed[False], changed[True]))
+    # Gains of 2^24 and above did not fit the former 24-bit field.
+    print("FIGURE lin_gl_saturated %d of %d" % (gl_seen[True], gl_seen[True] + gl_seen[False]))
+    print("FIGURE lin_gl_wide %d" % gl_wide)
     if min(changed.values()) < 100:
         print("too few vectors where the wide yt matters")
+        sys.exit(1)
+    if gl_seen[True] < 100 or gl_wide < 100:
+        print("too few saturated or wide linear gains")
         sys.exit(1)
     with open(os.path.join(out, "lin_stim.hex"), "w") as handle:
         handle.write("\n".join(stim) + "\n")

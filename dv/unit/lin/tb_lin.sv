@@ -8,8 +8,7 @@ module tb_lin #(
   localparam int MaxVectors = 20000;
   localparam int MaxLatency = 20;
   localparam int StimW = `HL_RGRP_W + `HL_YR_W + `HL_CTX_W;
-  localparam int ExpW = 261;
-  localparam int YtSignAt = `HL_T_YT_SIGN - `HL_T_VEC;
+  localparam int ExpW = 285;
   localparam int EstAt = `HL_T_EST - `HL_T_VEC;
   localparam int ResetAt = 5000;
 
@@ -29,7 +28,6 @@ module tb_lin #(
   wire  [`HL_EST_GL_W-1:0] est_gl;
   wire  [  `HL_PERM_W-1:0] est_perm;
   wire                     ev_sat_rot;
-  wire  [             7:0] yt_sign;
 
   hl_lin #(
       .MAX_STREAMS(MaxStreams)
@@ -45,7 +43,6 @@ module tb_lin #(
       .est_u_o     (est_u),
       .est_gl_o    (est_gl),
       .est_perm_o  (est_perm),
-      .yt_sign_o   (yt_sign),
       .ev_sat_rot_o(ev_sat_rot)
   );
 
@@ -61,16 +58,7 @@ module tb_lin #(
   int                 dropped = 0;
   longint             latency = -1;
   int                 sat_events = 0;
-  longint             sign_at        [         $];
-  int                 sign_index     [         $];
-  int                 sign_checked = 0;
-  int                 negative_seen = 0;
-
-  function automatic logic [7:0] sign_mask(logic [3:0] streams);
-    logic [7:0] mask;
-    for (int i = 0; i < 4; i++) mask[2*i+:2] = {2{streams[i]}};
-    return mask;
-  endfunction
+  int                 gl_full = 0;
 
   task automatic fail(string msg);
     fail_count++;
@@ -78,23 +66,6 @@ module tb_lin #(
   endtask
 
   always @(posedge clk) cycle <= cycle + 1;
-
-  // YT SIGNS
-  always @(posedge clk) begin
-    if (rst_n && sign_at.size() != 0 && cycle - sign_at[0] == YtSignAt) begin
-      automatic int index = sign_index.pop_front();
-      automatic logic [ExpW-1:0] exp = expected[index];
-      automatic logic [7:0] mask = sign_mask(exp[251:248]);
-      void'(sign_at.pop_front());
-      if ((yt_sign & mask) !== exp[260:253])
-        fail($sformatf("vector %0d yt_sign_o %b expected %b under mask %b", index, yt_sign,
-                       exp[260:253], mask));
-      if ((yt_sign & mask) != 8'd0) negative_seen++;
-      if ((yt_sign & ~sign_mask(4'((1 << MaxStreams) - 1))) !== 8'd0)
-        fail($sformatf("vector %0d yt_sign_o %b on an absent stream", index, yt_sign));
-      sign_checked++;
-    end
-  end
 
   // OUTPUT CHECK
   always @(posedge clk) begin
@@ -106,16 +77,17 @@ module tb_lin #(
         automatic int index = sent_index.pop_front();
         automatic longint start = sent_at.pop_front();
         automatic logic [ExpW-1:0] exp = expected[index];
-        automatic logic [3:0] mask = exp[251:248];
+        automatic logic [3:0] mask = exp[283:280];
         automatic logic [StimW-1:0] in = stim[index];
         if (latency < 0) latency = cycle - start;
         if (cycle - start != latency)
           fail($sformatf("vector %0d latency %0d, first was %0d", index, cycle - start, latency));
         if (est_ctx !== in[`HL_CTX_W-1:0]) fail($sformatf("vector %0d ctx %h", index, est_ctx));
-        if (est_perm !== exp[247:240])
-          fail($sformatf("vector %0d perm %h expected %h", index, est_perm, exp[247:240]));
-        if (est_gl !== exp[239:144])
-          fail($sformatf("vector %0d gl %h expected %h", index, est_gl, exp[239:144]));
+        if (est_perm !== exp[279:272])
+          fail($sformatf("vector %0d perm %h expected %h", index, est_perm, exp[279:272]));
+        if (est_gl !== exp[271:144])
+          fail($sformatf("vector %0d gl %h expected %h", index, est_gl, exp[271:144]));
+        for (int i = 0; i < 4; i++) if (est_gl[32*i+:32] == '1) gl_full++;
         for (int i = 0; i < 4; i++) begin
           if (i >= MaxStreams && est_u[36*i+:36] !== '0)
             fail($sformatf("vector %0d absent stream %0d u %h", index, i, est_u[36*i+:36]));
@@ -125,8 +97,8 @@ module tb_lin #(
                  ));
           end
         end
-        if (ev_sat_rot !== exp[252])
-          fail($sformatf("vector %0d ev_sat_rot_o %b expected %b", index, ev_sat_rot, exp[252]));
+        if (ev_sat_rot !== exp[284])
+          fail($sformatf("vector %0d ev_sat_rot_o %b expected %b", index, ev_sat_rot, exp[284]));
         if (ev_sat_rot) sat_events++;
         checked++;
       end
@@ -166,8 +138,6 @@ module tb_lin #(
         dropped += sent_index.size();
         sent_index.delete();
         sent_at.delete();
-        sign_index.delete();
-        sign_at.delete();
         rst_n <= 1'b1;
         @(posedge clk);
       end
@@ -175,12 +145,10 @@ module tb_lin #(
       {vec_rgrp, vec_yr, vec_ctx} <= stim[n];
       sent_at.push_back(cycle + 1);
       sent_index.push_back(n);
-      sign_at.push_back(cycle + 1);
-      sign_index.push_back(n);
       @(posedge clk);
       vec_valid <= 1'b0;
       vec_ctx   <= `HL_CTX_W'({$urandom, $urandom});
-      vec_yr    <= {5{$urandom}};
+      vec_yr    <= {6{$urandom}};
       gap = ($urandom % 8 == 0) ? 1 + $urandom % 5 : 1;
       repeat (gap) @(posedge clk);
     end
@@ -189,15 +157,13 @@ module tb_lin #(
     if (sent_index.size() != 0) fail($sformatf("%0d vectors never left", sent_index.size()));
     if (latency != longint'(EstAt))
       fail($sformatf("latency %0d, est_valid_o is due %0d cycles after vec_valid_i", latency, EstAt));
-    if (sign_checked + dropped < count || negative_seen == 0)
-      fail($sformatf("%0d yt sign words checked, %0d with a negative sign", sign_checked,
-                     negative_seen));
+    if (gl_full == 0) fail("no saturated linear gain seen");
     if (latency > longint'(MaxLatency))
       fail($sformatf("latency %0d above %0d", latency, MaxLatency));
     $display("FIGURE lin_latency_cycles %0d target %0d", latency, MaxLatency);
     $display("checked %0d vectors, %0d dropped by reset, %0d SAT_ROT events", checked, dropped,
              sat_events);
-    $display("checked %0d yt sign words", sign_checked);
+    $display("%0d saturated linear gains", gl_full);
     if (fail_count == 0 && checked + dropped == count) $display("RESULT: PASS");
     else
       $display("RESULT: FAIL %0d errors, %0d of %0d vectors checked", fail_count, checked, count);
