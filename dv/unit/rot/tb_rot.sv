@@ -493,10 +493,10 @@ module tb_rot #(
       v.ctx[`HL_CTX_NRX_LSB+:2] = 2'(nrx_m1);
       v.ctx[`HL_CTX_SEQ_LSB+:8] = 8'(m_seq);
       if (err) begin
-        v.yr   = '0;
-        v.rgrp = '0;
-        satr   = 0;
-        satin  = 0;
+        v.yr    = '0;
+        v.rgrp  = '0;
+        satr    = 0;
+        satin   = 0;
         satr_yr = 0;
         cov_err++;
         expect_err.push_back(cyc + 3);
