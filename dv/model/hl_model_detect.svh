@@ -94,6 +94,15 @@ function automatic void axis_llrs(longint u, int pam, longint gl, int clip, inou
   end
 endfunction
 
+// gl = usat(rnd(sinr * A2 * scale, 22), 32), whose product can pass 63 bits
+function automatic longint linear_gain(longint sinr, longint a2, longint scale);
+  bit [127:0] product;
+  if (sinr < 0 || a2 < 0 || scale < 0) range_error("negative linear gain factor");
+  product = 128'(sinr) * 128'(a2) * 128'(scale);
+  product = (product + (128'd1 << 21)) >> 22;
+  return (product > 128'((longint'(1) << `HL_GL_W) - 1)) ? (longint'(1) << `HL_GL_W) - 1 : longint'(product);
+endfunction
+
 // RECEIVE FRONT END
 localparam int YT_WIDTH = 33;  // Q17.16, never saturated
 
@@ -213,7 +222,7 @@ function automatic void detect_vector(input hl_record rec, input bit [127:0] yda
     pam[i] = pam_size(code[i]);
     a[i] = const_a(code[i]);
     gu[i] = usat(rnd(mul(unb, const_ia(code[i])), 10), `HL_GU_W);
-    gl[i] = usat(rnd(mul(mul(sinr, const_a2(code[i])), longint'(scale)), 22), `HL_GL_W);
+    gl[i] = linear_gain(sinr, const_a2(code[i]), longint'(scale));
   end
 
   // BACK SUBSTITUTION AND DECISIONS

@@ -190,7 +190,8 @@ package hl_model_pkg;
     function void write_tone();
       bit [511:0] h_raw, h_norm;
       bit [3:0]   exp_value;
-      bit [16:0]  sigma;
+      bit [16:0]  sigma, sn;
+      bit [3:0]   nshift;
       bit         clamp;
       bit [`HL_QGRP_W-1:0] q;
       bit [`HL_RGRP_W-1:0] r;
@@ -198,8 +199,8 @@ package hl_model_pkg;
       for (int c = 0; c < 4; c++)
         for (int lane = 0; lane < 4; lane++)
           h_raw[(4*c + lane)*32 +: 32] = (c < set_nss) ? tone_data[c][32*lane +: 32] : 32'd0;
-      tone_normalize(h_raw, tone_nvar, set_nss, set_nrx, h_norm, exp_value, sigma, clamp);
-      qr_record(h_norm, sigma, exp_value, set_nss, clamp, q, r);
+      tone_normalize(h_raw, tone_nvar, set_nss, set_nrx, h_norm, exp_value, sigma, clamp, nshift, sn);
+      qr_record(h_norm, sigma, nshift, sn, exp_value, set_nss, clamp, q, r);
 
       if (clamp) begin
         count(CNT_CLAMP);
@@ -487,25 +488,29 @@ package hl_model_pkg;
     endfunction
 
     // RECORD ACCESS FOR UNIT TESTS
-    function void qr_record(input bit [511:0] h_norm, input bit [16:0] sigma, input bit [3:0] exp_value,
-                            input int nss, input bit clamp, output bit [579:0] qgrp,
-                            output bit [`HL_RGRP_W-1:0] rgrp);
+    function void qr_record(input bit [511:0] h_norm, input bit [`HL_SIGMA_W-1:0] sigma,
+                            input bit [`HL_NSHIFT_W-1:0] nshift, input bit [`HL_SIGMA_W-1:0] sn,
+                            input bit [`HL_EXP_W-1:0] exp_value, input int nss, input bit clamp,
+                            output bit [`HL_QGRP_W-1:0] qgrp, output bit [`HL_RGRP_W-1:0] rgrp);
       hl_qr_work qr = new();
       hl_record rec = new();
       qr.run(h_norm, longint'(sigma), nss);
-      rec.build(qr, longint'(sigma), int'(exp_value), nss, clamp);
+      rec.build(qr, int'(nshift), longint'(sn), int'(exp_value), nss, clamp);
       qgrp = rec.pack_q();
       rgrp = rec.pack_r();
     endfunction
 
     function void tone_normalize(input bit [511:0] h_raw, input bit [15:0] nvar, input int nss,
-                                 input int nrx, output bit [511:0] h_norm, output bit [3:0] exp_value,
-                                 output bit [16:0] sigma, output bit clamp);
-      int     e;
-      longint s;
-      normalize_tone(h_raw, nvar, nss, nrx, h_norm, e, s, clamp);
-      exp_value = 4'(e);
-      sigma = 17'(s);
+                                 input int nrx, output bit [511:0] h_norm, output bit [`HL_EXP_W-1:0] exp_value,
+                                 output bit [`HL_SIGMA_W-1:0] sigma, output bit clamp,
+                                 output bit [`HL_NSHIFT_W-1:0] nshift, output bit [`HL_SIGMA_W-1:0] sn);
+      int     e, n;
+      longint s, s_noise;
+      normalize_tone(h_raw, nvar, nss, nrx, h_norm, e, s, clamp, n, s_noise);
+      exp_value = `HL_EXP_W'(e);
+      sigma = `HL_SIGMA_W'(s);
+      nshift = `HL_NSHIFT_W'(n);
+      sn = `HL_SIGMA_W'(s_noise);
     endfunction
   endclass
 

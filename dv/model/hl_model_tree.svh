@@ -3,14 +3,21 @@ function automatic longint tree_level(int m, int pam);
   return longint'(2 * m - pam + 1);
 endfunction
 
+// d = |(bp << 6) - g L| in Q.14, exact
 function automatic longint tree_distance(longint bp, longint g, longint level);
-  longint d = bp - mul(g, level);
+  longint d = (bp <<< 6) - mul(g, level);
   return (d < 0) ? -d : d;
 endfunction
 
+// dq = min(rnd(d, 6), 2^15 - 1) in Q7.8
+function automatic longint tree_dq(longint bp, longint g, longint level);
+  return min64(rnd(tree_distance(bp, g, level), 6), pow2(`HL_DQ_W) - 1);
+endfunction
+
+// t = rnd(dq^2, 8) in Q14.8
 function automatic longint tree_term(longint bp, longint g, longint level);
-  longint d = min64(tree_distance(bp, g, level), pow2(`HL_D_CAP));
-  return rnd(mul(d, d), 8);
+  longint dq = tree_dq(bp, g, level);
+  return rnd(mul(dq, dq), 8);
 endfunction
 
 // Terms of the levels of one axis, and rank[m], the rank of index m by (distance, level)
@@ -21,7 +28,7 @@ function automatic void tree_axis(input longint bp, input longint g, input int p
 
   for (int m = 0; m < pam; m++) begin
     longint delta;
-    delta = bp - mul(g, tree_level(m, pam));
+    delta = (bp <<< 6) - mul(g, tree_level(m, pam));
     distance[m] = (delta < 0) ? -delta : delta;
     term[m] = tree_term(bp, g, tree_level(m, pam));
     if (delta >= 0) down = m;
@@ -257,7 +264,7 @@ function automatic void tree_llrs(input hl_record rec, input int nss, input bit 
                                   input int path_m_i[$][4], input int path_m_q[$][4],
                                   output bit [`HL_LLR_DATA_W-1:0] lanes, output bit sat_llr);
   longint corrected[$];
-  longint gt = usat(rnd(mul(rec.isig2, longint'(scale)), 4), `HL_GT_W);
+  longint gt = fit(rnd(mul(rec.ninv, longint'(scale)), 4), `HL_GT_W + 1);
   longint limit = longint'(clip);
   int     lane = 0;
 

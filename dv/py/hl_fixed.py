@@ -1,6 +1,20 @@
+import math
+
 CORDIC_ITER = 18
 CORDIC_GAIN = 10188014
 CORDIC_GAIN_SHIFT = 24
+
+SIGMA_MAX = (1 << 17) - 1
+NSHIFT_MAX = 12
+
+# RECORD LAYOUT
+QH_W, RDIAG_W, RTIL_W, ROFF_W, RINV_W, SINR_W, UNB_W, NINV_W, S_W = 18, 23, 27, 24, 28, 33, 24, 17, 30
+QGRP_EXP, QGRP_NSHIFT = 576, 580
+RGRP_RDIAG, RGRP_RTIL, RGRP_RINV = 0, 92, 416
+RGRP_SINRM, RGRP_UNBM, RGRP_SINRS, RGRP_UNBS = 528, 660, 756, 888
+RGRP_NINV, RGRP_SIGMA, RGRP_PERM, RGRP_RANK, RGRP_CLAMP, RGRP_ROFF = 984, 1001, 1018, 1026, 1030, 1031
+RANK_THRESHOLD = 16
+PAIRS = [(0, 1), (0, 2), (0, 3), (1, 2), (1, 3), (2, 3)]
 
 
 # FIXED-POINT NOTATION
@@ -119,3 +133,70 @@ def sorted_qr(h, sigma, nss, track=None, norm_w=None):
                 assert -(1 << (norm_w - 1)) <= norm[c] < (1 << (norm_w - 1))
         remaining = others
     return a, b, perm
+
+
+# NOISE
+def noise_shift(noise):
+    """sigma, noise shift n, noise-unit sigma sn and clamp flag of the scaled noise variance N."""
+    if noise >= 1 << 34:
+        return SIGMA_MAX, 0, SIGMA_MAX, 1
+    n = 0
+    while n < NSHIFT_MAX and noise << (2 * n + 2) < 1 << 34:
+        n += 1
+    return math.isqrt(noise), n, math.isqrt(noise << (2 * n)), 0
+
+
+# CHANNEL RECORD
+def record_groups(a, b, perm, e, n, sn, nss, clamp):
+    """Q and R group words of a tone from the working values of sorted_qr."""
+    q = e << QGRP_EXP | n << QGRP_NSHIFT
+    for i in range(4):
+        for r in range(4):
+            for part in range(2):
+                q |= to_bits(sat(rnd(b[i][r][part], 6), QH_W), QH_W) << ((4 * i + r) * 36 + QH_W * part)
+
+    rd = [usat(rnd(a[i][perm[i]][0], 6), 19) for i in range(4)]
+    rdiag = [usat(rnd(a[i][perm[i]][0] << n, 14), RDIAG_W) for i in range(4)]
+    rinv = [rcp(32, x, RINV_W) for x in rd]
+    rtil, roff = {}, {}
+    for i, j in PAIRS:
+        entry = a[i][perm[j]]
+        rtil[i, j] = [sat(rnd(sat(rnd(entry[part], 6), 20) * rinv[i], 16), RTIL_W) for part in range(2)]
+        roff[i, j] = [sat(rnd(entry[part] << n, 14), ROFF_W) for part in range(2)]
+
+    # S = sn R^-1 from the last row up
+    s = {}
+    for i in range(4):
+        s[i, i] = [sat(rnd(sn * rinv[i], 16), S_W), 0]
+    for j in range(4):
+        for i in range(j - 1, -1, -1):
+            re = sum(rtil[i, k][0] * s[k, j][0] - rtil[i, k][1] * s[k, j][1] for k in range(i + 1, j + 1))
+            im = sum(rtil[i, k][0] * s[k, j][1] + rtil[i, k][1] * s[k, j][0] for k in range(i + 1, j + 1))
+            s[i, j] = [sat(-rnd(re, 16), S_W), sat(-rnd(im, 16), S_W)]
+
+    def sinr(w):
+        return min((1 << SINR_W) - 1, rcp(34 + 2 * n, w, 34) - 1024)
+
+    def unb(w):
+        return rcp(40, (1 << 24) - (w >> (2 * n)), UNB_W)
+
+    g = 0
+    for i in range(4):
+        wm = min(1 << (24 + 2 * n), sum(s[i, j][0] ** 2 + s[i, j][1] ** 2 for j in range(i, nss)) >> 8)
+        ws = min(1 << (24 + 2 * n), (s[i, i][0] ** 2) >> 8)
+        g |= rdiag[i] << (RGRP_RDIAG + RDIAG_W * i)
+        g |= rinv[i] << (RGRP_RINV + RINV_W * i)
+        g |= sinr(wm) << (RGRP_SINRM + SINR_W * i)
+        g |= unb(wm) << (RGRP_UNBM + UNB_W * i)
+        g |= sinr(ws) << (RGRP_SINRS + SINR_W * i)
+        g |= unb(ws) << (RGRP_UNBS + UNB_W * i)
+        g |= perm[i] << (RGRP_PERM + 2 * i)
+        g |= int(rd[i] <= RANK_THRESHOLD) << (RGRP_RANK + i)
+    for pair, (i, j) in enumerate(PAIRS):
+        for part in range(2):
+            g |= to_bits(rtil[i, j][part], RTIL_W) << (RGRP_RTIL + 2 * RTIL_W * pair + RTIL_W * part)
+            g |= to_bits(roff[i, j][part], ROFF_W) << (RGRP_ROFF + 2 * ROFF_W * pair + ROFF_W * part)
+    g |= rcp(48, max(sn * sn, 1 << 32), NINV_W) << RGRP_NINV
+    g |= sn << RGRP_SIGMA
+    g |= clamp << RGRP_CLAMP
+    return q, g

@@ -4,21 +4,16 @@ import sys
 
 sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "..", "py"))
 
-from hl_fixed import rcp, rnd, sat, usat  # noqa: E402
+from hl_fixed import (NSHIFT_MAX, PAIRS, QGRP_EXP, RDIAG_W, RGRP_NINV, RGRP_PERM, RGRP_RDIAG, RGRP_ROFF,  # noqa: E402
+                      RGRP_RINV, RGRP_RTIL, RGRP_SIGMA, RGRP_SINRM, RGRP_SINRS, RGRP_UNBM, RGRP_UNBS, RINV_W, ROFF_W,
+                      RTIL_W, SINR_W, UNB_W, noise_shift, record_groups, rnd, sat, usat)
 from hl_fixed import sorted_qr as sorted_qr_codes  # noqa: E402
 
 PAM = [2, 2, 4, 8, 16, 32, 64]
 CONST_A = [65536, 46341, 20724, 10112, 5026, 2510, 1254]
 CONST_IA = [1024, 1448, 3238, 6636, 13351, 26742, 53503]
 CONST_A2 = [16777216, 8388608, 1677722, 399458, 98690, 24600, 6146]
-
-# R GROUP
-RINV_W = 28
-RTIL_W = 27
-RANK_THRESHOLD = 16
-RDIAG, RTIL, RINV = 0, 80, 404
-SINR_M, UNB_M, SINR_S, UNB_S = 516, 612, 708, 804
-ISIG2, SIGMA, PERM, RANK, CLAMP, ROFF = 900, 924, 941, 949, 953, 954
+GL_W = 32
 
 
 # NOTATION
@@ -52,10 +47,8 @@ def normalize(h_raw, nvar, nss, nrx):
     h_norm = 0
     for k in range(32):
         h_norm |= ((v[k] << e) & 0xFFFF) << (16 * k)
-    n = (nvar & 0xFFF) << (20 + 2 * e - (nvar >> 12))
-    if n >= 1 << 34:
-        return h_norm, e, (1 << 17) - 1, 1
-    return h_norm, e, math.isqrt(n), 0
+    sigma, n, sn, clamp = noise_shift((nvar & 0xFFF) << (20 + 2 * e - (nvar >> 12)))
+    return h_norm, e, sigma, clamp, n, sn
 
 
 # SORTED QR
@@ -66,58 +59,9 @@ def sorted_qr(h_norm, sigma, nss):
 
 
 # CHANNEL RECORD
-def record(h_norm, sigma, e, nss, clamp):
+def record(h_norm, sigma, n, sn, e, nss, clamp):
     a, b, perm = sorted_qr(h_norm, sigma, nss)
-    q = 0
-    for i in range(4):
-        for r in range(4):
-            q |= (sat(rnd(b[i][r][0], 6), 18) & 0x3FFFF) << ((4 * i + r) * 36)
-            q |= (sat(rnd(b[i][r][1], 6), 18) & 0x3FFFF) << ((4 * i + r) * 36 + 18)
-    q |= e << 576
-
-    rdiag = [usat(rnd(a[i][perm[i]][0], 6), 19) for i in range(4)]
-    rinv = [rcp(32, x, RINV_W) for x in rdiag]
-    rtil = {}
-    for i in range(4):
-        for j in range(i + 1, 4):
-            rtil[i, j] = [sat(rnd(sat(rnd(a[i][perm[j]][part], 6), 20) * rinv[i], 16), RTIL_W) for part in range(2)]
-    s = {}
-    for i in range(4):
-        s[i, i] = [sat(rnd(sigma * rinv[i], 16), 20), 0]
-    for j in range(4):
-        for i in range(j - 1, -1, -1):
-            re = sum(rtil[i, k][0] * s[k, j][0] - rtil[i, k][1] * s[k, j][1] for k in range(i + 1, j + 1))
-            im = sum(rtil[i, k][0] * s[k, j][1] + rtil[i, k][1] * s[k, j][0] for k in range(i + 1, j + 1))
-            s[i, j] = [sat(-rnd(re, 16), 20), sat(-rnd(im, 16), 20)]
-
-    def sinr(w):
-        return min((1 << 24) - 1, rcp(34, w, 32) - 1024)
-
-    def unb(w):
-        return rcp(40, (1 << 24) - w, 24)
-
-    g = 0
-    pair = 0
-    for i in range(4):
-        wm = min(1 << 24, sum(s[i, j][0] ** 2 + s[i, j][1] ** 2 for j in range(i, nss)) >> 8)
-        ws = min(1 << 24, (s[i, i][0] ** 2) >> 8)
-        g |= rdiag[i] << (RDIAG + 20 * i)
-        g |= rinv[i] << (RINV + RINV_W * i)
-        g |= sinr(wm) << (SINR_M + 24 * i)
-        g |= unb(wm) << (UNB_M + 24 * i)
-        g |= sinr(ws) << (SINR_S + 24 * i)
-        g |= unb(ws) << (UNB_S + 24 * i)
-        g |= perm[i] << (PERM + 2 * i)
-        g |= int(rdiag[i] <= RANK_THRESHOLD) << (RANK + i)
-        for j in range(i + 1, 4):
-            for part in range(2):
-                g |= (rtil[i, j][part] & ((1 << RTIL_W) - 1)) << (RTIL + 2 * RTIL_W * pair + RTIL_W * part)
-                g |= (sat(rnd(a[i][perm[j]][part], 6), 19) & 0x7FFFF) << (ROFF + 38 * pair + 19 * part)
-            pair += 1
-    g |= rcp(40, sigma * sigma, 24) << ISIG2
-    g |= sigma << SIGMA
-    g |= clamp << CLAMP
-    return q, g
+    return record_groups(a, b, perm, e, n, sn, nss, clamp)
 
 
 # DETECTION
@@ -137,7 +81,7 @@ def detect(nss, nrx, det, modulation, scale, clip, q, g, y, ksel=0, presel=0):
             flags[1] = 1
         return sat(x, w)
 
-    e = field(q, 576, 4)
+    e = field(q, QGRP_EXP, 4)
     yn = []
     for r in range(4):
         yr, yi = (sample(y, 2 * r), sample(y, 2 * r + 1)) if r < nrx else (0, 0)
@@ -146,15 +90,12 @@ def detect(nss, nrx, det, modulation, scale, clip, q, g, y, ksel=0, presel=0):
         yn.append((satr(yr << (e + 1), 20), satr(yi << (e + 1), 20)))
     qh = [[(field(q, (4 * i + r) * 36, 18, True), field(q, (4 * i + r) * 36 + 18, 18, True)) for r in range(4)]
           for i in range(4)]
-    rinv = [field(g, RINV + RINV_W * i, RINV_W) for i in range(4)]
-    perm = [field(g, PERM + 2 * i, 2) for i in range(4)]
+    rinv = [field(g, RGRP_RINV + RINV_W * i, RINV_W) for i in range(4)]
+    perm = [field(g, RGRP_PERM + 2 * i, 2) for i in range(4)]
     rtil = {}
-    pair = 0
-    for i in range(4):
-        for j in range(i + 1, 4):
-            rtil[i, j] = tuple(field(g, RTIL + 2 * RTIL_W * pair + RTIL_W * part, RTIL_W, True) for part in range(2))
-            pair += 1
-    base_sinr, base_unb = (SINR_S, UNB_S) if det == 1 else (SINR_M, UNB_M)
+    for pair, (i, j) in enumerate(PAIRS):
+        rtil[i, j] = tuple(field(g, RGRP_RTIL + 2 * RTIL_W * pair + RTIL_W * part, RTIL_W, True) for part in range(2))
+    base_sinr, base_unb = (RGRP_SINRS, RGRP_UNBS) if det == 1 else (RGRP_SINRM, RGRP_UNBM)
 
     yr, yt, code, gu, gl = [], [], [], [], []
     for i in range(nss):
@@ -164,8 +105,8 @@ def detect(nss, nrx, det, modulation, scale, clip, q, g, y, ksel=0, presel=0):
         yt.append((rnd(yr[i][0] * rinv[i], 16), rnd(yr[i][1] * rinv[i], 16)))
         assert all(-(1 << 32) <= part < 1 << 32 for part in yt[i])
         code.append((modulation >> (3 * perm[i])) & 7)
-        gu.append(usat(rnd(field(g, base_unb + 24 * i, 24) * CONST_IA[code[i]], 10), 26))
-        gl.append(usat(rnd(field(g, base_sinr + 24 * i, 24) * CONST_A2[code[i]] * scale, 22), 24))
+        gu.append(usat(rnd(field(g, base_unb + UNB_W * i, UNB_W) * CONST_IA[code[i]], 10), 26))
+        gl.append(usat(rnd(field(g, base_sinr + SINR_W * i, SINR_W) * CONST_A2[code[i]] * scale, 22), GL_W))
 
     x, u, s = {}, {}, {}
     for i in range(nss - 1, -1, -1):
@@ -245,15 +186,12 @@ def children(b_re, b_im, g, code, presel, q_re, q_im, count):
 
 
 def record_fields(g):
-    rdiag = [field(g, RDIAG + 20 * i, 20) for i in range(4)]
-    perm = [field(g, PERM + 2 * i, 2) for i in range(4)]
+    rdiag = [field(g, RGRP_RDIAG + RDIAG_W * i, RDIAG_W) for i in range(4)]
+    perm = [field(g, RGRP_PERM + 2 * i, 2) for i in range(4)]
     roff = {}
-    pair = 0
-    for i in range(4):
-        for j in range(i + 1, 4):
-            roff[i, j] = (field(g, ROFF + 38 * pair, 19, True), field(g, ROFF + 19 + 38 * pair, 19, True))
-            pair += 1
-    return rdiag, perm, roff, field(g, SIGMA, 17), field(g, ISIG2, 24)
+    for pair, (i, j) in enumerate(PAIRS):
+        roff[i, j] = tuple(field(g, RGRP_ROFF + 2 * ROFF_W * pair + ROFF_W * part, ROFF_W, True) for part in range(2))
+    return rdiag, perm, roff, field(g, RGRP_SIGMA, 17), field(g, RGRP_NINV, 17)
 
 
 def tree_search(g, nss, modulation, k, presel, yt_sign, yr):
@@ -285,7 +223,7 @@ def tree_search(g, nss, modulation, k, presel, yt_sign, yr):
 
 
 def list_llrs(g, nss, modulation, scale, clip, found):
-    rdiag, perm, _, sigma, isig2 = record_fields(g)
+    rdiag, perm, _, sigma, ninv = record_fields(g)
     code = [(modulation >> (3 * perm[i])) & 7 for i in range(4)]
     half = [rnd(rdiag[i] * CONST_A[code[i]], 20) for i in range(4)]
     bias = [rnd(sigma * sigma * CONST_A2[code[i]], 32) for i in range(4)]
@@ -297,7 +235,7 @@ def list_llrs(g, nss, modulation, scale, clip, found):
             lq = 0 if code[i] == 0 else level(path[i][1], PAM[code[i]])
             total += bias[i] * (li * li + lq * lq)
         corrected.append((metric - rnd(total, 8), path))
-    gt = usat(rnd(isig2 * scale, 4), 24)
+    gt = rnd(ninv * scale, 4)
     clipped = 0
     word, lane = 0, 0
     for stream in range(nss):
@@ -336,6 +274,7 @@ def main():
     counts = {"N": 0, "Q": 0, "D": 0, "T": 0, "C": 0}
     mismatches = 0
     tree_vectors, entries = 0, 0
+    shifts = {}
     for line in open(path):
         f = line.split()
         if not f:
@@ -345,11 +284,12 @@ def main():
         if kind == "N":
             nss, nrx, nvar, h_raw = int(f[1]), int(f[2]), int(f[3], 16), int(f[4], 16)
             want = normalize(h_raw, nvar, nss, nrx)
-            got = (int(f[5], 16), int(f[6]), int(f[7]), int(f[8]))
+            got = (int(f[5], 16),) + tuple(int(x) for x in f[6:11])
+            shifts[want[4]] = shifts.get(want[4], 0) + 1
         elif kind == "Q":
-            nss, sigma, e, clamp, h_norm = int(f[1]), int(f[2]), int(f[3]), int(f[4]), int(f[5], 16)
-            want = record(h_norm, sigma, e, nss, clamp)
-            got = (int(f[6], 16), int(f[7], 16))
+            nss, sigma, n, sn, e, clamp = (int(x) for x in f[1:7])
+            want = record(int(f[7], 16), sigma, n, sn, e, nss, clamp)
+            got = (int(f[8], 16), int(f[9], 16))
         elif kind == "D":
             nss, nrx, det, ksel, presel = (int(v) for v in f[1:6])
             modulation, scale, clip = int(f[6], 16), int(f[7], 16), int(f[8], 16)
@@ -386,7 +326,11 @@ def main():
     print("post.py: %d normalizations, %d records, %d vectors (%d tree), %d lists with %d entries, "
           "%d child orders, %d mismatches" % (counts["N"], counts["Q"], counts["D"], tree_vectors, counts["T"],
                                              entries, counts["C"], mismatches))
+    print("post.py: noise shifts of the tones %s" % " ".join("%d:%d" % item for item in sorted(shifts.items())))
     if min(counts.values()) == 0 or tree_vectors == 0:
+        return 1
+    if len(shifts) <= NSHIFT_MAX:
+        print("post.py: not every noise shift from 0 to %d was seen" % NSHIFT_MAX)
         return 1
     return 1 if mismatches else 0
 

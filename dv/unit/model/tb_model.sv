@@ -136,14 +136,15 @@ module tb_model;
   task automatic test_normalize(hl_model m);
     bit [511:0] h = '0, hn;
     bit [3:0]   e;
-    bit [16:0]  sigma;
+    bit [16:0]  sigma, sn;
+    bit [3:0]   nshift;
     bit         clamp;
 
     h[0 +: 16] = 16'h1000;
     h[16 +: 16] = 16'hF800;
     h[(4*1 + 0)*32 +: 16] = 16'h7FFF;
     h[(4*0 + 1)*32 +: 16] = 16'h7FFF;
-    m.tone_normalize(h, {4'd0, 12'd2}, 1, 1, hn, e, sigma, clamp);
+    m.tone_normalize(h, {4'd0, 12'd2}, 1, 1, hn, e, sigma, clamp, nshift, sn);
     check_eq(e, 2, "exponent of 0x1000");
     check_eq(sext(hn[0 +: 16], 16), 16384, "normalized entry");
     check_eq(sext(hn[16 +: 16], 16), -8192, "normalized imaginary");
@@ -151,24 +152,51 @@ module tb_model;
     check_eq(hn[(4*0 + 1)*32 +: 32], 0, "unused lane zero");
     check_eq(sigma, 5792, "sigma of M=2 e=2");
     check_eq(clamp, 0, "no clamp");
+    check_eq(nshift, 4, "noise shift of N = 2^25");
+    check_eq(sn, 92681, "sn of N = 2^25");
 
-    m.tone_normalize(h, {4'd0, 12'd4095}, 1, 1, hn, e, sigma, clamp);
+    m.tone_normalize(h, {4'd0, 12'd4095}, 1, 1, hn, e, sigma, clamp, nshift, sn);
     check_eq(sigma, 131071, "clamped sigma");
     check_eq(clamp, 1, "clamp flag");
+    check_eq(nshift, 0, "clamped noise shift");
+    check_eq(sn, 131071, "clamped sn");
+
+    // N = 4095 << 22 just below 2^34 keeps n = 0, N = 4095 << 20 takes n = 1
+    h[0 +: 16] = 16'h2000;
+    m.tone_normalize(h, {4'd0, 12'd4095}, 1, 1, hn, e, sigma, clamp, nshift, sn);
+    check_eq(e, 1, "exponent of 0x2000");
+    check_eq(clamp, 0, "N just below 2^34 not clamped");
+    check_eq(nshift, 0, "noise shift of N just below 2^34");
+    check_eq(sigma, 131055, "sigma just below the clamp");
+    check_eq(sn, 131055, "sn equals sigma at n = 0");
+    h[0 +: 16] = 16'h4000;
+    m.tone_normalize(h, {4'd0, 12'd4095}, 1, 1, hn, e, sigma, clamp, nshift, sn);
+    check_eq(nshift, 1, "noise shift of N = 4095 << 20");
+    check_eq(sigma, 65527, "sigma of N = 4095 << 20");
+    check_eq(sn, 131055, "sn of N = 4095 << 20");
 
     h = '0;
     h[(4*1 + 1)*32 + 16 +: 16] = 16'h8000;
-    m.tone_normalize(h, {4'd12, 12'd1}, 2, 2, hn, e, sigma, clamp);
+    m.tone_normalize(h, {4'd12, 12'd1}, 2, 2, hn, e, sigma, clamp, nshift, sn);
     check_eq(e, 0, "exponent of full scale");
     check_eq(sext(hn[(4*1 + 1)*32 + 16 +: 16], 16), -32767, "most negative clamped");
     check_eq(sigma, 16, "sigma of M=1 E=12");
+    check_eq(nshift, 12, "noise shift at its cap");
+    check_eq(sn, 65536, "sn of N = 2^8 at the cap");
+    m.tone_normalize(h, {4'd15, 12'd1}, 2, 2, hn, e, sigma, clamp, nshift, sn);
+    check_eq(sigma, 5, "sigma of N = 32");
+    check_eq(nshift, 12, "noise shift of N = 32");
+    check_eq(sn, 23170, "sn below 2^16 under the cap");
 
     h = '0;
-    m.tone_normalize(h, {4'd15, 12'd0}, 4, 4, hn, e, sigma, clamp);
+    m.tone_normalize(h, {4'd15, 12'd0}, 4, 4, hn, e, sigma, clamp, nshift, sn);
     check_eq(e, 15, "exponent of zero tone");
     check_eq(sigma, 0, "zero noise");
-    m.tone_normalize(h, {4'd15, 12'd1}, 4, 4, hn, e, sigma, clamp);
+    check_eq(nshift, 12, "zero noise takes the cap");
+    check_eq(sn, 0, "zero noise sn");
+    m.tone_normalize(h, {4'd15, 12'd1}, 4, 4, hn, e, sigma, clamp, nshift, sn);
     check_eq(clamp, 1, "zero tone clamps any noise");
+    check_eq(nshift, 0, "zero tone noise shift");
   endtask
 
   // DIAGONAL CHANNEL WITH SIGMA 0
@@ -176,38 +204,78 @@ module tb_model;
     int diag[4] = '{16'h4000, 16'h6000, 16'h5000, 16'h7000};
     int perm_want[4] = '{0, 2, 1, 3};
     bit [511:0] h = '0;
-    bit [579:0] q;
+    bit [`HL_QGRP_W-1:0] q;
     bit [`HL_RGRP_W-1:0] g;
-    int n = 0;
 
     for (int c = 0; c < 4; c++) h[(4*c + c)*32 +: 16] = 16'(diag[c]);
-    m.qr_record(h, 17'd0, 4'd5, 4, 1'b0, q, g);
-
-    for (int i = 0; i < 4; i++) begin
-      longint rd_value = longint'(g[`HL_RGRP_RDIAG_LSB + 20*i +: 20]);
-      check_eq(g[`HL_RGRP_PERM_LSB + 2*i +: 2], perm_want[i], $sformatf("diag perm[%0d]", i));
-      check_near(rd_value, 2 * diag[perm_want[i]], 1, $sformatf("diag rdiag[%0d]", i));
-      check_eq(g[`HL_RGRP_RINV_LSB + 28*i +: 28], rcp(32, rd_value, 28), $sformatf("diag rinv[%0d]", i));
-      check_eq(g[`HL_RGRP_RANK_LSB + i], 0, $sformatf("diag rank[%0d]", i));
-      check_eq(g[`HL_RGRP_SINRM_LSB + 24*i +: 24], 24'hFFFFFF, $sformatf("diag sinr_m[%0d]", i));
-      check_eq(g[`HL_RGRP_SINRS_LSB + 24*i +: 24], 24'hFFFFFF, $sformatf("diag sinr_s[%0d]", i));
-      check_eq(g[`HL_RGRP_UNBM_LSB + 24*i +: 24], 65536, $sformatf("diag unb_m[%0d]", i));
-      check_eq(g[`HL_RGRP_UNBS_LSB + 24*i +: 24], 65536, $sformatf("diag unb_s[%0d]", i));
-      for (int r = 0; r < 4; r++) begin
-        longint qre = sext(q[(4*i + r)*36 +: 18], 18);
-        longint qim = sext(q[(4*i + r)*36 + 18 +: 18], 18);
-        check_near(qre, (r == perm_want[i]) ? 65536 : 0, 2, $sformatf("diag qh[%0d][%0d] re", i, r));
-        check_near(qim, 0, 2, $sformatf("diag qh[%0d][%0d] im", i, r));
+    foreach (perm_want[n]) begin
+      // n = 7 puts rdiag at the scale of h, n = 12 at 32 times it
+      int nshift = (n % 2 == 0) ? 12 : 7;
+      m.qr_record(h, 17'd0, 4'(nshift), 17'd0, 4'd5, 4, 1'b0, q, g);
+      for (int i = 0; i < 4; i++) begin
+        longint rd_value = longint'(g[`HL_RGRP_RDIAG_LSB + `HL_RDIAG_W*i +: `HL_RDIAG_W]);
+        longint rinv = longint'(g[`HL_RGRP_RINV_LSB + 28*i +: 28]);
+        check_eq(g[`HL_RGRP_PERM_LSB + 2*i +: 2], perm_want[i], $sformatf("diag perm[%0d]", i));
+        check_near(rd_value, longint'(diag[perm_want[i]]) << (nshift - 7), 1 << (nshift - 7),
+                   $sformatf("diag rdiag[%0d] at n %0d", i, nshift));
+        check_near(rinv, rcp(32, 2 * diag[perm_want[i]], 28), rinv / 20000 + 1, $sformatf("diag rinv[%0d]", i));
+        check_eq(g[`HL_RGRP_RANK_LSB + i], 0, $sformatf("diag rank[%0d]", i));
+        check_eq(g[`HL_RGRP_SINRM_LSB + `HL_SINR_W*i +: `HL_SINR_W], 33'h1_FFFF_FFFF, $sformatf("diag sinr_m[%0d]", i));
+        check_eq(g[`HL_RGRP_SINRS_LSB + `HL_SINR_W*i +: `HL_SINR_W], 33'h1_FFFF_FFFF, $sformatf("diag sinr_s[%0d]", i));
+        check_eq(g[`HL_RGRP_UNBM_LSB + 24*i +: 24], 65536, $sformatf("diag unb_m[%0d]", i));
+        check_eq(g[`HL_RGRP_UNBS_LSB + 24*i +: 24], 65536, $sformatf("diag unb_s[%0d]", i));
+        for (int r = 0; r < 4; r++) begin
+          longint qre = sext(q[(4*i + r)*36 +: 18], 18);
+          longint qim = sext(q[(4*i + r)*36 + 18 +: 18], 18);
+          check_near(qre, (r == perm_want[i]) ? 65536 : 0, 2, $sformatf("diag qh[%0d][%0d] re", i, r));
+          check_near(qim, 0, 2, $sformatf("diag qh[%0d][%0d] im", i, r));
+        end
       end
+      for (int k = 0; k < 6; k++) begin
+        check_near(sext(g[`HL_RGRP_RTIL_LSB + 54*k +: 27], 27), 0, 4, $sformatf("diag rtil %0d re", k));
+        check_near(sext(g[`HL_RGRP_RTIL_LSB + 54*k + 27 +: 27], 27), 0, 4, $sformatf("diag rtil %0d im", k));
+        check_near(sext(g[`HL_RGRP_ROFF_LSB + 48*k +: 24], 24), 0, 2 << (nshift - 7), $sformatf("diag roff %0d re", k));
+        check_near(sext(g[`HL_RGRP_ROFF_LSB + 48*k + 24 +: 24], 24), 0, 2 << (nshift - 7),
+                   $sformatf("diag roff %0d im", k));
+      end
+      check_eq(g[`HL_RGRP_NINV_LSB +: `HL_NINV_W], 65536, "diag ninv of sn 0");
+      check_eq(g[`HL_RGRP_SIGMA_LSB +: 17], 0, "diag sigma");
+      check_eq(g[`HL_RGRP_CLAMP_BIT], 0, "diag clamp");
+      check_eq(q[`HL_QGRP_EXP_LSB +: 4], 5, "diag exponent");
+      check_eq(q[`HL_QGRP_NSHIFT_LSB +: 4], nshift, "diag noise shift");
     end
-    for (int k = 0; k < 6; k++) begin
-      check_near(sext(g[`HL_RGRP_RTIL_LSB + 54*k +: 27], 27), 0, 4, $sformatf("diag rtil %0d re", k));
-      check_near(sext(g[`HL_RGRP_RTIL_LSB + 54*k + 27 +: 27], 27), 0, 4, $sformatf("diag rtil %0d im", k));
+  endtask
+
+  // NOISE FIELDS OF ONE RECORD
+  // sn on its own gives ninv, the sigma field and, with the 2n shift, SINR
+  // and unbias of a diagonal channel.
+  task automatic test_noise_fields(hl_model m);
+    bit [511:0] h = '0;
+    bit [`HL_QGRP_W-1:0] q;
+    bit [`HL_RGRP_W-1:0] g;
+    longint sn_list[5] = '{65536, 92681, 131071, 23170, 70000};
+    int     n_list[5] = '{12, 4, 0, 12, 3};
+
+    for (int c = 0; c < 4; c++) h[(4*c + c)*32 +: 16] = 16'h4000;
+    foreach (sn_list[t]) begin
+      longint sn = sn_list[t];
+      int     n = n_list[t];
+      longint rinv, s_diag, w, sinr_want, unb_want;
+      m.qr_record(h, 17'(sn >> n), 4'(n), 17'(sn), 4'd0, 4, 1'b0, q, g);
+      check_eq(g[`HL_RGRP_NINV_LSB +: `HL_NINV_W], rcp(48, max64(sn * sn, longint'(1) << 32), 17),
+               $sformatf("ninv of sn %0d", sn));
+      check_eq(g[`HL_RGRP_SIGMA_LSB +: `HL_SIGMA_W], sn, $sformatf("sigma field holds sn %0d", sn));
+      rinv = longint'(g[`HL_RGRP_RINV_LSB +: 28]);
+      s_diag = rnd(sn * rinv, 16);
+      w = min64(longint'(1) << (24 + 2 * n), (s_diag * s_diag) >>> 8);
+      sinr_want = min64((longint'(1) << 33) - 1, rcp(34 + 2 * n, w, 34) - 1024);
+      unb_want = rcp(40, (longint'(1) << 24) - (w >>> (2 * n)), 24);
+      check_eq(g[`HL_RGRP_SINRS_LSB +: `HL_SINR_W], sinr_want, $sformatf("sinr_s of sn %0d n %0d", sn, n));
+      check_eq(g[`HL_RGRP_UNBS_LSB +: 24], unb_want, $sformatf("unb_s of sn %0d n %0d", sn, n));
     end
-    check_eq(g[`HL_RGRP_ISIG2_LSB +: 24], 24'hFFFFFF, "diag isig2");
-    check_eq(g[`HL_RGRP_SIGMA_LSB +: 17], 0, "diag sigma");
-    check_eq(g[`HL_RGRP_CLAMP_BIT], 0, "diag clamp");
-    check_eq(q[`HL_QGRP_EXP_LSB +: 4], 5, "diag exponent");
+    check_eq(g[`HL_RGRP_NINV_LSB +: `HL_NINV_W] != 0, 1, "ninv not zero");
+    m.qr_record(h, 17'h1FFFF, 4'd0, 17'h1FFFF, 4'd0, 4, 1'b1, q, g);
+    check_eq(g[`HL_RGRP_NINV_LSB +: `HL_NINV_W], 16384, "ninv of the clamped sn");
   endtask
 
   // CRAFTED RECORD FOR LLR CASES
@@ -220,7 +288,7 @@ module tb_model;
         rec.rtil_re[i][r] = 0;
         rec.rtil_im[i][r] = 0;
       end
-      rec.rdiag[i] = 65536;
+      rec.rdiag[i] = 256;
       rec.rinv[i] = 65536;
       rec.rank[i] = 0;
       rec.sinr_m[i] = sinr;
@@ -230,7 +298,8 @@ module tb_model;
       rec.perm[i] = i;
     end
     rec.exp_value = 0;
-    rec.isig2 = 0;
+    rec.nshift = 0;
+    rec.ninv = 65536;
     rec.sigma = 0;
     rec.clamp = 0;
     return rec;
@@ -779,10 +848,10 @@ module tb_model;
     real worst_err = 0.0, worst_q = 0.0;
     for (int t = 0; t < trials; t++) begin
       bit [511:0] h_raw, h_norm;
-      bit [3:0]   e;
-      bit [16:0]  sigma;
+      bit [3:0]   e, nshift;
+      bit [16:0]  sigma, sn;
       bit         clamp;
-      bit [579:0] q;
+      bit [`HL_QGRP_W-1:0] q;
       bit [`HL_RGRP_W-1:0] g;
       int         nss = 1 + $urandom_range(0, 3);
       int         nrx = 1 + $urandom_range(0, 3);
@@ -791,15 +860,21 @@ module tb_model;
 
       for (int k = 0; k < 32; k++) h_raw[16*k +: 16] = 16'($signed($urandom_range(0, 2 * amp)) - amp);
       m.tone_normalize(h_raw, {4'($urandom_range(0, 15)), 12'($urandom_range(0, 4095))}, nss, nrx,
-                       h_norm, e, sigma, clamp);
-      if (t % 3 == 0) sigma = 0;
+                       h_norm, e, sigma, clamp, nshift, sn);
+      if (t % 3 == 0) begin
+        sigma = 0;
+        sn = 0;
+        nshift = `HL_NSHIFT_MAX;
+      end
       if (t % 5 == 0) begin
         nss = 4;
         for (int k = 0; k < 32; k++) h_norm[16*k +: 16] = $urandom_range(0, 1) ? 16'sd32767 : -16'sd32767;
         sigma = 17'h1FFFF;
+        sn = 17'h1FFFF;
+        nshift = 0;
       end
       qr.run(h_norm, longint'(sigma), nss);
-      m.qr_record(h_norm, sigma, e, nss, clamp, q, g);
+      m.qr_record(h_norm, sigma, nshift, sn, e, nss, clamp, q, g);
 
       for (int i = 0; i < 4; i++) begin
         check_eq(g[`HL_RGRP_PERM_LSB + 2*i +: 2], qr.perm[i], "record perm");
@@ -836,18 +911,22 @@ module tb_model;
   endtask
 
   // TREE SEARCH AGAINST EXHAUSTIVE SEARCH
-  function automatic hl_record random_record(int nss, int nrx, bit [16:0] sigma);
+  // Random channel with the scaled noise variance N = noise
+  function automatic hl_record random_record(int nss, int nrx, longint noise);
     hl_model    m = new();
     hl_record   rec = new();
     bit [511:0] h_raw, h_norm;
-    bit [3:0]   e;
-    bit [16:0]  unused_sigma;
+    bit [3:0]   e, unused_shift;
+    bit [16:0]  unused_sigma, unused_sn;
     bit         clamp;
-    bit [579:0] q;
+    longint     sigma, sn;
+    int         nshift;
+    bit [`HL_QGRP_W-1:0] q;
     bit [`HL_RGRP_W-1:0] g;
     for (int k = 0; k < 32; k++) h_raw[16*k +: 16] = 16'($urandom_range(0, 40000) - 20000);
-    m.tone_normalize(h_raw, 16'h0001, nss, nrx, h_norm, e, unused_sigma, clamp);
-    m.qr_record(h_norm, sigma, e, nss, 1'b0, q, g);
+    m.tone_normalize(h_raw, 16'h0001, nss, nrx, h_norm, e, unused_sigma, clamp, unused_shift, unused_sn);
+    tone_noise(noise, sigma, nshift, sn, clamp);
+    m.qr_record(h_norm, 17'(sigma), 4'(nshift), 17'(sn), e, nss, clamp, q, g);
     rec.unpack(q, g);
     return rec;
   endfunction
@@ -936,7 +1015,7 @@ module tb_model;
         4: begin nss = 2; k = 12; presel = 1; modulation = 12'o0011; end
         default: begin nss = 4; k = 16; presel = 0; modulation = 12'o0000; end
       endcase
-      rec = random_record(nss, 4, 17'($urandom_range(0, 20000)));
+      rec = random_record(nss, 4, longint'($urandom_range(0, 20000)) ** 2);
       for (int i = 0; i < 4; i++) begin
         int pam = pam_size(stream_code(rec, modulation, i));
         sent_i[i] = $urandom_range(0, pam - 1);
@@ -1082,13 +1161,13 @@ module tb_model;
       // bank record equals the record of the tone
       begin
         bit [511:0] h_norm;
-        bit [3:0]   e;
-        bit [16:0]  sigma;
+        bit [3:0]   e, nshift;
+        bit [16:0]  sigma, sn;
         bit         clamp;
-        bit [579:0] q;
+        bit [`HL_QGRP_W-1:0] q;
         bit [`HL_RGRP_W-1:0] g;
-        m.tone_normalize(h_raw, {4'd15, 12'd64}, nss, nrx, h_norm, e, sigma, clamp);
-        m.qr_record(h_norm, sigma, e, nss, clamp, q, g);
+        m.tone_normalize(h_raw, {4'd15, 12'd64}, nss, nrx, h_norm, e, sigma, clamp, nshift, sn);
+        m.qr_record(h_norm, sigma, nshift, sn, e, nss, clamp, q, g);
         check(q == m.banks[0].q[7], "end-to-end bank Q group");
         check(g == m.banks[0].r[7], $sformatf("end-to-end bank R group, case %0d", t));
       end
@@ -1221,7 +1300,7 @@ module tb_model;
       acc_re += q_re * yn_re - q_im * yn_im;
       acc_im += q_re * yn_im + q_im * yn_re;
     end
-    return (imag ? acc_im : acc_re) * 65536.0 / $itor(rec.rdiag[i]);
+    return (imag ? acc_im : acc_re) * $itor(rec.rinv[i]) / 65536.0;
   endfunction
 
   task automatic test_wide_yt(int trials);
@@ -1344,7 +1423,7 @@ module tb_model;
   task automatic dump_vectors(string path, int tones, int vectors, int children);
     hl_model m = new();
     int fd = $fopen(path, "w");
-    bit [579:0] q_list[$];
+    bit [`HL_QGRP_W-1:0] q_list[$];
     bit [`HL_RGRP_W-1:0] r_list[$];
     int nss_list[$], nrx_list[$];
     bit [511:0] h_list[$];
@@ -1356,10 +1435,10 @@ module tb_model;
     for (int t = 0; t < tones; t++) begin
       bit [511:0] h_raw, h_norm;
       bit [15:0]  nvar = 16'($urandom);
-      bit [3:0]   e;
-      bit [16:0]  sigma;
+      bit [3:0]   e, nshift;
+      bit [16:0]  sigma, sn;
       bit         clamp;
-      bit [579:0] q;
+      bit [`HL_QGRP_W-1:0] q;
       bit [`HL_RGRP_W-1:0] g;
       int         nss = 1 + $urandom_range(0, 3);
       int         nrx = 1 + $urandom_range(0, 3);
@@ -1389,11 +1468,29 @@ module tb_model;
         h_raw = coupled_channel(nss, $urandom_range(20, 60), hr, hi);
         coupled_list.push_back(t);
       end
-      m.tone_normalize(h_raw, nvar, nss, nrx, h_norm, e, sigma, clamp);
-      $fdisplay(fd, "N %0d %0d %h %h %h %0d %0d %0d", nss, nrx, nvar, h_raw, h_norm, e, sigma, clamp);
-      if ((t % 5 == 1 || t % 6 == 3) && t < tones - 24) sigma = 17'($urandom_range(0, (t % 6 == 3) ? 40 : 300));
-      m.qr_record(h_norm, sigma, e, nss, clamp, q, g);
-      $fdisplay(fd, "Q %0d %0d %0d %0d %h %h %h", nss, sigma, e, clamp, h_norm, q, g);
+      m.tone_normalize(h_raw, nvar, nss, nrx, h_norm, e, sigma, clamp, nshift, sn);
+
+      // every third tone draws its noise until it has the noise shift it is given
+      if (t % 3 == 2 && t < tones - 24)
+        for (int tries = 0; tries < 1000 && nshift != (t / 3) % 13; tries++) begin
+          nvar = 16'($urandom);
+          m.tone_normalize(h_raw, nvar, nss, nrx, h_norm, e, sigma, clamp, nshift, sn);
+        end
+      $fdisplay(fd, "N %0d %0d %h %h %h %0d %0d %0d %0d %0d", nss, nrx, nvar, h_raw, h_norm, e, sigma, clamp, nshift,
+                sn);
+
+      // a small noise of its own, so that SINR and rtil run wide
+      if ((t % 5 == 1 || t % 6 == 3) && t < tones - 24) begin
+        longint noise = longint'($urandom_range(0, (t % 6 == 3) ? 40 : 300)) ** 2 + $urandom_range(0, 99);
+        longint sigma_value, sn_value;
+        int     n;
+        tone_noise(noise, sigma_value, n, sn_value, clamp);
+        sigma = 17'(sigma_value);
+        nshift = 4'(n);
+        sn = 17'(sn_value);
+      end
+      m.qr_record(h_norm, sigma, nshift, sn, e, nss, clamp, q, g);
+      $fdisplay(fd, "Q %0d %0d %0d %0d %0d %0d %h %h %h", nss, sigma, nshift, sn, e, clamp, h_norm, q, g);
       q_list.push_back(q);
       r_list.push_back(g);
       nss_list.push_back(nss);
@@ -1508,6 +1605,7 @@ module tb_model;
     test_cordic();
     test_normalize(m);
     test_diagonal(m);
+    test_noise_fields(m);
     test_llrs();
     test_registers();
     test_pending_set();
