@@ -106,14 +106,20 @@ endfunction
 // RECEIVE FRONT END
 localparam int YT_WIDTH = 33;  // Q17.16, never saturated
 
+// yr of the linear class in Q4.16 with yt, or of the tree class in noise units
+// (Q16.8), where yt is not formed and left at zero.
 function automatic void vector_front(input hl_record rec, input bit [127:0] ydata, input int nss, input int nrx,
                                      output longint yr_re[4], output longint yr_im[4], output longint yt_re[4],
-                                     output longint yt_im[4], output bit sat_in, output bit sat_rot);
+                                     output longint yt_im[4], output bit sat_in, output bit sat_rot,
+                                     input bit tree = 1'b0);
   longint yn_re[4], yn_im[4];
   longint acc_re, acc_im;
+  int     shift = tree ? 24 - rec.nshift : 16;
+  int     width = tree ? `HL_YN_W : `HL_Y_W;
 
   sat_in = 1'b0;
   sat_rot = 1'b0;
+  if (tree && (rec.nshift < 0 || rec.nshift > int'(`HL_NSHIFT_MAX))) range_error("noise shift");
 
   // INPUT AND NORMALIZATION
   for (int r = 0; r < 4; r++) begin
@@ -144,10 +150,12 @@ function automatic void vector_front(input hl_record rec, input bit [127:0] ydat
       acc_re += mul(rec.qh_re[i][r], yn_re[r]) - mul(rec.qh_im[i][r], yn_im[r]);
       acc_im += mul(rec.qh_re[i][r], yn_im[r]) + mul(rec.qh_im[i][r], yn_re[r]);
     end
-    yr_re[i] = sat_flag(rnd(acc_re, 16), `HL_Y_W, sat_rot);
-    yr_im[i] = sat_flag(rnd(acc_im, 16), `HL_Y_W, sat_rot);
-    yt_re[i] = fit(rnd(mul(yr_re[i], rec.rinv[i]), 16), YT_WIDTH);
-    yt_im[i] = fit(rnd(mul(yr_im[i], rec.rinv[i]), 16), YT_WIDTH);
+    yr_re[i] = sat_flag(rnd(acc_re, shift), width, sat_rot);
+    yr_im[i] = sat_flag(rnd(acc_im, shift), width, sat_rot);
+    if (!tree) begin
+      yt_re[i] = fit(rnd(mul(yr_re[i], rec.rinv[i]), 16), YT_WIDTH);
+      yt_im[i] = fit(rnd(mul(yr_im[i], rec.rinv[i]), 16), YT_WIDTH);
+    end
   end
 endfunction
 
@@ -170,17 +178,12 @@ function automatic void mmse_estimate(input hl_record rec, input longint yt_re[4
   end
 endfunction
 
-// Inputs of the tree search as hl_kbest sees them: yr and the signs of the wide yt.
+// yr of the tree class as hl_kbest sees it
 function automatic void tree_inputs(input hl_record rec, input bit [127:0] ydata, input int nss, input int nrx,
-                                    output longint yr_re[4], output longint yr_im[4], output bit [7:0] yt_sign);
+                                    output longint yr_re[4], output longint yr_im[4]);
   longint yt_re[4], yt_im[4];
   bit     sat_in, sat_rot;
-  vector_front(rec, ydata, nss, nrx, yr_re, yr_im, yt_re, yt_im, sat_in, sat_rot);
-  yt_sign = '0;
-  for (int i = 0; i < nss; i++) begin
-    yt_sign[2*i] = (yt_re[i] < 0);
-    yt_sign[2*i + 1] = (yt_im[i] < 0);
-  end
+  vector_front(rec, ydata, nss, nrx, yr_re, yr_im, yt_re, yt_im, sat_in, sat_rot, 1'b1);
 endfunction
 
 // VECTOR DETECTION
@@ -200,16 +203,13 @@ function automatic void detect_vector(input hl_record rec, input bit [127:0] yda
   lanes = '0;
   sat_llr = 1'b0;
   if (det == 2'd3) range_error("detector code 3");
-  vector_front(rec, ydata, nss, nrx, yr_re, yr_im, yt_re, yt_im, sat_in, sat_rot);
+  vector_front(rec, ydata, nss, nrx, yr_re, yr_im, yt_re, yt_im, sat_in, sat_rot, det == `HL_DET_KBEST);
 
   // TREE SEARCH
   if (det == `HL_DET_KBEST) begin
     longint metric[$];
     int     path_m_i[$][4], path_m_q[$][4];
-    bit [7:0] yt_sign;
-    tree_inputs(rec, ydata, nss, nrx, yr_re, yr_im, yt_sign);
-    tree_list(rec, yr_re, yr_im, nss, modulation, 4 * (int'(ksel) + 1), presel, yt_sign, metric, path_m_i,
-              path_m_q);
+    tree_list(rec, yr_re, yr_im, nss, modulation, 4 * (int'(ksel) + 1), presel, metric, path_m_i, path_m_q);
     tree_llrs(rec, nss, modulation, scale, clip, metric, path_m_i, path_m_q, lanes, sat_llr);
     return;
   end

@@ -124,28 +124,53 @@ function automatic void tree_children(input longint b_re, input longint b_im, in
   end
 endfunction
 
+// LEVEL CONSTANTS
+// g = rnd(rdiag A, 10) in Q15.14, half the point spacing of a stream
+function automatic longint tree_half_spacing(longint rdiag, int code);
+  return fit(rnd(mul(rdiag, const_a(code)), 10), `HL_G_W + 1);
+endfunction
+
+// pj = rnd(roff A_j, 10) in Q16.14, one part
+function automatic longint tree_offdiag(longint roff, int code);
+  return fit(rnd(mul(roff, const_a(code)), 10), `HL_PJ_W);
+endfunction
+
+// b = sat(rnd((yr << 6) - sum, 6), 24) in Q16.8, one part, with the exact sum of pj s
+function automatic longint tree_residual(longint yr, longint sum);
+  return sat(rnd(fit((yr <<< 6) - sum), 6), `HL_B_W);
+endfunction
+
+// Accumulated metric, limited to 2^22 - 1
+function automatic longint tree_accumulate(longint metric, longint part);
+  return min64(metric + part, pow2(`HL_MET_W) - 1);
+endfunction
+
 function automatic void tree_list(input hl_record rec, input longint yr_re[4], input longint yr_im[4],
                                   input int nss, input bit [11:0] modulation, input int k, input bit presel,
-                                  input bit [7:0] yt_sign, output longint metric[$], output int path_m_i[$][4],
-                                  output int path_m_q[$][4]);
+                                  output longint metric[$], output int path_m_i[$][4], output int path_m_q[$][4]);
   int     code[4], pam[4];
-  longint a[4], g[4];
+  longint g[4];
   longint pj_re[4][4], pj_im[4][4];
   int     zero_path[4] = '{0, 0, 0, 0};
+  bit     sign_re, sign_im;
 
   // LEVEL CONSTANTS
   for (int l = 0; l < 4; l++) begin
     code[l] = int'(modulation[3*rec.perm[l] +: 3]);
     pam[l] = pam_size(code[l]);
-    a[l] = const_a(code[l]);
   end
   for (int l = 0; l < nss; l++) begin
-    g[l] = rnd(mul(rec.rdiag[l], a[l]), 20);
+    g[l] = tree_half_spacing(rec.rdiag[l], code[l]);
     for (int j = l + 1; j < nss; j++) begin
-      pj_re[l][j] = rnd(mul(rec.roff_re[l][j], a[j]), 16);
-      pj_im[l][j] = rnd(mul(rec.roff_im[l][j], a[j]), 16);
+      pj_re[l][j] = tree_offdiag(rec.roff_re[l][j], code[j]);
+      pj_im[l][j] = tree_offdiag(rec.roff_im[l][j], code[j]);
     end
   end
+
+  // PRESELECTION SIGNS
+  // The root residual is yr of the root stream, zero counted as positive.
+  sign_re = (yr_re[nss - 1] < 0);
+  sign_im = (yr_im[nss - 1] < 0);
 
   // ROOT PARENT
   metric.delete();
@@ -190,21 +215,21 @@ function automatic void tree_list(input hl_record rec, input longint yr_re[4], i
         acc_re += mul(pj_re[l][j], s_re) - mul(pj_im[l][j], s_im);
         acc_im += mul(pj_re[l][j], s_im) + mul(pj_im[l][j], s_re);
       end
-      b_re = sat(rnd(yr_re[l] - acc_re, 4), `HL_B_W);
-      b_im = sat(rnd(yr_im[l] - acc_im, 4), `HL_B_W);
-      tree_children(b_re, b_im, g[l], code[l], presel && l == nss - 1, yt_sign[2*l], yt_sign[2*l + 1], count,
-                    part, m_i, m_q);
+      b_re = tree_residual(yr_re[l], acc_re);
+      b_im = tree_residual(yr_im[l], acc_im);
+      tree_children(b_re, b_im, g[l], code[l], presel && l == nss - 1, sign_re, sign_im, count, part, m_i, m_q);
       for (int r = 0; r < part.size(); r++) begin
-        longint key;
+        longint total, key;
         int     pos;
-        key = ((metric[p] + part[r]) << 16) | longint'(child_metric.size());
+        total = tree_accumulate(metric[p], part[r]);
+        key = (total << 16) | longint'(child_metric.size());
         if (keys.size() < k || key < keys[$]) begin
           pos = keys.size();
           while (pos > 0 && keys[pos - 1] > key) pos--;
           keys.insert(pos, key);
           if (keys.size() > k) void'(keys.pop_back());
         end
-        child_metric.push_back(metric[p] + part[r]);
+        child_metric.push_back(total);
         child_parent.push_back(p);
         child_i.push_back(m_i[r]);
         child_q.push_back(m_q[r]);
@@ -220,7 +245,7 @@ function automatic void tree_list(input hl_record rec, input longint yr_re[4], i
       pq = path_m_q[child_parent[id]];
       pi[l] = child_i[id];
       pq[l] = child_q[id];
-      next_metric.push_back(fit(child_metric[id], `HL_MET_W + 1));
+      next_metric.push_back(child_metric[id]);
       next_i.push_back(pi);
       next_q.push_back(pq);
     end
@@ -255,7 +280,7 @@ function automatic void tree_corrected(input hl_record rec, input int nss, input
       lq = (code[i] == 0) ? 0 : tree_level(path_m_q[e][i], pam[i]);
       bias += mul(c[i], li * li + lq * lq);
     end
-    corrected.push_back(fit(metric[e] - rnd(bias, 8), `HL_CM_W));
+    corrected.push_back(fit(metric[e] - fit(rnd(bias, 16), 15), `HL_CM_W));
   end
 endfunction
 
@@ -279,7 +304,7 @@ function automatic void tree_llrs(input hl_record rec, input int nss, input bit 
         longint g;
         code = int'(modulation[3*stream +: 3]);
         pam = pam_size(code);
-        g = rnd(mul(rec.rdiag[i], const_a(code)), 20);
+        g = tree_half_spacing(rec.rdiag[i], code);
         for (int axis = 0; axis < ((code == 0) ? 1 : 2); axis++)
           for (int b = log2_int(pam) - 1; b >= 0; b--) begin
             longint best[2];

@@ -4,7 +4,7 @@ import sys
 
 sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "..", "py"))
 
-from hl_fixed import (NSHIFT_MAX, PAIRS, QGRP_EXP, RDIAG_W, RGRP_NINV, RGRP_PERM, RGRP_RDIAG, RGRP_ROFF,  # noqa: E402
+from hl_fixed import (NSHIFT_MAX, PAIRS, QGRP_EXP, QGRP_NSHIFT, RDIAG_W, RGRP_NINV, RGRP_PERM, RGRP_RDIAG, RGRP_ROFF,  # noqa: E402
                       RGRP_RINV, RGRP_RTIL, RGRP_SIGMA, RGRP_SINRM, RGRP_SINRS, RGRP_UNBM, RGRP_UNBS, RINV_W, ROFF_W,
                       RTIL_W, SINR_W, UNB_W, noise_shift, record_groups, rnd, sat, usat)
 from hl_fixed import sorted_qr as sorted_qr_codes  # noqa: E402
@@ -14,6 +14,11 @@ CONST_A = [65536, 46341, 20724, 10112, 5026, 2510, 1254]
 CONST_IA = [1024, 1448, 3238, 6636, 13351, 26742, 53503]
 CONST_A2 = [16777216, 8388608, 1677722, 399458, 98690, 24600, 6146]
 GL_W = 32
+YN_W = 24
+B_W = 24
+DQ_W = 15
+GT_W = 20
+MET_MAX = (1 << 22) - 1
 
 
 # NOTATION
@@ -97,16 +102,25 @@ def detect(nss, nrx, det, modulation, scale, clip, q, g, y, ksel=0, presel=0):
         rtil[i, j] = tuple(field(g, RGRP_RTIL + 2 * RTIL_W * pair + RTIL_W * part, RTIL_W, True) for part in range(2))
     base_sinr, base_unb = (RGRP_SINRS, RGRP_UNBS) if det == 1 else (RGRP_SINRM, RGRP_UNBM)
 
+    # a tree vector takes yr in noise units, Q16.8
+    n = field(q, QGRP_NSHIFT, 4)
+    shift, width = (24 - n, YN_W) if det == 2 else (16, 20)
     yr, yt, code, gu, gl = [], [], [], [], []
     for i in range(nss):
         re = sum(qh[i][r][0] * yn[r][0] - qh[i][r][1] * yn[r][1] for r in range(4))
         im = sum(qh[i][r][0] * yn[r][1] + qh[i][r][1] * yn[r][0] for r in range(4))
-        yr.append((satr(rnd(re, 16), 20), satr(rnd(im, 16), 20)))
+        yr.append((satr(rnd(re, shift), width), satr(rnd(im, shift), width)))
         yt.append((rnd(yr[i][0] * rinv[i], 16), rnd(yr[i][1] * rinv[i], 16)))
-        assert all(-(1 << 32) <= part < 1 << 32 for part in yt[i])
+        assert det == 2 or all(-(1 << 32) <= part < 1 << 32 for part in yt[i])
         code.append((modulation >> (3 * perm[i])) & 7)
         gu.append(usat(rnd(field(g, base_unb + UNB_W * i, UNB_W) * CONST_IA[code[i]], 10), 26))
         gl.append(usat(rnd(field(g, base_sinr + SINR_W * i, SINR_W) * CONST_A2[code[i]] * scale, 22), GL_W))
+
+    if det == 2:
+        found = tree_search(g, nss, modulation, 4 * (ksel + 1), presel, yr)
+        word, clipped = list_llrs(g, nss, modulation, scale, clip, found)
+        flags[2] = clipped
+        return word, flags
 
     x, u, s = {}, {}, {}
     for i in range(nss - 1, -1, -1):
@@ -125,15 +139,6 @@ def detect(nss, nrx, det, modulation, scale, clip, q, g, y, ksel=0, presel=0):
         pam = PAM[code[i]]
         decision = [min(pam - 1, max(-(pam - 1), 2 * (u[i][part] >> 11) + 1)) for part in range(2)]
         s[i] = (decision[0], 0 if code[i] == 0 else decision[1])
-
-    if det == 2:
-        yt_sign = 0
-        for i in range(nss):
-            yt_sign |= int(yt[i][0] < 0) << (2 * i) | int(yt[i][1] < 0) << (2 * i + 1)
-        found = tree_search(g, nss, modulation, 4 * (ksel + 1), presel, yt_sign, yr)
-        word, clipped = list_llrs(g, nss, modulation, scale, clip, found)
-        flags[2] = clipped
-        return word, flags
 
     lanes = []
     for stream in range(nss):
@@ -155,13 +160,17 @@ def level(m, pam):
     return 2 * m - pam + 1
 
 
+def distance(bp, g, lev):
+    return abs((bp << 6) - g * lev)
+
+
 def term(bp, g, lev):
-    d = min(abs(bp - g * lev), 1 << 15)
-    return rnd(d * d, 8)
+    dq = min(rnd(distance(bp, g, lev), 6), (1 << DQ_W) - 1)
+    return rnd(dq * dq, 8)
 
 
 def ranks(bp, g, levels):
-    order = sorted(levels, key=lambda lev: (abs(bp - g * lev), lev))
+    order = sorted(levels, key=lambda lev: (distance(bp, g, lev), lev))
     return {lev: n for n, lev in enumerate(order)}
 
 
@@ -194,10 +203,11 @@ def record_fields(g):
     return rdiag, perm, roff, field(g, RGRP_SIGMA, 17), field(g, RGRP_NINV, 17)
 
 
-def tree_search(g, nss, modulation, k, presel, yt_sign, yr):
+def tree_search(g, nss, modulation, k, presel, yr):
     rdiag, perm, roff, _, _ = record_fields(g)
     code = [(modulation >> (3 * perm[i])) & 7 for i in range(4)]
-    half = [rnd(rdiag[i] * CONST_A[code[i]], 20) for i in range(4)]
+    half = [rnd(rdiag[i] * CONST_A[code[i]], 10) for i in range(4)]
+    root_re, root_im = yr[nss - 1]
 
     def point(i, mi, mq):
         return level(mi, PAM[code[i]]), 0 if code[i] == 0 else level(mq, PAM[code[i]])
@@ -206,27 +216,27 @@ def tree_search(g, nss, modulation, k, presel, yt_sign, yr):
     for lvl in range(nss - 1, -1, -1):
         grown = []
         for parent, (metric, path) in enumerate(found):
-            re, im = yr[lvl]
+            re, im = yr[lvl][0] << 6, yr[lvl][1] << 6
             for j in range(lvl + 1, nss):
-                pr, pi = (rnd(roff[lvl, j][part] * CONST_A[code[j]], 16) for part in range(2))
+                pr, pi = (rnd(roff[lvl, j][part] * CONST_A[code[j]], 10) for part in range(2))
                 sr, si = point(j, *path[j])
                 re -= pr * sr - pi * si
                 im -= pr * si + pi * sr
-            b_re, b_im = sat(rnd(re, 4), 20), sat(rnd(im, 4), 20)
-            best = children(b_re, b_im, half[lvl], code[lvl], presel and lvl == nss - 1, yt_sign >> (2 * lvl) & 1,
-                            yt_sign >> (2 * lvl + 1) & 1, k if lvl == nss - 1 else 4)
+            b_re, b_im = sat(rnd(re, 6), B_W), sat(rnd(im, 6), B_W)
+            best = children(b_re, b_im, half[lvl], code[lvl], presel and lvl == nss - 1, root_re < 0, root_im < 0,
+                            k if lvl == nss - 1 else 4)
             for rank, (p, mi, mq) in enumerate(best):
-                grown.append((metric + p, parent, rank, {**path, lvl: (mi, mq)}))
+                grown.append((min(metric + p, MET_MAX), parent, rank, {**path, lvl: (mi, mq)}))
         grown.sort(key=lambda c: c[:3])
         found = [(c[0], c[3]) for c in grown[:k]]
     return found
 
 
 def list_llrs(g, nss, modulation, scale, clip, found):
-    rdiag, perm, _, sigma, ninv = record_fields(g)
+    rdiag, perm, _, sn, ninv = record_fields(g)
     code = [(modulation >> (3 * perm[i])) & 7 for i in range(4)]
-    half = [rnd(rdiag[i] * CONST_A[code[i]], 20) for i in range(4)]
-    bias = [rnd(sigma * sigma * CONST_A2[code[i]], 32) for i in range(4)]
+    half = [rnd(rdiag[i] * CONST_A[code[i]], 10) for i in range(4)]
+    bias = [rnd(sn * sn * CONST_A2[code[i]], 32) for i in range(4)]
     corrected = []
     for metric, path in found:
         total = 0
@@ -234,8 +244,10 @@ def list_llrs(g, nss, modulation, scale, clip, found):
             li = level(path[i][0], PAM[code[i]])
             lq = 0 if code[i] == 0 else level(path[i][1], PAM[code[i]])
             total += bias[i] * (li * li + lq * lq)
-        corrected.append((metric - rnd(total, 8), path))
+        assert rnd(total, 16) < 1 << 14
+        corrected.append((metric - rnd(total, 16), path))
     gt = rnd(ninv * scale, 4)
+    assert gt < 1 << GT_W
     clipped = 0
     word, lane = 0, 0
     for stream in range(nss):
@@ -275,6 +287,7 @@ def main():
     mismatches = 0
     tree_vectors, entries = 0, 0
     shifts = {}
+    limited = 0
     for line in open(path):
         f = line.split()
         if not f:
@@ -300,14 +313,15 @@ def main():
             tree_vectors += det == 2
         elif kind == "T":
             nss, modulation, k, presel = int(f[1]), int(f[2], 16), int(f[3]), int(f[4])
-            yt_sign, scale, clip, g = int(f[5], 16), int(f[6], 16), int(f[7], 16), int(f[8], 16)
-            yr = [(int(f[9 + 2 * i]), int(f[10 + 2 * i])) for i in range(4)]
-            lanes, clipped, size = int(f[17], 16), int(f[18]), int(f[19])
+            scale, clip, g = int(f[5], 16), int(f[6], 16), int(f[7], 16)
+            yr = [(int(f[8 + 2 * i]), int(f[9 + 2 * i])) for i in range(4)]
+            lanes, clipped, size = int(f[16], 16), int(f[17]), int(f[18])
             listed = []
-            for entry in f[20:20 + size]:
+            for entry in f[19:19 + size]:
                 v = [int(x) for x in entry.split(":")]
                 listed.append((v[0], {i: (v[1 + 2 * i], v[2 + 2 * i]) for i in range(nss)}))
-            searched = tree_search(g, nss, modulation, k, presel, yt_sign, yr)
+            limited += sum(m == MET_MAX for m, _ in listed)
+            searched = tree_search(g, nss, modulation, k, presel, yr)
             want = ([(m, sorted(p.items())) for m, p in searched], list_llrs(g, nss, modulation, scale, clip, listed))
             got = ([(m, sorted(p.items())) for m, p in listed], (lanes, clipped))
             entries += size
@@ -326,6 +340,7 @@ def main():
     print("post.py: %d normalizations, %d records, %d vectors (%d tree), %d lists with %d entries, "
           "%d child orders, %d mismatches" % (counts["N"], counts["Q"], counts["D"], tree_vectors, counts["T"],
                                              entries, counts["C"], mismatches))
+    print("post.py: %d list entries at the metric limit" % limited)
     print("post.py: noise shifts of the tones %s" % " ".join("%d:%d" % item for item in sorted(shifts.items())))
     if min(counts.values()) == 0 or tree_vectors == 0:
         return 1

@@ -910,6 +910,26 @@ module tb_model;
     check($sqrt(worst_q) < 1.0 / 4096.0, "reconstruction within 2^-12 with record qh");
   endtask
 
+  // TREE ARITHMETIC
+  task automatic test_tree_arith();
+    check_eq(tree_distance(100, 64, 1), 6336, "distance in Q.14");
+    check_eq(tree_dq(100, 64, 1), 99, "dq rounds half up");
+    check_eq(tree_term(100, 64, 1), 38, "partial term");
+    check_eq(tree_dq(longint'(1) << 22, 0, 1), 32767, "dq limited");
+    check_eq(tree_term(longint'(1) << 22, 0, 1), 4194048, "largest term below 2^22");
+    check_eq(tree_term(-(longint'(1) << 23) + 1, longint'(1) << 28, 63), 4194048, "term of the far corner");
+    check_eq(tree_residual(1000, 0), 1000, "root residual is yr");
+    check_eq(tree_residual(-5, 31), -5, "residual rounds half up");
+    check_eq(tree_residual(-5, 33), -6, "residual rounds down");
+    check_eq(tree_residual(0, -(longint'(1) << 29) - 100), (1 << 23) - 1, "residual saturates");
+    check_eq(tree_accumulate((1 << 22) - 10, 100), (1 << 22) - 1, "metric limited");
+    check_eq(tree_accumulate(1000, 24), 1024, "metric sum");
+    check_eq(tree_half_spacing(256, 0), 16384, "g of one noise unit, BPSK");
+    check_eq(tree_half_spacing((1 << 23) - 1, 0), (1 << 29) - 64, "largest g");
+    check_eq(tree_offdiag(-(1 << 23) + 1, 0), -(1 << 29) + 64, "largest pj");
+    check_eq(tree_offdiag(-3, 6), -4, "pj of a small negative roff");
+  endtask
+
   // TREE SEARCH AGAINST EXHAUSTIVE SEARCH
   // Random channel with the scaled noise variance N = noise
   function automatic hl_record random_record(int nss, int nrx, longint noise);
@@ -954,8 +974,8 @@ module tb_model;
         acc_re += (r_re * s_re - r_im * s_im) * const_a(code);
         acc_im += (r_re * s_im + r_im * s_re) * const_a(code);
       end
-      yr_re[l] = sat(rnd(acc_re, 16) + $urandom_range(0, 2 * noise) - noise, 20);
-      yr_im[l] = sat(rnd(acc_im, 16) + $urandom_range(0, 2 * noise) - noise, 20);
+      yr_re[l] = sat(rnd(acc_re, 16) + $urandom_range(0, 2 * noise) - noise, `HL_YN_W);
+      yr_im[l] = sat(rnd(acc_im, 16) + $urandom_range(0, 2 * noise) - noise, `HL_YN_W);
     end
   endfunction
 
@@ -966,21 +986,21 @@ module tb_model;
     for (int l = nss - 1; l >= 0; l--) begin
       int     code = stream_code(rec, modulation, l);
       int     pam = pam_size(code);
-      longint g = rnd(rec.rdiag[l] * const_a(code), 20);
+      longint g = tree_half_spacing(rec.rdiag[l], code);
       longint acc_re = 0, acc_im = 0, b_re, b_im;
       for (int j = l + 1; j < nss; j++) begin
         int     cj = stream_code(rec, modulation, j);
-        longint p_re = rnd(rec.roff_re[l][j] * const_a(cj), 16);
-        longint p_im = rnd(rec.roff_im[l][j] * const_a(cj), 16);
+        longint p_re = tree_offdiag(rec.roff_re[l][j], cj);
+        longint p_im = tree_offdiag(rec.roff_im[l][j], cj);
         longint s_re = 2 * mi[j] - pam_size(cj) + 1;
         longint s_im = (cj == 0) ? 0 : 2 * mq[j] - pam_size(cj) + 1;
         acc_re += p_re * s_re - p_im * s_im;
         acc_im += p_re * s_im + p_im * s_re;
       end
-      b_re = sat(rnd(yr_re[l] - acc_re, 4), 20);
-      b_im = sat(rnd(yr_im[l] - acc_im, 4), 20);
-      total += tree_term(b_re, g, 2 * mi[l] - pam + 1);
-      total += tree_term(b_im, g, (code == 0) ? 0 : 2 * mq[l] - pam + 1);
+      b_re = tree_residual(yr_re[l], acc_re);
+      b_im = tree_residual(yr_im[l], acc_im);
+      total = tree_accumulate(total, tree_term(b_re, g, 2 * mi[l] - pam + 1) +
+                                     tree_term(b_im, g, (code == 0) ? 0 : 2 * mq[l] - pam + 1));
     end
     return total;
   endfunction
@@ -992,7 +1012,7 @@ module tb_model;
       int         nss, k;
       bit         presel;
       bit [11:0]  modulation = 12'o1111;
-      bit [7:0]   yt_sign = 8'($urandom);
+      bit         sign_re, sign_im;
       hl_record   rec;
       longint     yr_re[4], yr_im[4];
       int         sent_i[4], sent_q[4];
@@ -1024,10 +1044,16 @@ module tb_model;
       if (t % 2 == 0) lattice_yr(rec, modulation, nss, sent_i, sent_q, 3000, yr_re, yr_im);
       else
         for (int i = 0; i < 4; i++) begin
-          yr_re[i] = (i < nss) ? $urandom_range(0, 400000) - 200000 : 0;
-          yr_im[i] = (i < nss) ? $urandom_range(0, 400000) - 200000 : 0;
+          yr_re[i] = (i < nss) ? $urandom_range(0, 8000000) - 4000000 : 0;
+          yr_im[i] = (i < nss) ? $urandom_range(0, 8000000) - 4000000 : 0;
         end
-      tree_list(rec, yr_re, yr_im, nss, modulation, k, presel, yt_sign, metric, path_i, path_q);
+      if (t % 10 == 5) begin
+        yr_re[nss - 1] = 0;
+        yr_im[nss - 1] = (t % 20 == 5) ? 0 : -1;
+      end
+      sign_re = (yr_re[nss - 1] < 0);
+      sign_im = (yr_im[nss - 1] < 0);
+      tree_list(rec, yr_re, yr_im, nss, modulation, k, presel, metric, path_i, path_q);
 
       // every kept path by brute force
       for (int i = 0; i < nss; i++) begin
@@ -1044,8 +1070,8 @@ module tb_model;
           mi[i] = (n >> (4 * i)) & 3;
           mq[i] = (n >> (4 * i + 2)) & 3;
           if (mi[i] >= pam || mq[i] >= ((code == 0) ? 1 : pam)) ok = 0;
-          else if (presel && i == nss - 1 && code != 0 && ((mi[i] < pam / 2) != yt_sign[2*i]) &&
-                   ((mq[i] < pam / 2) != yt_sign[2*i + 1]))
+          else if (presel && i == nss - 1 && code != 0 && ((mi[i] < pam / 2) != sign_re) &&
+                   ((mq[i] < pam / 2) != sign_im))
             ok = 0;
           key = {key, $sformatf("%0d.%0d ", mi[i], mq[i])};
         end
@@ -1177,10 +1203,9 @@ module tb_model;
         hl_record rec = new();
         longint   yr_re[4], yr_im[4], metric[$];
         int       path_i[$][4], path_q[$][4];
-        bit [7:0] yt_sign;
         rec.unpack(m.banks[0].q[7], m.banks[0].r[7]);
-        tree_inputs(rec, lanes4(re, im), nss, nrx, yr_re, yr_im, yt_sign);
-        tree_list(rec, yr_re, yr_im, nss, modulation, 4 * (ksel + 1), presel, yt_sign, metric, path_i, path_q);
+        tree_inputs(rec, lanes4(re, im), nss, nrx, yr_re, yr_im);
+        tree_list(rec, yr_re, yr_im, nss, modulation, 4 * (ksel + 1), presel, metric, path_i, path_q);
         tree_heads++;
         for (int i = 0; i < nss; i++) begin
           int s = rec.perm[i];
@@ -1369,12 +1394,13 @@ module tb_model;
       if (vector_largest > 16.0) wide++;
 
       // preselection signs of the K-best root
-      if (det == 2) begin
-        bit [7:0] yt_sign;
-        int       r = nss - 1;
-        tree_inputs(rec, y, nss, nrx, yr_re, yr_im, yt_sign);
-        check_eq(yt_sign[2*r], yt_part(rec, y, r, 0) < 0.0, $sformatf("root I sign is that of yt, case %0d", t));
-        check_eq(yt_sign[2*r + 1], yt_part(rec, y, r, 1) < 0.0, $sformatf("root Q sign is that of yt, case %0d", t));
+      // tree yr of the root in range, with the signs of yt
+      begin
+        int r = nss - 1;
+        vector_front(rec, y, nss, nrx, yr_re, yr_im, yt_re, yt_im, sat_in, sat_rot, 1'b1);
+        check_eq(sat_rot, 0, $sformatf("tree yr of a coupled vector in range, case %0d", t));
+        check_eq(yr_re[r] < 0, yt_part(rec, y, r, 0) < 0.0, $sformatf("root I sign of yr is that of yt, case %0d", t));
+        check_eq(yr_im[r] < 0, yt_part(rec, y, r, 1) < 0.0, $sformatf("root Q sign of yr is that of yt, case %0d", t));
       end
 
       m.rx_beat(y, rx_user(9, 1, 1, 4), 1'b1, bank_reg(2, 4, 0, 0));
@@ -1534,17 +1560,15 @@ module tb_model;
       if (det == 2) begin
         longint yr_re[4], yr_im[4], metric[$];
         int     path_i[$][4], path_q[$][4];
-        bit [7:0] yt_sign;
         bit [383:0] list_lanes;
         bit list_sat;
         string line;
-        tree_inputs(rec, y, nss_list[k], nrx_list[k], yr_re, yr_im, yt_sign);
-        tree_list(rec, yr_re, yr_im, nss_list[k], modulation, 4 * (ksel + 1), presel, yt_sign, metric, path_i,
-                  path_q);
+        tree_inputs(rec, y, nss_list[k], nrx_list[k], yr_re, yr_im);
+        tree_list(rec, yr_re, yr_im, nss_list[k], modulation, 4 * (ksel + 1), presel, metric, path_i, path_q);
         tree_llrs(rec, nss_list[k], modulation, scale, clip, metric, path_i, path_q, list_lanes, list_sat);
         check(list_lanes == lanes && list_sat == sat_llr, "tree LLRs of the list equal those of the vector");
-        line = $sformatf("T %0d %h %0d %0d %h %h %h %h", nss_list[k], modulation, 4 * (ksel + 1), presel, yt_sign,
-                         scale, clip, r_list[k]);
+        line = $sformatf("T %0d %h %0d %0d %h %h %h", nss_list[k], modulation, 4 * (ksel + 1), presel, scale, clip,
+                         r_list[k]);
         for (int i = 0; i < 4; i++) line = {line, $sformatf(" %0d %0d", yr_re[i], yr_im[i])};
         line = {line, $sformatf(" %h %0d %0d", list_lanes, list_sat, metric.size())};
         for (int e = 0; e < metric.size(); e++) begin
@@ -1570,21 +1594,22 @@ module tb_model;
       string  line;
 
       case (n % 4)
-        0: g = $urandom_range(0, 131071);
-        1: g = $urandom_range(0, 40000);
-        2: g = (n % 40 == 2) ? 0 : $urandom_range(0, 64);
-        default: g = 1 << $urandom_range(8, 14);
+        0: g = $urandom_range(0, (1 << `HL_G_W) - 1);
+        1: g = $urandom_range(0, 1 << 21);
+        2: g = (n % 40 == 2) ? 0 : $urandom_range(0, 2048);
+        default: g = 1 << $urandom_range(8, `HL_G_W - 1);
       endcase
       if (n % 3 == 0) begin
-        b_re = $urandom_range(0, 1048574) - 524287;
-        b_im = $urandom_range(0, 1048574) - 524287;
+        b_re = $urandom_range(0, (1 << `HL_B_W) - 2) - ((1 << (`HL_B_W - 1)) - 1);
+        b_im = $urandom_range(0, (1 << `HL_B_W) - 2) - ((1 << (`HL_B_W - 1)) - 1);
       end else if (n % 3 == 1) begin
-        b_re = sat(g * (2 * $urandom_range(0, pam - 1) - pam + 1) + $urandom_range(0, 2 * g) - g, 20);
-        b_im = sat(g * (2 * $urandom_range(0, pam - 1) - pam + 1) + $urandom_range(0, 2 * g) - g, 20);
+        b_re = sat(rnd(g * (2 * $urandom_range(0, pam - 1) - pam + 1) + $urandom_range(0, 2 * g) - g, 6), `HL_B_W);
+        b_im = sat(rnd(g * (2 * $urandom_range(0, pam - 1) - pam + 1) + $urandom_range(0, 2 * g) - g, 6), `HL_B_W);
       end else begin
-        // midway between levels, so that distances tie
-        b_re = sat(g * 2 * (int'($urandom_range(0, pam)) - pam / 2), 20);
-        b_im = sat(g * 2 * (int'($urandom_range(0, pam)) - pam / 2), 20);
+        // midway between levels, so that distances tie; g a multiple of 32 puts the midpoint on the b grid
+        g = g & ~longint'(31);
+        b_re = sat((g * 2 * (int'($urandom_range(0, pam)) - pam / 2)) >>> 6, `HL_B_W);
+        b_im = sat((g * 2 * (int'($urandom_range(0, pam)) - pam / 2)) >>> 6, `HL_B_W);
       end
       tree_children(b_re, b_im, g, code, presel, q_re, q_im, count, part, m_i, m_q);
       line = $sformatf("C %0d %0d %0d %0d %0d %0d %0d %0d %0d", b_re, b_im, g, code, presel, q_re, q_im, count,
@@ -1612,6 +1637,7 @@ module tb_model;
     test_banks();
     test_framing();
     test_build_sizes();
+    test_tree_arith();
     test_reconstruction(1000);
     test_tree_exhaustive(300);
     test_end_to_end(300);
