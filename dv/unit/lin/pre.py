@@ -4,7 +4,9 @@ import sys
 
 sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "..", "py"))
 
-from hl_fixed import rnd, sat, to_bits, usat  # noqa: E402
+from hl_fixed import (PAIRS, RDIAG_W, RGRP_CLAMP, RGRP_NINV, RGRP_PERM, RGRP_RANK, RGRP_RDIAG,  # noqa: E402
+                      RGRP_RINV, RGRP_ROFF, RGRP_RTIL, RGRP_SIGMA, RGRP_SINRM, RGRP_SINRS, RGRP_UNBM,
+                      RGRP_UNBS, RINV_W, ROFF_W, RTIL_W, SINR_W, UNB_W, rnd, sat, to_bits, usat)
 
 SEED = 7121
 COUNT = 12000
@@ -20,31 +22,12 @@ MW_MOD = 5
 MW_SCALE = 17
 MW_CLIP = 25
 RGRP_W = 1319
-RDIAG = 0
-RTIL = 92
-RINV = 416
-SINR_M = 528
-UNB_M = 660
-SINR_S = 756
-UNB_S = 888
-NINV = 984
-SIGMA = 1001
-PERM = 1018
-RANK = 1026
-CLAMP = 1030
-ROFF = 1031
-RDIAG_W = 23
-RTIL_W = 27
-RINV_W = 28
-SINR_W = 33
-ROFF_W = 24
 SICP_W = 27
 Y_W = 20
 YR_FIELD_W = 24
 YR_W = 8 * YR_FIELD_W
 GL_W = 32
 DET_KBEST = 2
-PAIRS = [(0, 1), (0, 2), (0, 3), (1, 2), (1, 3), (2, 3)]
 
 # modulation: A (Q1.16), IA (Q7.10), A2 (Q1.24), PAM size
 TABLE = [
@@ -284,22 +267,22 @@ def pack_ctx(vec):
 def pack_rgrp(vec):
     word = 0
     for i in range(4):
-        word |= vec["rdiag"][i] << (RDIAG + RDIAG_W * i)
-        word |= vec["rinv"][i] << (RINV + RINV_W * i)
-        word |= vec["sinr_m"][i] << (SINR_M + SINR_W * i)
-        word |= vec["unb_m"][i] << (UNB_M + 24 * i)
-        word |= vec["sinr_s"][i] << (SINR_S + SINR_W * i)
-        word |= vec["unb_s"][i] << (UNB_S + 24 * i)
-        word |= vec["perm"][i] << (PERM + 2 * i)
+        word |= vec["rdiag"][i] << (RGRP_RDIAG + RDIAG_W * i)
+        word |= vec["rinv"][i] << (RGRP_RINV + RINV_W * i)
+        word |= vec["sinr_m"][i] << (RGRP_SINRM + SINR_W * i)
+        word |= vec["unb_m"][i] << (RGRP_UNBM + UNB_W * i)
+        word |= vec["sinr_s"][i] << (RGRP_SINRS + SINR_W * i)
+        word |= vec["unb_s"][i] << (RGRP_UNBS + UNB_W * i)
+        word |= vec["perm"][i] << (RGRP_PERM + 2 * i)
     for n, pair in enumerate(PAIRS):
         r = vec["rtil"][pair]
-        word |= (to_bits(r[0], RTIL_W) | to_bits(r[1], RTIL_W) << RTIL_W) << (RTIL + 2 * RTIL_W * n)
+        word |= (to_bits(r[0], RTIL_W) | to_bits(r[1], RTIL_W) << RTIL_W) << (RGRP_RTIL + 2 * RTIL_W * n)
     tail = vec["tail"]
-    word |= (tail & ((1 << 17) - 1)) << NINV
-    word |= ((tail >> 17) & ((1 << 17) - 1)) << SIGMA
-    word |= ((tail >> 34) & 15) << RANK
-    word |= ((tail >> 38) & 1) << CLAMP
-    word |= vec["roff"] << ROFF
+    word |= (tail & ((1 << 17) - 1)) << RGRP_NINV
+    word |= ((tail >> 17) & ((1 << 17) - 1)) << RGRP_SIGMA
+    word |= ((tail >> 34) & 15) << RGRP_RANK
+    word |= ((tail >> 38) & 1) << RGRP_CLAMP
+    word |= vec["roff"] << RGRP_ROFF
     return word
 
 

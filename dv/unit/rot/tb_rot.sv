@@ -308,61 +308,39 @@ module tb_rot #(
   bit w_r_bank;
   int w_r_tone;
 
-  function automatic longint sat(input longint v, input int w);
-    longint hi;
-    hi = (64'sd1 <<< (w - 1)) - 1;
-    if (v > hi) return hi;
-    if (v < -hi) return -hi;
-    return v;
-  endfunction
-
-  // A tree vector takes yr in noise units, rounded at 24 - nshift and held in 24 bits.
+  // Expected yr and flags from the reference model. yr of the streams at or
+  // above nss is not defined, but the unit rotates every stream of its build,
+  // so the model runs a second time on all four streams for those values.
   task automatic model_vector(input logic [127:0] y, input int nrx_m1, input int nss_m1,
                               input bit tree, input logic [`HL_QGRP_W-1:0] q,
                               output logic [`HL_YR_W-1:0] yr, output bit satr, output bit satin,
                               output bit satr_yr);
-    longint yn[4][2];
-    longint s;
-    longint v;
-    longint acc[2];
-    longint qre;
-    longint qim;
-    int e;
-    int pos;
-    int width;
-    satr = 0;
-    satin = 0;
-    satr_yr = 0;
+    hl_model_pkg::hl_record rec;
+    longint yr_re[4];
+    longint yr_im[4];
+    longint yt_re[4];
+    longint yt_im[4];
+    longint limit;
+    bit sat_all;
+    bit satin_all;
+    rec = new();
+    rec.unpack(q, '0);
+    hl_model_pkg::vector_front(rec, y, 4, nrx_m1 + 1, yr_re, yr_im, yt_re, yt_im, satin_all, sat_all,
+                               tree);
     yr = '0;
-    e = int'(q[`HL_QGRP_EXP_LSB+:4]);
-    pos = tree ? 24 - int'(q[`HL_QGRP_NSHIFT_LSB+:`HL_NSHIFT_W]) : 16;
-    width = tree ? 24 : 20;
-    for (int r = 0; r < 4; r++) begin
-      for (int p = 0; p < 2; p++) begin
-        s = longint'($signed(y[32*r+16*p+:16]));
-        if (s == -32768) s = -32767;
-        if (r > nrx_m1) s = 0;
-        if (s == 32767 || s == -32767) satin = 1;
-        v = s * (64'sd1 <<< (e + 1));
-        yn[r][p] = sat(v, 20);
-        if (yn[r][p] != v) satr = 1;
-      end
+    for (int i = 0; i < MaxStreams; i++) begin
+      yr[48*i+:24] = 24'(yr_re[i]);
+      yr[48*i+24+:24] = 24'(yr_im[i]);
     end
-    for (int i = 0; i < 4; i++) begin
-      acc[0] = 0;
-      acc[1] = 0;
-      for (int r = 0; r < 4; r++) begin
-        qre = longint'($signed(q[36*(4*i+r)+:18]));
-        qim = longint'($signed(q[36*(4*i+r)+18+:18]));
-        acc[0] += qre * yn[r][0] - qim * yn[r][1];
-        acc[1] += qre * yn[r][1] + qim * yn[r][0];
-      end
-      for (int p = 0; p < 2; p++) begin
-        v = (acc[p] + (64'sd1 <<< (pos - 1))) >>> pos;
-        s = sat(v, width);
-        if (s != v && i <= nss_m1) satr_yr = 1;
-        yr[48*i+24*p+:24] = (i < MaxStreams) ? s[23:0] : 24'd0;
-      end
+    hl_model_pkg::vector_front(rec, y, nss_m1 + 1, nrx_m1 + 1, yr_re, yr_im, yt_re, yt_im, satin,
+                               satr, tree);
+
+    // coverage only: a yr at its limit is taken as saturated
+    limit = tree ? (64'sd1 <<< 23) - 1 : (64'sd1 <<< 19) - 1;
+    satr_yr = 0;
+    for (int i = 0; i <= nss_m1; i++) begin
+      if (yr_re[i] == limit || yr_re[i] == -limit || yr_im[i] == limit || yr_im[i] == -limit)
+        satr_yr = 1;
     end
   endtask
 
@@ -510,10 +488,9 @@ module tb_rot #(
           expect_sat_in.push_back(cyc + 3);
         end
       end
-      if (satr) cov_satr++;
+      if (satr && !satr_yr) cov_satr++;
       if (satr_yr && e_tree) cov_satr_tree++;
       if (satr_yr && !e_tree) cov_satr_lin++;
-      satr = satr | satr_yr;
       v.ctx[`HL_CTX_SATR_BIT] = satr;
       expect_vec.push_back(v);
       f.adm = cyc;
