@@ -147,6 +147,7 @@ module hl_lin #(
   // the saturated copy of the top stream is used, as x of the top level.
   wire [NS*YT_W-1:0] yt_lane;
   wire [NS*XW-1:0] x_lane;
+  wire unused_x = ^x_lane[0+:(NS-1)*XW];
 
   generate
     for (g = 0; g < NS; g = g + 1) begin : g_yt
@@ -164,18 +165,16 @@ module hl_lin #(
     end
   endgenerate
 
-  wire                       unused_x = ^x_lane[0+:(NS-1)*XW];
-
   // LATTICE GAINS
   // Unit a takes stream 3 at cycle 1 and stream 2 at cycle 2, unit b streams
   // 1 and 0; a build of two streams has no unit a.
-  wire [`HL_GU_W+SIDE_W-1:0] gain_lane                        [0:1];
-  reg  [      `HL_UNB_W-1:0] unb_c2_reg                       [0:1];
-  reg  [      `HL_UNB_W-1:0] unb_c2_next                      [0:1];
-  reg  [      `HL_MOD_W-1:0] mod_c2_reg                       [0:1];
-  reg  [      `HL_MOD_W-1:0] mod_c2_next                      [0:1];
-  reg                        used_c2_reg                      [0:1];
-  reg                        used_c2_next                     [0:1];
+  wire [`HL_GU_W+SIDE_W-1:0] gain_lane   [0:1];
+  reg  [      `HL_UNB_W-1:0] unb_c2_reg  [0:1];
+  reg  [      `HL_UNB_W-1:0] unb_c2_next [0:1];
+  reg  [      `HL_MOD_W-1:0] mod_c2_reg  [0:1];
+  reg  [      `HL_MOD_W-1:0] mod_c2_next [0:1];
+  reg                        used_c2_reg [0:1];
+  reg                        used_c2_next[0:1];
   reg                        sic_c2_reg;
   reg                        sic_c2_next;
 
