@@ -12,13 +12,16 @@ module hl_recip #(
   // PRECISION
   // The seed table bounds, checked by its generator, hold for W from 2 to 25: the estimate
   // then falls short by at most one. From 26 to 28 bits the Newton shortfall grows past one,
-  // so the remainder step corrects by up to three.
+  // so the remainder step corrects by up to three. Above 28 bits the shortfall reaches about
+  // 2^(W - 27), so the remainder is divided once more by the seed, which leaves at most one
+  // to add (REFINE).
   localparam K = 6;  // seed index bits
   localparam D = 8;  // interpolation fraction bits
   localparam S = 15;  // seed bits
   localparam GW = 9;  // seed slope bits
-  localparam WIDE = (W > 25);
-  localparam CW = WIDE ? 2 : 1;  // correction bits
+  localparam REFINE = (W > 28);
+  localparam WIDE = (W > 25) && !REFINE;
+  localparam CW = REFINE ? 8 : (WIDE ? 2 : 1);  // correction bits
   localparam MW_IN = (IN_W > K + D) ? IN_W : K + D + 1;
   localparam MW = (MW_IN > W + 3 - S) ? MW_IN : W + 4 - S;  // mantissa bits
   localparam EB = W + 2;  // kept bits of 2 - m y0
@@ -195,6 +198,8 @@ module hl_recip #(
   wire          unused_y1;
   reg  [   W:0] t0_6_reg;
   reg  [   W:0] t0_6_next;
+  reg  [ S-1:0] y0_6_reg;
+  reg  [ S-1:0] y0_6_next;
   reg  [MW-1:0] m6_reg;
   reg  [MW-1:0] m6_next;
   reg  [ZW-1:0] zeros6_reg;
@@ -216,6 +221,7 @@ module hl_recip #(
 
   always @(*) begin
     t0_6_next   = y1[TSH+W:TSH];
+    y0_6_next   = y0_5_reg;
     m6_next     = m5_reg;
     zeros6_next = zeros5_reg;
     clamp6_next = clamp5_reg;
@@ -223,6 +229,7 @@ module hl_recip #(
 
   always @(posedge clk) begin
     t0_6_reg   <= t0_6_next;
+    y0_6_reg   <= y0_6_next;
     m6_reg     <= m6_next;
     zeros6_reg <= zeros6_next;
     clamp6_reg <= clamp6_next;
@@ -233,8 +240,6 @@ module hl_recip #(
   wire          unused_prod;
   reg  [RW-1:0] prod7_reg;
   reg  [RW-1:0] prod7_next;
-  reg  [RW-1:0] limit7_reg;
-  reg  [RW-1:0] limit7_next;
   reg  [   W:0] t0_7_reg;
   reg  [   W:0] t0_7_next;
   reg  [ZW-1:0] zeros7_reg;
@@ -245,11 +250,10 @@ module hl_recip #(
   assign prod        = {{MW{1'b0}}, t0_6_reg} * {{(W + 1) {1'b0}}, m6_reg};
   assign unused_prod = ^prod[W+MW:RW];
 
-  // The remainder 2^(W+MW-1) - t0 m lies below 2^CW m, so it is 2^RW - prod for a nonzero prod
-  // and reaches k m exactly when prod <= 2^RW - k m.
+  // The remainder 2^(W+MW-1) - t0 m lies below 2^CW m, so it is 2^RW - prod for a nonzero prod,
+  // and it is zero for a zero prod.
   always @(*) begin
     prod7_next  = prod[RW-1:0];
-    limit7_next = -{{CW{1'b0}}, m6_reg};
     t0_7_next   = t0_6_reg;
     zeros7_next = zeros6_reg;
     clamp7_next = clamp6_reg;
@@ -257,99 +261,231 @@ module hl_recip #(
 
   always @(posedge clk) begin
     prod7_reg  <= prod7_next;
-    limit7_reg <= limit7_next;
     t0_7_reg   <= t0_7_next;
     zeros7_reg <= zeros7_next;
     clamp7_reg <= clamp7_next;
   end
 
-  // STAGE 8: REMAINDER CORRECTION
-  wire [CW-1:0] short;
-  reg  [CW-1:0] short8_reg;
-  reg  [CW-1:0] short8_next;
-  reg  [   W:0] t0_8_reg;
-  reg  [   W:0] t0_8_next;
-  reg  [ZW-1:0] zeros8_reg;
-  reg  [ZW-1:0] zeros8_next;
-  reg           clamp8_reg;
-  reg           clamp8_next;
+  // STAGES 8 TO 10
+  // The shift of a clamped x goes negative and its result is not used.
+  integer         shift;
+  reg     [W-1:0] q_reg;
+  reg     [W-1:0] q_next;
 
   generate
-    if (WIDE) begin : g_three
-      reg  [RW-1:0] limit2_7_reg;
-      reg  [RW-1:0] limit2_7_next;
-      reg  [RW-1:0] limit3_7_reg;
-      reg  [RW-1:0] limit3_7_next;
-      wire          nonzero = (prod7_reg != {RW{1'b0}});
-      wire          reach1 = nonzero && (prod7_reg <= limit7_reg);
-      wire          reach2 = nonzero && (prod7_reg <= limit2_7_reg);
-      wire          reach3 = nonzero && (prod7_reg <= limit3_7_reg);
+    if (REFINE) begin : g_refine
+      // STAGE 7: SEED AND MANTISSA KEPT
+      reg [ S-1:0] y0_7_reg;
+      reg [ S-1:0] y0_7_next;
+      reg [MW-1:0] m7_reg;
+      reg [MW-1:0] m7_next;
 
       always @(*) begin
-        limit2_7_next = -{{(CW - 1) {1'b0}}, m6_reg, 1'b0};
-        limit3_7_next = limit2_7_next - {{CW{1'b0}}, m6_reg};
+        y0_7_next = y0_6_reg;
+        m7_next   = m6_reg;
       end
 
       always @(posedge clk) begin
-        limit2_7_reg <= limit2_7_next;
-        limit3_7_reg <= limit3_7_next;
+        y0_7_reg <= y0_7_next;
+        m7_reg   <= m7_next;
       end
 
-      assign short = {1'b0, reach1} + {1'b0, reach2} + {1'b0, reach3};
-    end else begin : g_one
-      assign short = (prod7_reg != {RW{1'b0}}) && (prod7_reg <= limit7_reg);
+      // STAGE 8: REMAINDER OVER THE SEED
+      // The quotient of the remainder, below 2^(CW-1), is estimated from the top bits of
+      // ~prod = remainder - 1 times the seed, less 2^-5. Seed error and truncation stay within
+      // 2^-5 in that quotient, so the estimate is its floor or one less, never more.
+      // A zero prod makes ~prod all ones, which the top bit marks.
+      localparam NB = 14;  // remainder bits taken
+      localparam DW = CW;  // estimate bits
+      localparam PB = NB + S + 1;  // signed product bits
+      localparam DSH = S + NB - CW;  // estimate position in the product
+      localparam [PB-1:0] BIAS = {{(PB - 1) {1'b0}}, 1'b1} << (DSH - 5);
+      wire [RW-1:0] below = ~prod7_reg;
+      wire [NB-1:0] top = below[RW-2-:NB];
+      wire [PB-1:0] scaled = {{(S + 1) {1'b0}}, top} * {{(NB + 1) {1'b0}}, y0_7_reg};
+      wire [PB-1:0] biased = scaled - BIAS;
+      wire          unused_scaled = ^{biased[DSH-1:0], below[RW-NB-2:0]};
+      reg  [DW-1:0] delta8_reg;
+      reg  [DW-1:0] delta8_next;
+      reg  [RW-1:0] rem8_reg;
+      reg  [RW-1:0] rem8_next;
+      reg  [   W:0] t0_8_reg;
+      reg  [   W:0] t0_8_next;
+      reg  [MW-1:0] m8_reg;
+      reg  [MW-1:0] m8_next;
+      reg  [ZW-1:0] zeros8_reg;
+      reg  [ZW-1:0] zeros8_next;
+      reg           clamp8_reg;
+      reg           clamp8_next;
+
+      always @(*) begin
+        if (below[RW-1] || biased[PB-1]) begin
+          delta8_next = {DW{1'b0}};
+        end else begin
+          delta8_next = biased[DSH+:DW];
+        end
+        rem8_next   = -prod7_reg;
+        t0_8_next   = t0_7_reg;
+        m8_next     = m7_reg;
+        zeros8_next = zeros7_reg;
+        clamp8_next = clamp7_reg;
+      end
+
+      always @(posedge clk) begin
+        delta8_reg <= delta8_next;
+        rem8_reg   <= rem8_next;
+        t0_8_reg   <= t0_8_next;
+        m8_reg     <= m8_next;
+        zeros8_reg <= zeros8_next;
+        clamp8_reg <= clamp8_next;
+      end
+
+      // STAGE 9: REMAINDER AFTER THE ESTIMATE
+      // The remainder left lies in [0, 2m), so the exact quotient is t1 or t1 + 1. Both are
+      // shifted here.
+      wire [RW-1:0] rem_left = rem8_reg - {{(RW - DW) {1'b0}}, delta8_reg} * {{CW{1'b0}}, m8_reg};
+      wire          unused_left = ^rem_left[RW-1:MW+1];
+      wire [   W:0] t1 = t0_8_reg + {{(W + 1 - DW) {1'b0}}, delta8_reg};
+      wire [   W:0] t1_up = t1 + 1'b1;
+      reg  [  MW:0] left9_reg;
+      reg  [  MW:0] left9_next;
+      reg  [  MW:0] m9_reg;
+      reg  [  MW:0] m9_next;
+      reg  [ W-1:0] low9_reg;
+      reg  [ W-1:0] low9_next;
+      reg  [ W-1:0] high9_reg;
+      reg  [ W-1:0] high9_next;
+      reg           clamp9_reg;
+      reg           clamp9_next;
+      reg  [   W:0] low_shifted;
+      reg  [   W:0] high_shifted;
+      wire          unused_shifted = low_shifted[W] ^ high_shifted[W];
+
+      always @(*) begin
+        shift        = SMAX - {{(32 - ZW) {1'b0}}, zeros8_reg};
+        low_shifted  = t1 >> shift;
+        high_shifted = t1_up >> shift;
+        left9_next   = rem_left[MW:0];
+        m9_next      = {1'b0, m8_reg};
+        low9_next    = low_shifted[W-1:0];
+        high9_next   = high_shifted[W-1:0];
+        clamp9_next  = clamp8_reg;
+      end
+
+      always @(posedge clk) begin
+        left9_reg  <= left9_next;
+        m9_reg     <= m9_next;
+        low9_reg   <= low9_next;
+        high9_reg  <= high9_next;
+        clamp9_reg <= clamp9_next;
+      end
+
+      // STAGE 10: LAST STEP AND CLAMP
+      always @(*) begin
+        if (clamp9_reg) begin
+          q_next = {W{1'b1}};
+        end else if (left9_reg >= m9_reg) begin
+          q_next = high9_reg;
+        end else begin
+          q_next = low9_reg;
+        end
+      end
+    end else begin : g_correct
+      // STAGE 7: LIMITS OF THE REMAINDER
+      // The remainder reaches k m exactly when prod <= 2^RW - k m.
+      reg  [RW-1:0] limit7_reg;
+      reg  [RW-1:0] limit7_next;
+      wire          unused_seed = ^y0_6_reg;
+
+      always @(*) begin
+        limit7_next = -{{CW{1'b0}}, m6_reg};
+      end
+
+      always @(posedge clk) begin
+        limit7_reg <= limit7_next;
+      end
+
+      // STAGE 8: REMAINDER CORRECTION
+      wire [CW-1:0] short;
+      reg  [CW-1:0] short8_reg;
+      reg  [CW-1:0] short8_next;
+      reg  [   W:0] t0_8_reg;
+      reg  [   W:0] t0_8_next;
+      reg  [ZW-1:0] zeros8_reg;
+      reg  [ZW-1:0] zeros8_next;
+      reg           clamp8_reg;
+      reg           clamp8_next;
+
+      if (WIDE) begin : g_three
+        reg  [RW-1:0] limit2_7_reg;
+        reg  [RW-1:0] limit2_7_next;
+        reg  [RW-1:0] limit3_7_reg;
+        reg  [RW-1:0] limit3_7_next;
+        wire          nonzero = (prod7_reg != {RW{1'b0}});
+        wire          reach1 = nonzero && (prod7_reg <= limit7_reg);
+        wire          reach2 = nonzero && (prod7_reg <= limit2_7_reg);
+        wire          reach3 = nonzero && (prod7_reg <= limit3_7_reg);
+
+        always @(*) begin
+          limit2_7_next = -{{(CW - 1) {1'b0}}, m6_reg, 1'b0};
+          limit3_7_next = limit2_7_next - {{CW{1'b0}}, m6_reg};
+        end
+
+        always @(posedge clk) begin
+          limit2_7_reg <= limit2_7_next;
+          limit3_7_reg <= limit3_7_next;
+        end
+
+        assign short = {1'b0, reach1} + {1'b0, reach2} + {1'b0, reach3};
+      end else begin : g_one
+        assign short = (prod7_reg != {RW{1'b0}}) && (prod7_reg <= limit7_reg);
+      end
+
+      always @(*) begin
+        short8_next = short;
+        t0_8_next   = t0_7_reg;
+        zeros8_next = zeros7_reg;
+        clamp8_next = clamp7_reg;
+      end
+
+      always @(posedge clk) begin
+        short8_reg <= short8_next;
+        t0_8_reg   <= t0_8_next;
+        zeros8_reg <= zeros8_next;
+        clamp8_reg <= clamp8_next;
+      end
+
+      // STAGE 9: EXACT MANTISSA QUOTIENT
+      reg [   W:0] t9_reg;
+      reg [   W:0] t9_next;
+      reg [ZW-1:0] zeros9_reg;
+      reg [ZW-1:0] zeros9_next;
+      reg          clamp9_reg;
+      reg          clamp9_next;
+
+      always @(*) begin
+        t9_next     = t0_8_reg + {{(W + 1 - CW) {1'b0}}, short8_reg};
+        zeros9_next = zeros8_reg;
+        clamp9_next = clamp8_reg;
+      end
+
+      always @(posedge clk) begin
+        t9_reg     <= t9_next;
+        zeros9_reg <= zeros9_next;
+        clamp9_reg <= clamp9_next;
+      end
+
+      // STAGE 10: DENORMALIZE AND CLAMP
+      reg  [W:0] t_shifted;
+      wire       unused_t_top = t_shifted[W];
+
+      always @(*) begin
+        shift     = SMAX - {{(32 - ZW) {1'b0}}, zeros9_reg};
+        t_shifted = t9_reg >> shift;
+        q_next    = clamp9_reg ? {W{1'b1}} : t_shifted[W-1:0];
+      end
     end
   endgenerate
-
-  always @(*) begin
-    short8_next = short;
-    t0_8_next   = t0_7_reg;
-    zeros8_next = zeros7_reg;
-    clamp8_next = clamp7_reg;
-  end
-
-  always @(posedge clk) begin
-    short8_reg <= short8_next;
-    t0_8_reg   <= t0_8_next;
-    zeros8_reg <= zeros8_next;
-    clamp8_reg <= clamp8_next;
-  end
-
-  // STAGE 9: EXACT MANTISSA QUOTIENT
-  reg [   W:0] t9_reg;
-  reg [   W:0] t9_next;
-  reg [ZW-1:0] zeros9_reg;
-  reg [ZW-1:0] zeros9_next;
-  reg          clamp9_reg;
-  reg          clamp9_next;
-
-  always @(*) begin
-    t9_next     = t0_8_reg + {{(W + 1 - CW) {1'b0}}, short8_reg};
-    zeros9_next = zeros8_reg;
-    clamp9_next = clamp8_reg;
-  end
-
-  always @(posedge clk) begin
-    t9_reg     <= t9_next;
-    zeros9_reg <= zeros9_next;
-    clamp9_reg <= clamp9_next;
-  end
-
-  // STAGE 10: DENORMALIZE AND CLAMP
-  // The shift of a clamped x goes negative and its result is not used.
-  integer         shift;
-  reg     [  W:0] t_shifted;
-  reg     [W-1:0] q_reg;
-  reg     [W-1:0] q_next;
-  wire            unused_t_top;
-
-  always @(*) begin
-    shift     = SMAX - {{(32 - ZW) {1'b0}}, zeros9_reg};
-    t_shifted = t9_reg >> shift;
-    q_next    = clamp9_reg ? {W{1'b1}} : t_shifted[W-1:0];
-  end
-
-  assign unused_t_top = t_shifted[W];
 
   always @(posedge clk) begin
     q_reg <= q_next;

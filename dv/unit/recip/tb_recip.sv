@@ -1,6 +1,6 @@
 module tb_recip;
 
-  localparam int LANES = 9;
+  localparam int LANES = 12;
   localparam longint WATCHDOG = (longint'(1) << 25) + 4096;
 
   logic clk = 0;
@@ -15,8 +15,8 @@ module tb_recip;
   // LANES
   tb_recip_lane #(.IN_W(19), .P(32), .W(28), .COUNT(longint'(1) << 19), .EXHAUSTIVE(1), .SEED(11))
       u_rinv (.clk(clk), .run(run), .done(done[0]), .checked(checked[0]), .errors(errors[0]));
-  tb_recip_lane #(.IN_W(34), .P(40), .W(24), .COUNT(longint'(1) << 22), .EXHAUSTIVE(0), .SEED(12))
-      u_isig2 (.clk(clk), .run(run), .done(done[1]), .checked(checked[1]), .errors(errors[1]));
+  tb_recip_lane #(.IN_W(34), .P(48), .W(17), .COUNT(longint'(1) << 22), .EXHAUSTIVE(0), .SEED(12))
+      u_ninv (.clk(clk), .run(run), .done(done[1]), .checked(checked[1]), .errors(errors[1]));
   tb_recip_lane #(.IN_W(25), .P(34), .W(25), .COUNT(longint'(1) << 25), .EXHAUSTIVE(1), .SEED(13))
       u_sinr (.clk(clk), .run(run), .done(done[2]), .checked(checked[2]), .errors(errors[2]));
   tb_recip_lane #(.IN_W(25), .P(40), .W(24), .COUNT(longint'(1) << 25), .EXHAUSTIVE(1), .SEED(14))
@@ -31,6 +31,12 @@ module tb_recip;
       u_narrow_wide (.clk(clk), .run(run), .done(done[7]), .checked(checked[7]), .errors(errors[7]));
   tb_recip_lane #(.IN_W(34), .P(44), .W(28), .COUNT(longint'(1) << 22), .EXHAUSTIVE(0), .SEED(19))
       u_random_wide (.clk(clk), .run(run), .done(done[8]), .checked(checked[8]), .errors(errors[8]));
+  tb_recip_lane #(.IN_W(49), .P(58), .W(34), .COUNT(longint'(1) << 23), .EXHAUSTIVE(0), .SEED(20))
+      u_sinr_scaled (.clk(clk), .run(run), .done(done[9]), .checked(checked[9]), .errors(errors[9]));
+  tb_recip_lane #(.IN_W(12), .P(44), .W(34), .COUNT(longint'(1) << 12), .EXHAUSTIVE(1), .SEED(21))
+      u_refine_narrow (.clk(clk), .run(run), .done(done[10]), .checked(checked[10]), .errors(errors[10]));
+  tb_recip_lane #(.IN_W(22), .P(48), .W(30), .COUNT(longint'(1) << 22), .EXHAUSTIVE(1), .SEED(22))
+      u_refine_mid (.clk(clk), .run(run), .done(done[11]), .checked(checked[11]), .errors(errors[11]));
 
   initial begin
     longint total_checked;
