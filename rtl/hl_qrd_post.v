@@ -17,6 +17,8 @@ module hl_qrd_post #(
     input  wire [`HL_QR_MAT_W-1:0] in_b_i,
     input  wire [  `HL_PERM_W-1:0] in_perm_i,
     input  wire [ `HL_SIGMA_W-1:0] in_sigma_i,
+    input  wire [`HL_NSHIFT_W-1:0] in_nshift_i,
+    input  wire [ `HL_SIGMA_W-1:0] in_sn_i,
     input  wire [   `HL_EXP_W-1:0] in_exp_i,
     input  wire                    in_clamp_i,
     input  wire [             1:0] in_nss_m1_i,
@@ -33,6 +35,8 @@ module hl_qrd_post #(
   localparam QRW = `HL_QR_W;
   localparam EW = 2 * QRW;  // complex working entry
   localparam RW = `HL_R_W;
+  localparam GW = `HL_RDIAG_W;
+  localparam NW = `HL_NSHIFT_W;
   localparam QHW = `HL_QH_W;
   localparam VW = `HL_RINV_W;
   localparam LATENCY = 37;
@@ -42,6 +46,7 @@ module hl_qrd_post #(
   localparam CT = 2 * `HL_RTIL_W;  // complex rtil
   localparam PW = 2 * RW;  // complex rounded R
   localparam DW = RW - 1;  // pivot bits, below the unsigned limit
+  localparam FLOP_BITS = 4096;  // largest tone buffer kept in flops
 
   // FIELDS KEPT
   // Only the streams below MAX_STREAMS and the lanes below MAX_RX are computed and buffered.
@@ -50,13 +55,14 @@ module hl_qrd_post #(
   localparam OFF_BITS = PAIRS * 2 * OW;
   localparam RR_BITS = PAIRS * PW;
   localparam TIL_BITS = PAIRS * CT;
-  localparam INV_BITS = MAX_STREAMS * VW + `HL_ISIG2_W;
+  localparam INV_BITS = MAX_STREAMS * VW + `HL_NINV_W;
 
   // SIDE WORD FIELDS
   localparam SD_RDIAG = 0;
-  localparam SD_RANK = SD_RDIAG + MAX_STREAMS * RW;
+  localparam SD_RANK = SD_RDIAG + MAX_STREAMS * GW;
   localparam SD_SIGMA = SD_RANK + MAX_STREAMS;
-  localparam SD_PERM = SD_SIGMA + `HL_SIGMA_W;
+  localparam SD_NSHIFT = SD_SIGMA + `HL_SIGMA_W;
+  localparam SD_PERM = SD_NSHIFT + NW;
   localparam SD_EXP = SD_PERM + `HL_PERM_W;
   localparam SD_CLAMP = SD_EXP + `HL_EXP_W;
   localparam SD_TONE = SD_CLAMP + 1;
@@ -75,12 +81,37 @@ module hl_qrd_post #(
     end
   endfunction
 
+  // rnd(v << n, 14) = (v << n >> 14) + bit 13 of v << n, from v >>> (13 - n)
+  function automatic [QRW-1:0] round_noise;
+    input [QRW-1:0] value;
+    input [NW-1:0] nshift;
+    reg [QRW-1:0] part;
+    begin
+      part = $signed(value) >>> (13 - nshift);
+      round_noise = {part[QRW-1], part[QRW-1:1]} + {{(QRW - 1) {1'b0}}, part[0]};
+    end
+  endfunction
+
+  // usat(v, 23)
+  function automatic [GW-1:0] usat_diag;
+    input [QRW-1:0] value;
+    begin
+      if (value[QRW-1]) begin
+        usat_diag = {GW{1'b0}};
+      end else if (value[QRW-2:GW] != {(QRW - 1 - GW) {1'b0}}) begin
+        usat_diag = {GW{1'b1}};
+      end else begin
+        usat_diag = value[GW-1:0];
+      end
+    end
+  endfunction
+
   `HL_SAT_SIGNED(sat_qh, QRW - 5, QHW)
   `HL_SAT_SIGNED(sat_r, QRW - 5, RW)
-  `HL_SAT_SIGNED(sat_off, QRW - 5, OW)
+  `HL_SAT_SIGNED(sat_off, QRW, OW)
 
   // usat(v, 19) in a 20-bit field
-  `HL_SAT_UNSIGNED(usat_diag, QRW - 5, RW)
+  `HL_SAT_UNSIGNED(usat_rd, QRW - 5, RW)
 
   // TONE TIMING
   wire [LATENCY:1] at;
@@ -95,8 +126,11 @@ module hl_qrd_post #(
   );
 
   // INPUT ROUNDING
+  // rd is the Q4.16 pivot of rinv, rank and rtil, while rdiag and roff go to the record in
+  // noise units.
   reg [QH_BITS-1:0] qh;
-  reg [MAX_STREAMS*RW-1:0] rdiag;
+  reg [MAX_STREAMS*RW-1:0] rd;
+  reg [MAX_STREAMS*GW-1:0] rdiag;
   reg [MAX_STREAMS-1:0] rank;
   reg [RR_BITS-1:0] rr;
   reg [OFF_BITS-1:0] roff;
@@ -110,16 +144,17 @@ module hl_qrd_post #(
         qh[(i*MAX_RX+j)*2*QHW+:QHW]     = sat_qh(round6(in_b_i[(4*i+j)*EW+5+:QRW-5]));
         qh[(i*MAX_RX+j)*2*QHW+QHW+:QHW] = sat_qh(round6(in_b_i[(4*i+j)*EW+QRW+5+:QRW-5]));
       end
-      rdiag[i*RW+:RW] = usat_diag(round6(in_r_i[(5*i)*EW+5+:QRW-5]));
-      rank[i]         = (rdiag[i*RW+:RW] <= `HL_RANK_THRESHOLD);
+      rd[i*RW+:RW]    = usat_rd(round6(in_r_i[(5*i)*EW+5+:QRW-5]));
+      rank[i]         = (rd[i*RW+:RW] <= `HL_RANK_THRESHOLD);
+      rdiag[i*GW+:GW] = usat_diag(round_noise(in_r_i[(5*i)*EW+:QRW], in_nshift_i));
     end
     kept = 0;
     for (i = 0; i < MAX_STREAMS - 1; i = i + 1) begin
       for (j = i + 1; j < MAX_STREAMS; j = j + 1) begin
         rr[kept*PW+:RW]        = sat_r(round6(in_r_i[(4*i+j)*EW+5+:QRW-5]));
         rr[kept*PW+RW+:RW]     = sat_r(round6(in_r_i[(4*i+j)*EW+QRW+5+:QRW-5]));
-        roff[kept*2*OW+:OW]    = sat_off(round6(in_r_i[(4*i+j)*EW+5+:QRW-5]));
-        roff[kept*2*OW+OW+:OW] = sat_off(round6(in_r_i[(4*i+j)*EW+QRW+5+:QRW-5]));
+        roff[kept*2*OW+:OW]    = sat_off(round_noise(in_r_i[(4*i+j)*EW+:QRW], in_nshift_i));
+        roff[kept*2*OW+OW+:OW] = sat_off(round_noise(in_r_i[(4*i+j)*EW+QRW+:QRW], in_nshift_i));
         kept                   = kept + 1;
       end
     end
@@ -130,31 +165,36 @@ module hl_qrd_post #(
   reg [MAX_STREAMS*DW-1:0] rdiag_next;
   reg [RR_BITS-1:0] rr_reg;
   reg [RR_BITS-1:0] rr_next;
-  reg [`HL_SIGMA_W-1:0] sigma_reg;
-  reg [`HL_SIGMA_W-1:0] sigma_next;
+  reg [`HL_SIGMA_W-1:0] sn_reg;
+  reg [`HL_SIGMA_W-1:0] sn_next;
+  reg [NW-1:0] nshift_reg;
+  reg [NW-1:0] nshift_next;
   reg [1:0] nss_reg;
   reg [1:0] nss_next;
 
   always @(*) begin
-    rdiag_next = rdiag_reg;
-    rr_next    = rr_reg;
-    sigma_next = sigma_reg;
-    nss_next   = nss_reg;
+    rdiag_next  = rdiag_reg;
+    rr_next     = rr_reg;
+    sn_next     = sn_reg;
+    nshift_next = nshift_reg;
+    nss_next    = nss_reg;
     if (in_valid_i) begin
       for (i = 0; i < MAX_STREAMS; i = i + 1) begin
-        rdiag_next[i*DW+:DW] = rdiag[i*RW+:DW];
+        rdiag_next[i*DW+:DW] = rd[i*RW+:DW];
       end
-      rr_next    = rr;
-      sigma_next = in_sigma_i;
-      nss_next   = in_nss_m1_i;
+      rr_next     = rr;
+      sn_next     = in_sn_i;
+      nshift_next = in_nshift_i;
+      nss_next    = in_nss_m1_i;
     end
   end
 
   always @(posedge clk) begin
-    rdiag_reg <= rdiag_next;
-    rr_reg    <= rr_next;
-    sigma_reg <= sigma_next;
-    nss_reg   <= nss_next;
+    rdiag_reg  <= rdiag_next;
+    rr_reg     <= rr_next;
+    sn_reg     <= sn_next;
+    nshift_reg <= nshift_next;
+    nss_reg    <= nss_next;
   end
 
   // full layouts for the arithmetic, absent entries zero
@@ -183,9 +223,12 @@ module hl_qrd_post #(
     end
   end
 
+  // sn takes the place of sigma in the record.
+  wire unused_sigma = ^in_sigma_i;
+
   // ARITHMETIC
   wire [4*VW-1:0] rinv;
-  wire [`HL_ISIG2_W-1:0] isig2;
+  wire [`HL_NINV_W-1:0] ninv;
   wire [6*CT-1:0] rtil;
   wire [CT-1:0] rtil01;
   wire [CT-1:0] rtil02;
@@ -193,10 +236,10 @@ module hl_qrd_post #(
   wire [CT-1:0] rtil12;
   wire [CT-1:0] rtil13;
   wire [CT-1:0] rtil23;
-  wire [RW-1:0] s00;
-  wire [RW-1:0] s11;
-  wire [RW-1:0] s22;
-  wire [RW-1:0] s33;
+  wire [`HL_S_W-1:0] s00;
+  wire [`HL_S_W-1:0] s11;
+  wire [`HL_S_W-1:0] s22;
+  wire [`HL_S_W-1:0] s33;
   wire [4*`HL_W_W-1:0] wm;
   wire [4*`HL_W_W-1:0] ws;
   wire [4*`HL_SINR_W-1:0] sinr_m;
@@ -212,9 +255,9 @@ module hl_qrd_post #(
       .start_i (in_valid_i),
       .rdiag_i (rdiag_full),
       .rr_i    (rr_full),
-      .sigma_i (sigma_reg),
+      .sn_i    (sn_reg),
       .rinv_o  (rinv),
-      .isig2_o (isig2),
+      .ninv_o  (ninv),
       .rtil_o  (rtil),
       .rtil01_o(rtil01),
       .rtil02_o(rtil02),
@@ -235,6 +278,7 @@ module hl_qrd_post #(
       .rst_n   (rst_n),
       .start_i (in_valid_i),
       .nss_m1_i(nss_reg),
+      .nshift_i(nshift_reg),
       .rtil01_i(rtil01),
       .rtil02_i(rtil02),
       .rtil03_i(rtil03),
@@ -255,6 +299,7 @@ module hl_qrd_post #(
       .clk     (clk),
       .rst_n   (rst_n),
       .start_i (in_valid_i),
+      .nshift_i(nshift_reg),
       .wm_i    (wm),
       .ws_i    (ws),
       .sinr_m_o(sinr_m),
@@ -264,13 +309,12 @@ module hl_qrd_post #(
   );
 
   // TONE BUFFERS
-  // Every buffer is written and read once per tone in tone order, so each keeps its own pointers.
+  // Every buffer is written once per tone in tone order and read at cycle 36, so each write
+  // keeps its own pointer and one pointer serves the reads.
   reg [3:0] side_wr_reg;
   reg [3:0] side_wr_next;
-  reg [3:0] side_rd_reg;
-  reg [3:0] side_rd_next;
-  reg [3:0] qh_rd_reg;
-  reg [3:0] qh_rd_next;
+  reg [3:0] rd_reg;
+  reg [3:0] rd_next;
   reg [2:0] inv_wr_reg;
   reg [2:0] inv_wr_next;
   reg [2:0] til_wr_reg;
@@ -278,8 +322,7 @@ module hl_qrd_post #(
 
   always @(*) begin
     side_wr_next = side_wr_reg + {3'd0, in_valid_i};
-    side_rd_next = side_rd_reg + {3'd0, at[LATENCY]};
-    qh_rd_next   = qh_rd_reg + {3'd0, at[LATENCY-1]};
+    rd_next      = rd_reg + {3'd0, at[LATENCY-1]};
     inv_wr_next  = inv_wr_reg + {2'd0, at[INV_AT]};
     til_wr_next  = til_wr_reg + {2'd0, at[TIL_AT]};
   end
@@ -287,14 +330,12 @@ module hl_qrd_post #(
   always @(posedge clk) begin
     if (!rst_n) begin
       side_wr_reg <= 4'd0;
-      side_rd_reg <= 4'd0;
-      qh_rd_reg   <= 4'd0;
+      rd_reg      <= 4'd0;
       inv_wr_reg  <= 3'd0;
       til_wr_reg  <= 3'd0;
     end else begin
       side_wr_reg <= side_wr_next;
-      side_rd_reg <= side_rd_next;
-      qh_rd_reg   <= qh_rd_next;
+      rd_reg      <= rd_next;
       inv_wr_reg  <= inv_wr_next;
       til_wr_reg  <= til_wr_next;
     end
@@ -347,34 +388,37 @@ module hl_qrd_post #(
       .waddr_i(qh_wr_addr_reg),
       .wdata_i(qh_wr_word_reg),
       .re_i   (at[LATENCY-1]),
-      .raddr_i(qh_rd_reg),
+      .raddr_i(rd_reg),
       .rdata_o({roff_read, qh_read})
   );
 
-  reg [SIDE_BITS-1:0] side_mem[0:15];
-  reg [SIDE_BITS-1:0] side_word;
-  reg [INV_BITS-1:0] inv_mem[0:7];
-  reg [TIL_BITS-1:0] til_mem[0:7];
+  // The side word, the reciprocals and rtil are small enough for flops.
+  wire [SIDE_BITS-1:0] side_word;
+  wire [SIDE_BITS-1:0] side_read;
+  wire [INV_BITS-1:0] inv_read;
+  wire [TIL_BITS-1:0] til_read;
   reg [TIL_BITS-1:0] til_kept;
   integer til_pair;
   integer til_index;
 
+  assign side_word = {
+    in_nss_m1_i,
+    in_real_i,
+    in_last_i,
+    in_bank_i,
+    in_tone_i,
+    in_clamp_i,
+    in_exp_i,
+    in_perm_i,
+    in_nshift_i,
+    in_sn_i,
+    rank,
+    rdiag
+  };
+
   always @(*) begin
-    side_word = {
-      in_nss_m1_i,
-      in_real_i,
-      in_last_i,
-      in_bank_i,
-      in_tone_i,
-      in_clamp_i,
-      in_exp_i,
-      in_perm_i,
-      in_sigma_i,
-      rank,
-      rdiag
-    };
-    til_kept = {TIL_BITS{1'b0}};
-    til_pair = 0;
+    til_kept  = {TIL_BITS{1'b0}};
+    til_pair  = 0;
     til_index = 0;
     for (i = 0; i < 3; i = i + 1) begin
       for (j = i + 1; j < 4; j = j + 1) begin
@@ -387,22 +431,49 @@ module hl_qrd_post #(
     end
   end
 
-  always @(posedge clk) begin
-    if (in_valid_i) begin
-      side_mem[side_wr_reg] <= side_word;
-    end
-    if (at[INV_AT]) begin
-      inv_mem[inv_wr_reg] <= {isig2, rinv[0+:MAX_STREAMS*VW]};
-    end
-    if (at[TIL_AT]) begin
-      til_mem[til_wr_reg] <= til_kept;
-    end
-  end
+  hl_ram_1r1w #(
+      .WIDTH    (SIDE_BITS),
+      .DEPTH    (16),
+      .FLOP_BITS(FLOP_BITS)
+  ) u_side_ram (
+      .clk    (clk),
+      .we_i   (in_valid_i),
+      .waddr_i(side_wr_reg),
+      .wdata_i(side_word),
+      .re_i   (at[LATENCY-1]),
+      .raddr_i(rd_reg),
+      .rdata_o(side_read)
+  );
+
+  hl_ram_1r1w #(
+      .WIDTH    (INV_BITS),
+      .DEPTH    (8),
+      .FLOP_BITS(FLOP_BITS)
+  ) u_inv_ram (
+      .clk    (clk),
+      .we_i   (at[INV_AT]),
+      .waddr_i(inv_wr_reg),
+      .wdata_i({ninv, rinv[0+:MAX_STREAMS*VW]}),
+      .re_i   (at[LATENCY-1]),
+      .raddr_i(rd_reg[2:0]),
+      .rdata_o(inv_read)
+  );
+
+  hl_ram_1r1w #(
+      .WIDTH    (TIL_BITS),
+      .DEPTH    (8),
+      .FLOP_BITS(FLOP_BITS)
+  ) u_til_ram (
+      .clk    (clk),
+      .we_i   (at[TIL_AT]),
+      .waddr_i(til_wr_reg),
+      .wdata_i(til_kept),
+      .re_i   (at[LATENCY-1]),
+      .raddr_i(rd_reg[2:0]),
+      .rdata_o(til_read)
+  );
 
   // RECORD
-  wire [SIDE_BITS-1:0] side_read = side_mem[side_rd_reg];
-  wire [INV_BITS-1:0] inv_read = inv_mem[side_rd_reg[2:0]];
-  wire [TIL_BITS-1:0] til_read = til_mem[side_rd_reg[2:0]];
   wire [1:0] nss_read = side_read[SD_NSS+:2];
   wire [MAX_STREAMS-1:0] rank_read = side_read[SD_RANK+:MAX_STREAMS];
   reg [3:0] present;
@@ -443,7 +514,7 @@ module hl_qrd_post #(
       for (j = 0; j < MAX_RX; j = j + 1) begin
         qgrp[`HL_QGRP_QH_LSB+(4*i+j)*2*QHW+:2*QHW] = qh_read[(i*MAX_RX+j)*2*QHW+:2*QHW];
       end
-      rgrp[`HL_RGRP_RDIAG_LSB+i*RW+:RW]                 = side_read[SD_RDIAG+i*RW+:RW];
+      rgrp[`HL_RGRP_RDIAG_LSB+i*GW+:GW]                 = side_read[SD_RDIAG+i*GW+:GW];
       rgrp[`HL_RGRP_RINV_LSB+i*VW+:VW]                  = inv_read[i*VW+:VW];
       rgrp[`HL_RGRP_SINRM_LSB+i*`HL_SINR_W+:`HL_SINR_W] = sinr_m[i*`HL_SINR_W+:`HL_SINR_W];
       rgrp[`HL_RGRP_UNBM_LSB+i*`HL_UNB_W+:`HL_UNB_W]    = unb_m[i*`HL_UNB_W+:`HL_UNB_W];
@@ -465,7 +536,8 @@ module hl_qrd_post #(
       end
     end
     qgrp[`HL_QGRP_EXP_LSB+:`HL_EXP_W]     = side_read[SD_EXP+:`HL_EXP_W];
-    rgrp[`HL_RGRP_ISIG2_LSB+:`HL_ISIG2_W] = inv_read[MAX_STREAMS*VW+:`HL_ISIG2_W];
+    qgrp[`HL_QGRP_NSHIFT_LSB+:NW]         = side_read[SD_NSHIFT+:NW];
+    rgrp[`HL_RGRP_NINV_LSB+:`HL_NINV_W]   = inv_read[MAX_STREAMS*VW+:`HL_NINV_W];
     rgrp[`HL_RGRP_SIGMA_LSB+:`HL_SIGMA_W] = side_read[SD_SIGMA+:`HL_SIGMA_W];
     rgrp[`HL_RGRP_CLAMP_BIT]              = side_read[SD_CLAMP];
   end

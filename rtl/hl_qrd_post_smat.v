@@ -1,4 +1,4 @@
-// Back-end S = sigma R^-1 above the diagonal and the per-stream sums wm and ws.
+// Back-end S = sn R^-1 above the diagonal and the per-stream sums wm and ws.
 `include "hl_defs.vh"
 `include "hl_sat.vh"
 
@@ -9,30 +9,31 @@ module hl_qrd_post_smat #(
     input wire rst_n,
     input wire start_i,  // cycle 0 of a tone
     input wire [1:0] nss_m1_i,  // cycles 1 to 4
+    input wire [`HL_NSHIFT_W-1:0] nshift_i,  // cycles 1 to 4
     input wire [2*`HL_RTIL_W-1:0] rtil01_i,
     input wire [2*`HL_RTIL_W-1:0] rtil02_i,
     input wire [2*`HL_RTIL_W-1:0] rtil03_i,
     input wire [2*`HL_RTIL_W-1:0] rtil12_i,
     input wire [2*`HL_RTIL_W-1:0] rtil13_i,
     input wire [2*`HL_RTIL_W-1:0] rtil23_i,
-    input wire [`HL_R_W-1:0] s00_i,
-    input wire [`HL_R_W-1:0] s11_i,
-    input wire [`HL_R_W-1:0] s22_i,
-    input wire [`HL_R_W-1:0] s33_i,
+    input wire [`HL_S_W-1:0] s00_i,
+    input wire [`HL_S_W-1:0] s11_i,
+    input wire [`HL_S_W-1:0] s22_i,
+    input wire [`HL_S_W-1:0] s33_i,
     output wire [4*`HL_W_W-1:0] wm_o,  // stream 3 from cycle 23, 2 from 24, 1 from 25, 0 from 26
     output wire [4*`HL_W_W-1:0] ws_o  // same cycles as wm_o
 );
 
-  localparam RW = `HL_R_W;
+  localparam SW = `HL_S_W;
   localparam TW = `HL_RTIL_W;
   localparam CT = 2 * TW;  // complex rtil
-  localparam MW = TW + RW;  // real product bits
-  localparam SQW = 2 * RW;  // square bits
+  localparam MW = TW + SW;  // real product bits
+  localparam SQW = 2 * SW;  // square bits
   localparam AW = MW + 4;  // sum bits
-  localparam QW = 2 * RW + 2;  // square sum bits
+  localparam QW = 2 * SW + 2;  // square sum bits
   localparam WW = `HL_W_W;
+  localparam WF = 24;  // fraction bits of w
   localparam LAST = 25;
-  localparam [WW-1:0] W_FULL = {1'b1, {(WW - 1) {1'b0}}};
 
   // TONE TIMING
   wire [LAST:1] at;
@@ -52,14 +53,14 @@ module hl_qrd_post_smat #(
   // ARITHMETIC HELPERS
   function automatic [MW-1:0] mul;
     input [TW-1:0] a;
-    input [RW-1:0] b;
+    input [SW-1:0] b;
     begin
       mul = $signed(a) * $signed(b);
     end
   endfunction
 
   function automatic [SQW-1:0] square;
-    input [RW-1:0] a;
+    input [SW-1:0] a;
     begin
       square = $signed(a) * $signed(a);
     end
@@ -72,10 +73,10 @@ module hl_qrd_post_smat #(
     end
   endfunction
 
-  `HL_SAT_SIGNED(sat_s, AW - 15, RW)
+  `HL_SAT_SIGNED(sat_s, AW - 15, SW)
 
-  // sat(-rnd(acc, 16), 20)
-  function automatic [RW-1:0] neg_round;
+  // sat(-rnd(acc, 16), 30)
+  function automatic [SW-1:0] neg_round;
     input [AW-1:15] acc;
     begin
       neg_round = sat_s(-({acc[AW-1], acc[AW-1:16]} +{{(AW - 16) {1'b0}}, acc[15]}));
@@ -84,7 +85,7 @@ module hl_qrd_post_smat #(
 
   function automatic [2*MW-1:0] mul_real;
     input [CT-1:0] a;
-    input [RW-1:0] b;
+    input [SW-1:0] b;
     begin
       mul_real = {mul(a[TW+:TW], b), mul(a[0+:TW], b)};
     end
@@ -93,13 +94,13 @@ module hl_qrd_post_smat #(
   // ar br, ai bi, ar bi, ai br
   function automatic [4*MW-1:0] mul_complex;
     input [CT-1:0] a;
-    input [2*RW-1:0] b;
+    input [2*SW-1:0] b;
     begin
       mul_complex = {
-        mul(a[TW+:TW], b[0+:RW]),
-        mul(a[0+:TW], b[RW+:RW]),
-        mul(a[TW+:TW], b[RW+:RW]),
-        mul(a[0+:TW], b[0+:RW])
+        mul(a[TW+:TW], b[0+:SW]),
+        mul(a[0+:TW], b[SW+:SW]),
+        mul(a[TW+:TW], b[SW+:SW]),
+        mul(a[0+:TW], b[0+:SW])
       };
     end
   endfunction
@@ -120,7 +121,7 @@ module hl_qrd_post_smat #(
   endfunction
 
   // both parts of an S entry from the kept bits of its sum
-  function automatic [2*RW-1:0] s_entry;
+  function automatic [2*SW-1:0] s_entry;
     input [AW-1:15] acc_im;
     input [AW-1:15] acc_re;
     begin
@@ -128,12 +129,15 @@ module hl_qrd_post_smat #(
     end
   endfunction
 
-  // W = min(2^24, sum >> 8)
+  // W = min(2^(24+2n), sum >> 8)
   function automatic [WW-1:0] limit_w;
     input [QW-1:8] sum;
+    input [`HL_NSHIFT_W-1:0] nshift;
+    reg [QW-9:0] full;
     begin
-      if (sum >= {{(QW - 8 - WW) {1'b0}}, 1'b1, {(WW - 1) {1'b0}}}) begin
-        limit_w = W_FULL;
+      full = {{(QW - 9) {1'b0}}, 1'b1} << (WF + 2 * nshift);
+      if (sum >= full) begin
+        limit_w = full[WW-1:0];
       end else begin
         limit_w = sum[WW+7:8];
       end
@@ -168,6 +172,38 @@ module hl_qrd_post_smat #(
     nss_hold5_reg <= nss_hold5_next;
   end
 
+  // NOISE SHIFT HOLDS, THE LAST FOR CYCLES 22 TO 25
+  reg [`HL_NSHIFT_W-1:0] nshift_hold1_reg;
+  reg [`HL_NSHIFT_W-1:0] nshift_hold1_next;
+  reg [`HL_NSHIFT_W-1:0] nshift_hold2_reg;
+  reg [`HL_NSHIFT_W-1:0] nshift_hold2_next;
+  reg [`HL_NSHIFT_W-1:0] nshift_hold3_reg;
+  reg [`HL_NSHIFT_W-1:0] nshift_hold3_next;
+  reg [`HL_NSHIFT_W-1:0] nshift_hold4_reg;
+  reg [`HL_NSHIFT_W-1:0] nshift_hold4_next;
+  reg [`HL_NSHIFT_W-1:0] nshift_hold5_reg;
+  reg [`HL_NSHIFT_W-1:0] nshift_hold5_next;
+  reg [`HL_NSHIFT_W-1:0] nshift_hold6_reg;
+  reg [`HL_NSHIFT_W-1:0] nshift_hold6_next;
+
+  always @(*) begin
+    nshift_hold1_next = at[4] ? nshift_i : nshift_hold1_reg;
+    nshift_hold2_next = at[8] ? nshift_hold1_reg : nshift_hold2_reg;
+    nshift_hold3_next = at[12] ? nshift_hold2_reg : nshift_hold3_reg;
+    nshift_hold4_next = at[16] ? nshift_hold3_reg : nshift_hold4_reg;
+    nshift_hold5_next = at[20] ? nshift_hold4_reg : nshift_hold5_reg;
+    nshift_hold6_next = at[21] ? nshift_hold5_reg : nshift_hold6_reg;
+  end
+
+  always @(posedge clk) begin
+    nshift_hold1_reg <= nshift_hold1_next;
+    nshift_hold2_reg <= nshift_hold2_next;
+    nshift_hold3_reg <= nshift_hold3_next;
+    nshift_hold4_reg <= nshift_hold4_next;
+    nshift_hold5_reg <= nshift_hold5_next;
+    nshift_hold6_reg <= nshift_hold6_next;
+  end
+
   // A term |S[i][j]|^2 enters wm[i] when j is below nss.
   wire has1 = (nss_hold5_reg >= 2'd1);
   wire has2 = (nss_hold5_reg >= 2'd2);
@@ -176,7 +212,7 @@ module hl_qrd_post_smat #(
   // COMPLEX TIMES REAL, UNIT 1
   // T01 = rtil01 S11 (17), with four streams also T13b = rtil13 S33 (15)
   reg [CT-1:0] unit1_a;
-  reg [RW-1:0] unit1_b;
+  reg [SW-1:0] unit1_b;
   wire [2*MW-1:0] unit1_p = mul_real(unit1_a, unit1_b);
 
   // TERM AND SUM OF S01, S01 FROM 20
@@ -184,8 +220,8 @@ module hl_qrd_post_smat #(
   reg [2*MW-1:0] t01_next;
   reg [2*AW-1:0] acc01_reg;
   reg [2*AW-1:0] acc01_next;
-  reg [2*RW-1:0] s01_reg;
-  reg [2*RW-1:0] s01_next;
+  reg [2*SW-1:0] s01_reg;
+  reg [2*SW-1:0] s01_next;
   wire [AW-1:0] t01_re = ext(t01_reg[0+:MW]);
   wire [AW-1:0] t01_im = ext(t01_reg[MW+:MW]);
 
@@ -202,10 +238,10 @@ module hl_qrd_post_smat #(
   end
 
   // DIAGONAL HOLDS FOR THE SQUARES
-  reg [RW-1:0] s11_hold_reg;
-  reg [RW-1:0] s11_hold_next;
-  reg [RW-1:0] s00_hold_reg;
-  reg [RW-1:0] s00_hold_next;
+  reg [SW-1:0] s11_hold_reg;
+  reg [SW-1:0] s11_hold_next;
+  reg [SW-1:0] s00_hold_reg;
+  reg [SW-1:0] s00_hold_next;
 
   always @(*) begin
     s11_hold_next = at[19] ? s11_i : s11_hold_reg;
@@ -219,14 +255,14 @@ module hl_qrd_post_smat #(
 
   // SQUARE LANES
   localparam LANES = (MAX_STREAMS > 2) ? 4 : 2;
-  reg [LANES*RW-1:0] square_in;
+  reg [LANES*SW-1:0] square_in;
   reg [LANES*SQW-1:0] square_reg;
   reg [LANES*SQW-1:0] square_next;
   integer lane;
 
   always @(*) begin
     for (lane = 0; lane < LANES; lane = lane + 1) begin
-      square_next[lane*SQW+:SQW] = square(square_in[lane*RW+:RW]);
+      square_next[lane*SQW+:SQW] = square(square_in[lane*SW+:SW]);
     end
   end
 
@@ -274,12 +310,12 @@ module hl_qrd_post_smat #(
     wm_low_next = wm_low_reg;
     ws_low_next = ws_low_reg;
     if (at[24]) begin
-      wm_low_next[WW+:WW] = limit_w(sum_m1_reg[QW-1:8]);
-      ws_low_next[WW+:WW] = limit_w(sum_s1_reg[QW-1:8]);
+      wm_low_next[WW+:WW] = limit_w(sum_m1_reg[QW-1:8], nshift_hold6_reg);
+      ws_low_next[WW+:WW] = limit_w(sum_s1_reg[QW-1:8], nshift_hold6_reg);
     end
     if (at[25]) begin
-      wm_low_next[0+:WW] = limit_w(sum_m0_reg[QW-1:8]);
-      ws_low_next[0+:WW] = limit_w(sum_s0_reg[QW-1:8]);
+      wm_low_next[0+:WW] = limit_w(sum_m0_reg[QW-1:8], nshift_hold6_reg);
+      ws_low_next[0+:WW] = limit_w(sum_s0_reg[QW-1:8], nshift_hold6_reg);
     end
   end
 
@@ -298,22 +334,22 @@ module hl_qrd_post_smat #(
       // COMPLEX TIMES REAL, UNIT 0, CYCLES 14 TO 17
       // T23 = rtil23 S33 (14), T12 = rtil12 S22 (15), T02b = rtil02 S22 (16), T03c = rtil03 S33 (17)
       reg  [  CT-1:0] unit0_a;
-      reg  [  RW-1:0] unit0_b;
+      reg  [  SW-1:0] unit0_b;
       wire [2*MW-1:0] unit0_p = mul_real(unit0_a, unit0_b);
 
       // COMPLEX TIMES COMPLEX, ONE UNIT, CYCLES 17 TO 20
       // T13a = rtil12 S23 (17), T02a = rtil01 S12 (18), T03b = rtil02 S23 (19), T03a = rtil01 S13 (20)
       reg  [  CT-1:0] full_a;
-      reg  [2*RW-1:0] full_b;
+      reg  [2*SW-1:0] full_b;
       wire [4*MW-1:0] full_p = mul_complex(full_a, full_b);
-      reg  [2*RW-1:0] s12_reg;
-      reg  [2*RW-1:0] s12_next;
-      reg  [2*RW-1:0] s02_reg;
-      reg  [2*RW-1:0] s02_next;
-      wire [2*RW-1:0] s23;
-      wire [2*RW-1:0] s13;
-      wire [2*RW-1:0] s03;
-      wire [  RW-1:0] s33_hold;
+      reg  [2*SW-1:0] s12_reg;
+      reg  [2*SW-1:0] s12_next;
+      reg  [2*SW-1:0] s02_reg;
+      reg  [2*SW-1:0] s02_next;
+      wire [2*SW-1:0] s23;
+      wire [2*SW-1:0] s13;
+      wire [2*SW-1:0] s03;
+      wire [  SW-1:0] s33_hold;
 
       if (MAX_STREAMS > 3) begin : g_operands4
         always @(*) begin
@@ -422,14 +458,14 @@ module hl_qrd_post_smat #(
         reg  [2*AW-1:0] acc13_next;
         reg  [2*AW-1:0] acc03_reg;
         reg  [2*AW-1:0] acc03_next;
-        reg  [2*RW-1:0] s23_reg;
-        reg  [2*RW-1:0] s23_next;
-        reg  [2*RW-1:0] s13_reg;
-        reg  [2*RW-1:0] s13_next;
-        reg  [2*RW-1:0] s03_reg;
-        reg  [2*RW-1:0] s03_next;
-        reg  [  RW-1:0] s33_hold_reg;
-        reg  [  RW-1:0] s33_hold_next;
+        reg  [2*SW-1:0] s23_reg;
+        reg  [2*SW-1:0] s23_next;
+        reg  [2*SW-1:0] s13_reg;
+        reg  [2*SW-1:0] s13_next;
+        reg  [2*SW-1:0] s03_reg;
+        reg  [2*SW-1:0] s03_next;
+        reg  [  SW-1:0] s33_hold_reg;
+        reg  [  SW-1:0] s33_hold_next;
         wire [  AW-1:0] t23_re = ext(t23_reg[0+:MW]);
         wire [  AW-1:0] t23_im = ext(t23_reg[MW+:MW]);
         wire [  AW-1:0] t13_re = pair_diff(t13a_reg[0+:2*MW]) + ext(t13b_reg[0+:MW]);
@@ -476,14 +512,14 @@ module hl_qrd_post_smat #(
         assign s03 = s03_reg;
         assign s33_hold = s33_hold_reg;
       end else begin : g_no_terms4
-        assign s23 = {2 * RW{1'b0}};
-        assign s13 = {2 * RW{1'b0}};
-        assign s03 = {2 * RW{1'b0}};
-        assign s33_hold = {RW{1'b0}};
+        assign s23 = {2 * SW{1'b0}};
+        assign s13 = {2 * SW{1'b0}};
+        assign s03 = {2 * SW{1'b0}};
+        assign s33_hold = {SW{1'b0}};
       end
 
-      reg [RW-1:0] s22_hold_reg;
-      reg [RW-1:0] s22_hold_next;
+      reg [SW-1:0] s22_hold_reg;
+      reg [SW-1:0] s22_hold_next;
 
       always @(*) begin
         s22_hold_next = at[17] ? s22_i : s22_hold_reg;
@@ -572,10 +608,10 @@ module hl_qrd_post_smat #(
         wm_high_next = wm_high_reg;
         ws_high_next = ws_high_reg;
         if (at[22]) begin
-          wm_high_next[WW+:WW] = limit_w(w3_m);
-          ws_high_next[WW+:WW] = limit_w(w3_s);
-          wm_high_next[0+:WW]  = limit_w(sum_m2_reg[QW-1:8]);
-          ws_high_next[0+:WW]  = limit_w(sum_s2_reg[QW-1:8]);
+          wm_high_next[WW+:WW] = limit_w(w3_m, nshift_hold6_reg);
+          ws_high_next[WW+:WW] = limit_w(w3_s, nshift_hold6_reg);
+          wm_high_next[0+:WW]  = limit_w(sum_m2_reg[QW-1:8], nshift_hold6_reg);
+          ws_high_next[0+:WW]  = limit_w(sum_s2_reg[QW-1:8], nshift_hold6_reg);
         end
         if (MAX_STREAMS < 4) begin
           wm_high_next[WW+:WW] = {WW{1'b0}};

@@ -7,6 +7,7 @@ module hl_qrd_post_snr #(
     input wire clk,
     input wire rst_n,
     input wire start_i,  // cycle 0 of a tone
+    input wire [`HL_NSHIFT_W-1:0] nshift_i,  // cycles 1 to 4
     input wire [4*`HL_W_W-1:0] wm_i,  // stream 3 from cycle 23, 2 from 24, 1 from 25, 0 from 26
     input wire [4*`HL_W_W-1:0] ws_i,
     output wire [4*`HL_SINR_W-1:0] sinr_m_o,  // all four at cycle 37
@@ -18,11 +19,13 @@ module hl_qrd_post_snr #(
   localparam WW = `HL_W_W;
   localparam SW = `HL_SINR_W;
   localparam UW = `HL_UNB_W;
-  localparam QW = SW + 1;  // rcp(34, w, 32) is only needed below 2^24 + 1024
+  localparam QW = SW + 1;  // rcp(34 + 2n, w, 34) is only needed below 2^33 + 1024
+  localparam WF = 24;  // fraction bits of w
+  localparam XW = WF + 1;  // 2^24 - (w >> 2n)
   localparam LAST = 36;
   localparam FIRST_IN = 23;
   localparam FIRST_OUT = 33;
-  localparam [WW-1:0] FULL = {1'b1, {(WW - 1) {1'b0}}};
+  localparam [XW-1:0] FULL = {1'b1, {WF{1'b0}}};
   localparam [QW-1:0] OFFSET = 1024;
   localparam [QW-1:0] SINR_LIMIT = {1'b0, {SW{1'b1}}} + OFFSET;
 
@@ -37,6 +40,38 @@ module hl_qrd_post_snr #(
       .start_i(start_i),
       .at_o   (at)
   );
+
+  // NOISE SHIFT HOLDS, THE LAST FOR CYCLES 23 TO 26
+  reg [`HL_NSHIFT_W-1:0] nshift_hold1_reg;
+  reg [`HL_NSHIFT_W-1:0] nshift_hold1_next;
+  reg [`HL_NSHIFT_W-1:0] nshift_hold2_reg;
+  reg [`HL_NSHIFT_W-1:0] nshift_hold2_next;
+  reg [`HL_NSHIFT_W-1:0] nshift_hold3_reg;
+  reg [`HL_NSHIFT_W-1:0] nshift_hold3_next;
+  reg [`HL_NSHIFT_W-1:0] nshift_hold4_reg;
+  reg [`HL_NSHIFT_W-1:0] nshift_hold4_next;
+  reg [`HL_NSHIFT_W-1:0] nshift_hold5_reg;
+  reg [`HL_NSHIFT_W-1:0] nshift_hold5_next;
+  reg [`HL_NSHIFT_W-1:0] nshift_hold6_reg;
+  reg [`HL_NSHIFT_W-1:0] nshift_hold6_next;
+
+  always @(*) begin
+    nshift_hold1_next = at[4] ? nshift_i : nshift_hold1_reg;
+    nshift_hold2_next = at[8] ? nshift_hold1_reg : nshift_hold2_reg;
+    nshift_hold3_next = at[12] ? nshift_hold2_reg : nshift_hold3_reg;
+    nshift_hold4_next = at[16] ? nshift_hold3_reg : nshift_hold4_reg;
+    nshift_hold5_next = at[20] ? nshift_hold4_reg : nshift_hold5_reg;
+    nshift_hold6_next = at[22] ? nshift_hold5_reg : nshift_hold6_reg;
+  end
+
+  always @(posedge clk) begin
+    nshift_hold1_reg <= nshift_hold1_next;
+    nshift_hold2_reg <= nshift_hold2_next;
+    nshift_hold3_reg <= nshift_hold3_next;
+    nshift_hold4_reg <= nshift_hold4_next;
+    nshift_hold5_reg <= nshift_hold5_next;
+    nshift_hold6_reg <= nshift_hold6_next;
+  end
 
   // STREAM SELECT, LAST STREAM FIRST
   reg [WW-1:0] wm_pick;
@@ -58,6 +93,15 @@ module hl_qrd_post_snr #(
     end
   end
 
+  // OPERANDS
+  // rcp(34 + 2n, w, 34) is rcp(58, w << (24 - 2n), 34), and w << (24 - 2n) stays below 2^48
+  // because w is at most 2^(24+2n).
+  wire [WW-1:0] wm_scaled = wm_pick << (WF - 2 * nshift_hold6_reg);
+  wire [WW-1:0] ws_scaled = ws_pick << (WF - 2 * nshift_hold6_reg);
+  wire [WW-1:0] wm_back = wm_pick >> (2 * nshift_hold6_reg);
+  wire [WW-1:0] ws_back = ws_pick >> (2 * nshift_hold6_reg);
+  wire unused_back = ^{wm_back[WW-1:XW], ws_back[WW-1:XW]};
+
   // RECIPROCALS
   wire [QW-1:0] sinr_m_q;
   wire [QW-1:0] sinr_s_q;
@@ -66,45 +110,45 @@ module hl_qrd_post_snr #(
 
   hl_recip #(
       .IN_W(WW),
-      .P   (34),
+      .P   (34 + WF),
       .W   (QW)
   ) u_sinr_m (
       .clk(clk),
-      .x_i(wm_pick),
+      .x_i(wm_scaled),
       .q_o(sinr_m_q)
   );
 
   hl_recip #(
       .IN_W(WW),
-      .P   (34),
+      .P   (34 + WF),
       .W   (QW)
   ) u_sinr_s (
       .clk(clk),
-      .x_i(ws_pick),
+      .x_i(ws_scaled),
       .q_o(sinr_s_q)
   );
 
   hl_recip #(
-      .IN_W(WW),
+      .IN_W(XW),
       .P   (40),
       .W   (UW)
   ) u_unb_m (
       .clk(clk),
-      .x_i(FULL - wm_pick),
+      .x_i(FULL - wm_back[XW-1:0]),
       .q_o(unb_m_q)
   );
 
   hl_recip #(
-      .IN_W(WW),
+      .IN_W(XW),
       .P   (40),
       .W   (UW)
   ) u_unb_s (
       .clk(clk),
-      .x_i(FULL - ws_pick),
+      .x_i(FULL - ws_back[XW-1:0]),
       .q_o(unb_s_q)
   );
 
-  // SINR = min(2^24 - 1, q - 1024)
+  // SINR = min(2^33 - 1, q - 1024)
   function automatic [SW-1:0] sinr_of;
     input [QW-1:0] q;
     reg [SW-1:0] less;

@@ -1,4 +1,4 @@
-// Back-end pivot reciprocals, rtil, the diagonal of S and isig2 for one tone every four cycles.
+// Back-end pivot reciprocals, rtil, the diagonal of S and ninv for one tone every four cycles.
 `include "hl_defs.vh"
 `include "hl_sat.vh"
 
@@ -8,11 +8,11 @@ module hl_qrd_post_solve #(
     input  wire                     clk,
     input  wire                     rst_n,
     input  wire                     start_i,   // cycle 0 of a tone
-    input  wire [             75:0] rdiag_i,   // 4 x 19, cycles 1 to 4
-    input  wire [            239:0] rr_i,      // six pairs of rounded R, cycles 1 to 4
-    input  wire [  `HL_SIGMA_W-1:0] sigma_i,   // cycles 1 to 4
+    input  wire [4*(`HL_R_W-1)-1:0] rdiag_i,   // rd, 4 x 19, cycles 1 to 4
+    input  wire [   12*`HL_R_W-1:0] rr_i,      // six pairs of rounded R, cycles 1 to 4
+    input  wire [  `HL_SIGMA_W-1:0] sn_i,      // cycles 1 to 4
     output wire [ 4*`HL_RINV_W-1:0] rinv_o,    // all four at cycle 15
-    output wire [  `HL_ISIG2_W-1:0] isig2_o,   // cycles 13 to 16
+    output wire [   `HL_NINV_W-1:0] ninv_o,    // cycles 13 to 16
     output wire [12*`HL_RTIL_W-1:0] rtil_o,    // all six at cycle 17
     output wire [ 2*`HL_RTIL_W-1:0] rtil01_o,  // cycles 17 to 20
     output wire [ 2*`HL_RTIL_W-1:0] rtil02_o,  // cycles 16 to 19
@@ -20,19 +20,22 @@ module hl_qrd_post_solve #(
     output wire [ 2*`HL_RTIL_W-1:0] rtil12_o,  // cycles 15 to 18
     output wire [ 2*`HL_RTIL_W-1:0] rtil13_o,  // cycles 15 to 18
     output wire [ 2*`HL_RTIL_W-1:0] rtil23_o,  // cycles 14 to 17
-    output wire [      `HL_R_W-1:0] s00_o,     // cycles 16 to 19
-    output wire [      `HL_R_W-1:0] s11_o,     // cycles 16 to 19
-    output wire [      `HL_R_W-1:0] s22_o,     // cycles 14 to 17
-    output wire [      `HL_R_W-1:0] s33_o      // cycles 14 to 17
+    output wire [      `HL_S_W-1:0] s00_o,     // cycles 16 to 19
+    output wire [      `HL_S_W-1:0] s11_o,     // cycles 16 to 19
+    output wire [      `HL_S_W-1:0] s22_o,     // cycles 14 to 17
+    output wire [      `HL_S_W-1:0] s33_o      // cycles 14 to 17
 );
 
   localparam RW = `HL_R_W;
+  localparam DW = RW - 1;  // rd bits, below the unsigned limit
+  localparam SW = `HL_S_W;
   localparam VW = `HL_RINV_W;
   localparam TW = `HL_RTIL_W;
   localparam CT = 2 * TW;  // complex rtil
   localparam LAST = 16;
   localparam PW = RW + VW + 1;  // lane product bits
   localparam LW = PW - 15;  // lane product bits kept for rounding
+  localparam PR = 2 * RW;  // complex rounded R
 
   // PAIR SLOTS OF RR AND RTIL
   localparam P01 = 0;
@@ -55,23 +58,23 @@ module hl_qrd_post_solve #(
   );
 
   // RINV RECIPROCALS, LAST PIVOT FIRST
-  reg  [  18:0] rinv_x;
+  reg  [DW-1:0] rinv_x;
   wire [VW-1:0] rinv_q;
 
   always @(*) begin
     if (at[1]) begin
-      rinv_x = rdiag_i[3*19+:19];
+      rinv_x = rdiag_i[3*DW+:DW];
     end else if (at[2]) begin
-      rinv_x = rdiag_i[2*19+:19];
+      rinv_x = rdiag_i[2*DW+:DW];
     end else if (at[3]) begin
-      rinv_x = rdiag_i[1*19+:19];
+      rinv_x = rdiag_i[1*DW+:DW];
     end else begin
-      rinv_x = rdiag_i[0+:19];
+      rinv_x = rdiag_i[0+:DW];
     end
   end
 
   hl_recip #(
-      .IN_W(19),
+      .IN_W(DW),
       .P   (32),
       .W   (VW)
   ) u_rinv (
@@ -106,69 +109,75 @@ module hl_qrd_post_solve #(
     end
   endgenerate
 
-  // ISIG2
+  // NINV
+  // max(sn^2, 2^32) is sn^2 exactly when sn has its top bit set.
+  localparam [2*`HL_SIGMA_W-1:0] POWER_FLOOR = {2'b01, {(2 * `HL_SIGMA_W - 2) {1'b0}}};
   reg  [2*`HL_SIGMA_W-1:0] power_reg;
   reg  [2*`HL_SIGMA_W-1:0] power_next;
-  wire [  `HL_ISIG2_W-1:0] isig2_q;
-  reg  [  `HL_ISIG2_W-1:0] isig2_reg;
-  reg  [  `HL_ISIG2_W-1:0] isig2_next;
+  wire [   `HL_NINV_W-1:0] ninv_q;
+  reg  [   `HL_NINV_W-1:0] ninv_reg;
+  reg  [   `HL_NINV_W-1:0] ninv_next;
 
   always @(*) begin
-    power_next = {{`HL_SIGMA_W{1'b0}}, sigma_i} * {{`HL_SIGMA_W{1'b0}}, sigma_i};
-    isig2_next = at[12] ? isig2_q : isig2_reg;
+    if (sn_i[`HL_SIGMA_W-1]) begin
+      power_next = {{`HL_SIGMA_W{1'b0}}, sn_i} * {{`HL_SIGMA_W{1'b0}}, sn_i};
+    end else begin
+      power_next = POWER_FLOOR;
+    end
+    ninv_next = at[12] ? ninv_q : ninv_reg;
   end
 
   hl_recip #(
       .IN_W(2 * `HL_SIGMA_W),
-      .P   (40),
-      .W   (`HL_ISIG2_W)
-  ) u_isig2 (
+      .P   (48),
+      .W   (`HL_NINV_W)
+  ) u_ninv (
       .clk(clk),
       .x_i(power_reg),
-      .q_o(isig2_q)
+      .q_o(ninv_q)
   );
 
   always @(posedge clk) begin
     power_reg <= power_next;
-    isig2_reg <= isig2_next;
+    ninv_reg  <= ninv_next;
   end
 
-  assign isig2_o = isig2_reg;
+  assign ninv_o = ninv_reg;
 
   // OPERAND HOLDS
-  reg [239:0] rr_hold1_reg;
-  reg [239:0] rr_hold1_next;
-  reg [239:0] rr_hold2_reg;
-  reg [239:0] rr_hold2_next;
-  reg [239:0] rr_hold3_reg;
-  reg [239:0] rr_hold3_next;
-  reg [`HL_SIGMA_W-1:0] sigma_hold1_reg;
-  reg [`HL_SIGMA_W-1:0] sigma_hold1_next;
-  reg [`HL_SIGMA_W-1:0] sigma_hold2_reg;
-  reg [`HL_SIGMA_W-1:0] sigma_hold2_next;
-  reg [`HL_SIGMA_W-1:0] sigma_hold3_reg;
-  reg [`HL_SIGMA_W-1:0] sigma_hold3_next;
+  reg [12*RW-1:0] rr_hold1_reg;
+  reg [12*RW-1:0] rr_hold1_next;
+  reg [12*RW-1:0] rr_hold2_reg;
+  reg [12*RW-1:0] rr_hold2_next;
+  reg [12*RW-1:0] rr_hold3_reg;
+  reg [12*RW-1:0] rr_hold3_next;
+  reg [`HL_SIGMA_W-1:0] sn_hold1_reg;
+  reg [`HL_SIGMA_W-1:0] sn_hold1_next;
+  reg [`HL_SIGMA_W-1:0] sn_hold2_reg;
+  reg [`HL_SIGMA_W-1:0] sn_hold2_next;
+  reg [`HL_SIGMA_W-1:0] sn_hold3_reg;
+  reg [`HL_SIGMA_W-1:0] sn_hold3_next;
 
   always @(*) begin
-    rr_hold1_next    = at[4] ? rr_i : rr_hold1_reg;
-    rr_hold2_next    = at[8] ? rr_hold1_reg : rr_hold2_reg;
-    rr_hold3_next    = at[12] ? rr_hold2_reg : rr_hold3_reg;
-    sigma_hold1_next = at[4] ? sigma_i : sigma_hold1_reg;
-    sigma_hold2_next = at[8] ? sigma_hold1_reg : sigma_hold2_reg;
-    sigma_hold3_next = at[12] ? sigma_hold2_reg : sigma_hold3_reg;
+    rr_hold1_next = at[4] ? rr_i : rr_hold1_reg;
+    rr_hold2_next = at[8] ? rr_hold1_reg : rr_hold2_reg;
+    rr_hold3_next = at[12] ? rr_hold2_reg : rr_hold3_reg;
+    sn_hold1_next = at[4] ? sn_i : sn_hold1_reg;
+    sn_hold2_next = at[8] ? sn_hold1_reg : sn_hold2_reg;
+    sn_hold3_next = at[12] ? sn_hold2_reg : sn_hold3_reg;
   end
 
   always @(posedge clk) begin
-    rr_hold1_reg    <= rr_hold1_next;
-    rr_hold2_reg    <= rr_hold2_next;
-    rr_hold3_reg    <= rr_hold3_next;
-    sigma_hold1_reg <= sigma_hold1_next;
-    sigma_hold2_reg <= sigma_hold2_next;
-    sigma_hold3_reg <= sigma_hold3_next;
+    rr_hold1_reg <= rr_hold1_next;
+    rr_hold2_reg <= rr_hold2_next;
+    rr_hold3_reg <= rr_hold3_next;
+    sn_hold1_reg <= sn_hold1_next;
+    sn_hold2_reg <= sn_hold2_next;
+    sn_hold3_reg <= sn_hold3_next;
   end
 
   // LANE ROUNDING
-  // rtil lanes saturate to 27 bits; diagonal lanes hold sigma times rinv and saturate to 20.
+  // rtil lanes saturate to 27 bits; diagonal lanes hold sn times rinv and saturate to 30.
   function automatic [PW-17:0] round_lane;
     input [PW-1:15] prod;
     begin
@@ -177,7 +186,7 @@ module hl_qrd_post_solve #(
   endfunction
 
   `HL_SAT_SIGNED(sat_til, PW - 16, TW)
-  `HL_SAT_HIGH(sat_diag, PW - 16, RW)
+  `HL_SAT_HIGH(sat_diag, PW - 16, SW)
 
   function automatic [PW-1:0] lane_mul;
     input [RW-1:0] a;
@@ -195,25 +204,25 @@ module hl_qrd_post_solve #(
     end
   endfunction
 
-  function automatic [RW-1:0] diag_lane;
+  function automatic [SW-1:0] diag_lane;
     input [PW-1:15] prod;
     begin
       diag_lane = sat_diag(round_lane(prod));
     end
   endfunction
 
-  wire [RW-1:0] sigma_rw2 = {{(RW - `HL_SIGMA_W) {1'b0}}, sigma_hold2_reg};
-  wire [RW-1:0] sigma_rw3 = {{(RW - `HL_SIGMA_W) {1'b0}}, sigma_hold3_reg};
+  wire [RW-1:0] sn_rw2 = {{(RW - `HL_SIGMA_W) {1'b0}}, sn_hold2_reg};
+  wire [RW-1:0] sn_rw3 = {{(RW - `HL_SIGMA_W) {1'b0}}, sn_hold3_reg};
   wire [CT-1:0] rtil01;
   wire [CT-1:0] rtil02;
   wire [CT-1:0] rtil03;
   wire [CT-1:0] rtil12;
   wire [CT-1:0] rtil13;
   wire [CT-1:0] rtil23;
-  wire [RW-1:0] s00;
-  wire [RW-1:0] s11;
-  wire [RW-1:0] s22;
-  wire [RW-1:0] s33;
+  wire [SW-1:0] s00;
+  wire [SW-1:0] s11;
+  wire [SW-1:0] s22;
+  wire [SW-1:0] s33;
 
   generate
     if (MAX_STREAMS > 2) begin : g_four_lanes
@@ -233,12 +242,12 @@ module hl_qrd_post_solve #(
       reg [CT-1:0] rtil02_next;
       reg [CT-1:0] rtil12_reg;
       reg [CT-1:0] rtil12_next;
-      reg [RW-1:0] s00_reg;
-      reg [RW-1:0] s00_next;
-      reg [RW-1:0] s11_reg;
-      reg [RW-1:0] s11_next;
-      reg [RW-1:0] s22_reg;
-      reg [RW-1:0] s22_next;
+      reg [SW-1:0] s00_reg;
+      reg [SW-1:0] s00_next;
+      reg [SW-1:0] s11_reg;
+      reg [SW-1:0] s11_next;
+      reg [SW-1:0] s22_reg;
+      reg [SW-1:0] s22_next;
       integer lane;
 
       if (MAX_STREAMS > 3) begin : g_rinv3
@@ -249,16 +258,16 @@ module hl_qrd_post_solve #(
 
       always @(*) begin
         if (at[12]) begin
-          lane_a = {sigma_rw2, sigma_rw2, rr_hold2_reg[P23*40+:40]};
+          lane_a = {sn_rw2, sn_rw2, rr_hold2_reg[P23*PR+:PR]};
           lane_b = {rinv3, rinv_q, rinv_q, rinv_q};
         end else if (at[13]) begin
-          lane_a = {rr_hold3_reg[P13*40+:40], rr_hold3_reg[P12*40+:40]};
+          lane_a = {rr_hold3_reg[P13*PR+:PR], rr_hold3_reg[P12*PR+:PR]};
           lane_b = {rinv_q, rinv_q, rinv_q, rinv_q};
         end else if (at[14]) begin
-          lane_a = {sigma_rw3, sigma_rw3, rr_hold3_reg[P02*40+:40]};
+          lane_a = {sn_rw3, sn_rw3, rr_hold3_reg[P02*PR+:PR]};
           lane_b = {rinv_q, rinv_reg[1*VW+:VW], rinv_q, rinv_q};
         end else begin
-          lane_a = {rr_hold3_reg[P03*40+:40], rr_hold3_reg[P01*40+:40]};
+          lane_a = {rr_hold3_reg[P03*PR+:PR], rr_hold3_reg[P01*PR+:PR]};
           lane_b = {rinv_reg[0+:VW], rinv_reg[0+:VW], rinv_reg[0+:VW], rinv_reg[0+:VW]};
         end
         for (lane = 0; lane < 4; lane = lane + 1) begin
@@ -311,8 +320,8 @@ module hl_qrd_post_solve #(
         reg [CT-1:0] rtil13_next;
         reg [CT-1:0] rtil23_reg;
         reg [CT-1:0] rtil23_next;
-        reg [RW-1:0] s33_reg;
-        reg [RW-1:0] s33_next;
+        reg [SW-1:0] s33_reg;
+        reg [SW-1:0] s33_next;
 
         always @(*) begin
           rtil03_next = at[16] ? til_pair(lane_top[2*LW+:LW], lane_top[3*LW+:LW]) : rtil03_reg;
@@ -333,13 +342,13 @@ module hl_qrd_post_solve #(
         assign rtil23 = rtil23_reg;
         assign s33    = s33_reg;
       end else begin : g_no_stream3
-        wire unused_lanes = ^{rr_hold2_reg[P23*40+:40], rr_hold3_reg[P13*40+:40],
-                              rr_hold3_reg[P03*40+:40]};
+        wire unused_lanes = ^{rr_hold2_reg[P23*PR+:PR], rr_hold3_reg[P13*PR+:PR],
+                              rr_hold3_reg[P03*PR+:PR]};
 
         assign rtil03 = {CT{1'b0}};
         assign rtil13 = {CT{1'b0}};
         assign rtil23 = {CT{1'b0}};
-        assign s33    = {RW{1'b0}};
+        assign s33    = {SW{1'b0}};
       end
     end else begin : g_two_lanes
       // TWO LANES, CYCLES 14 AND 15
@@ -350,19 +359,19 @@ module hl_qrd_post_solve #(
       reg [2*PW-1:0] lane_prod_next;
       reg [CT-1:0] rtil01_reg;
       reg [CT-1:0] rtil01_next;
-      reg [RW-1:0] s00_reg;
-      reg [RW-1:0] s00_next;
-      reg [RW-1:0] s11_reg;
-      reg [RW-1:0] s11_next;
+      reg [SW-1:0] s00_reg;
+      reg [SW-1:0] s00_next;
+      reg [SW-1:0] s11_reg;
+      reg [SW-1:0] s11_next;
       integer lane;
-      wire unused_lanes = ^{rr_hold2_reg, rr_hold3_reg[40+:200], sigma_rw2};
+      wire unused_lanes = ^{rr_hold2_reg, rr_hold3_reg[PR+:5*PR], sn_rw2};
 
       always @(*) begin
         if (at[14]) begin
-          lane_a = {sigma_rw3, sigma_rw3};
+          lane_a = {sn_rw3, sn_rw3};
           lane_b = {rinv_q, rinv_reg[1*VW+:VW]};
         end else begin
-          lane_a = rr_hold3_reg[P01*40+:40];
+          lane_a = rr_hold3_reg[P01*PR+:PR];
           lane_b = {rinv_reg[0+:VW], rinv_reg[0+:VW]};
         end
         for (lane = 0; lane < 2; lane = lane + 1) begin
@@ -402,8 +411,8 @@ module hl_qrd_post_solve #(
       assign rtil23 = {CT{1'b0}};
       assign s00    = s00_reg;
       assign s11    = s11_reg;
-      assign s22    = {RW{1'b0}};
-      assign s33    = {RW{1'b0}};
+      assign s22    = {SW{1'b0}};
+      assign s33    = {SW{1'b0}};
     end
   endgenerate
 

@@ -6,6 +6,7 @@ import numpy as np
 sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "..", "py"))
 
 from hl_fixed import rcp, rnd, sat, to_bits, usat  # noqa: E402
+from math import isqrt  # noqa: E402
 
 TONES = 3000
 SEED = 20250
@@ -13,8 +14,9 @@ SEED = 20250
 QR_W = 26
 QR_F = 22
 SIGMA_MAX = (1 << 17) - 1
+NSHIFT_MAX = 12
 
-# input word: R, B, real, last, tone, bank, perm, sigma, exp, clamp, nss - 1, gap
+# input word: R, B, real, last, tone, bank, perm, sigma, exp, clamp, nss - 1, gap, nshift, sn
 IN_R = 0
 IN_B = 832
 IN_REAL = 1664
@@ -27,51 +29,62 @@ IN_EXP = 1703
 IN_CLAMP = 1707
 IN_NSS = 1708
 IN_GAP = 1710
-IN_BITS = 1718
+IN_NSHIFT = 1718
+IN_SN = 1722
+IN_BITS = 1739
 
 # expected word: Q group, R group, rank event
 EX_Q = 0
-EX_R = 580
-EX_RANK = 1762
-EX_BITS = 1763
+EX_R = 584
+EX_RANK = 1903
+EX_BITS = 1904
 
-# R group positions
+# group positions
+QG_EXP = 576
+QG_NSHIFT = 580
 RG_RDIAG = 0
-RG_RTIL = 80
-RG_RINV = 404
-RG_SINRM = 516
-RG_UNBM = 612
-RG_SINRS = 708
-RG_UNBS = 804
-RG_ISIG2 = 900
-RG_SIGMA = 924
-RG_PERM = 941
-RG_RANK = 949
-RG_CLAMP = 953
-RG_ROFF = 954
+RG_RTIL = 92
+RG_RINV = 416
+RG_SINRM = 528
+RG_UNBM = 660
+RG_SINRS = 756
+RG_UNBS = 888
+RG_NINV = 984
+RG_SIGMA = 1001
+RG_PERM = 1018
+RG_RANK = 1026
+RG_CLAMP = 1030
+RG_ROFF = 1031
+RDIAG_W = 23
+ROFF_W = 24
 RINV_W = 28
 RTIL_W = 27
+S_W = 30
+SINR_W = 33
+UNB_W = 24
+NINV_W = 17
 RANK_THRESHOLD = 16
 
 
-def record(r, b, sigma, nss):
+def record(r, b, nshift, sn, nss):
     """r[i][j], b[i][r] are (re, im) working codes; returns the record fields."""
     qh = [[(sat(rnd(b[i][k][0], 6), 18), sat(rnd(b[i][k][1], 6), 18)) for k in range(4)]
           for i in range(4)]
-    rdiag = [usat(rnd(r[i][i][0], 6), 19) for i in range(4)]
-    rinv = [rcp(32, rdiag[i], RINV_W) for i in range(4)]
-    rank = [rdiag[i] <= RANK_THRESHOLD for i in range(4)]
+    rd = [usat(rnd(r[i][i][0], 6), 19) for i in range(4)]
+    rdiag = [usat(rnd(r[i][i][0] << nshift, 14), RDIAG_W) for i in range(4)]
+    rinv = [rcp(32, rd[i], RINV_W) for i in range(4)]
+    rank = [rd[i] <= RANK_THRESHOLD for i in range(4)]
     rtil = {}
     roff = {}
     for i in range(4):
         for j in range(i + 1, 4):
             raw = [sat(rnd(r[i][j][part], 6), 20) for part in range(2)]
             rtil[i, j] = tuple(sat(rnd(raw[part] * rinv[i], 16), RTIL_W) for part in range(2))
-            roff[i, j] = tuple(sat(rnd(r[i][j][part], 6), 19) for part in range(2))
-    isig2 = rcp(40, sigma * sigma, 24)
+            roff[i, j] = tuple(sat(rnd(r[i][j][part] << nshift, 14), ROFF_W) for part in range(2))
+    ninv = rcp(48, max(sn * sn, 1 << 32), NINV_W)
     s = {}
     for i in range(3, -1, -1):
-        s[i, i] = (sat(rnd(sigma * rinv[i], 16), 20), 0)
+        s[i, i] = (sat(rnd(sn * rinv[i], 16), S_W), 0)
         for j in range(i + 1, 4):
             re = 0
             im = 0
@@ -80,55 +93,83 @@ def record(r, b, sigma, nss):
                 br, bi = s[k, j]
                 re += ar * br - ai * bi
                 im += ar * bi + ai * br
-            s[i, j] = (sat(-rnd(re, 16), 20), sat(-rnd(im, 16), 20))
+            s[i, j] = (sat(-rnd(re, 16), S_W), sat(-rnd(im, 16), S_W))
+    top = 1 << (24 + 2 * nshift)
     wm = []
     ws = []
     for i in range(4):
         total = sum(s[i, j][0] ** 2 + s[i, j][1] ** 2 for j in range(i, nss))
-        wm.append(min(1 << 24, total >> 8))
-        ws.append(min(1 << 24, (s[i, i][0] ** 2) >> 8))
+        wm.append(min(top, total >> 8))
+        ws.append(min(top, (s[i, i][0] ** 2) >> 8))
 
     def sinr(w):
-        return min((1 << 24) - 1, rcp(34, w, 32) - 1024)
+        return min((1 << SINR_W) - 1, rcp(34 + 2 * nshift, w, 34) - 1024)
 
     def unb(w):
-        return rcp(40, (1 << 24) - w, 24)
+        return rcp(40, (1 << 24) - (w >> (2 * nshift)), UNB_W)
 
     return {
         "qh": qh, "rdiag": rdiag, "rinv": rinv, "rank": rank, "rtil": rtil, "roff": roff,
-        "isig2": isig2,
+        "ninv": ninv, "wm": wm, "ws": ws, "top": top,
+        "s_max": max(max(abs(part) for part in s[i, j]) for i in range(nss) for j in range(i, nss)),
         "sinr_m": [sinr(w) for w in wm], "unb_m": [unb(w) for w in wm],
         "sinr_s": [sinr(w) for w in ws], "unb_s": [unb(w) for w in ws],
     }
 
 
-def pack_groups(rec, sigma, perm, exp, clamp):
+def pack_groups(rec, nshift, sn, perm, exp, clamp):
     q = 0
     for i in range(4):
         for k in range(4):
             re, im = rec["qh"][i][k]
             q |= (to_bits(re, 18) | to_bits(im, 18) << 18) << ((4 * i + k) * 36)
-    q |= exp << 576
+    q |= exp << QG_EXP | nshift << QG_NSHIFT
     g = 0
     for i in range(4):
-        g |= rec["rdiag"][i] << (RG_RDIAG + 20 * i)
+        g |= rec["rdiag"][i] << (RG_RDIAG + RDIAG_W * i)
         g |= rec["rinv"][i] << (RG_RINV + RINV_W * i)
-        g |= rec["sinr_m"][i] << (RG_SINRM + 24 * i)
-        g |= rec["unb_m"][i] << (RG_UNBM + 24 * i)
-        g |= rec["sinr_s"][i] << (RG_SINRS + 24 * i)
-        g |= rec["unb_s"][i] << (RG_UNBS + 24 * i)
+        g |= rec["sinr_m"][i] << (RG_SINRM + SINR_W * i)
+        g |= rec["unb_m"][i] << (RG_UNBM + UNB_W * i)
+        g |= rec["sinr_s"][i] << (RG_SINRS + SINR_W * i)
+        g |= rec["unb_s"][i] << (RG_UNBS + UNB_W * i)
         g |= int(rec["rank"][i]) << (RG_RANK + i)
     pairs = [(0, 1), (0, 2), (0, 3), (1, 2), (1, 3), (2, 3)]
     for n, (i, j) in enumerate(pairs):
         re, im = rec["rtil"][i, j]
         g |= (to_bits(re, RTIL_W) | to_bits(im, RTIL_W) << RTIL_W) << (RG_RTIL + 2 * RTIL_W * n)
         re, im = rec["roff"][i, j]
-        g |= (to_bits(re, 19) | to_bits(im, 19) << 19) << (RG_ROFF + 38 * n)
-    g |= rec["isig2"] << RG_ISIG2
-    g |= sigma << RG_SIGMA
+        g |= (to_bits(re, ROFF_W) | to_bits(im, ROFF_W) << ROFF_W) << (RG_ROFF + 2 * ROFF_W * n)
+    g |= rec["ninv"] << RG_NINV
+    g |= sn << RG_SIGMA
     g |= perm << RG_PERM
     g |= clamp << RG_CLAMP
     return q, g
+
+
+def noise_of(scaled):
+    """sigma, n and sn of a normalized noise N, as the channel path forms them."""
+    if scaled >= 1 << 34:
+        return SIGMA_MAX, 0, SIGMA_MAX
+    nshift = NSHIFT_MAX
+    while nshift > 0 and scaled << (2 * nshift) >= 1 << 34:
+        nshift -= 1
+    return isqrt(scaled), nshift, isqrt(scaled << (2 * nshift))
+
+
+def random_noise(rng):
+    """sigma, n, sn and a flag of a noise N; some pairs of n and sn are taken freely."""
+    pick = rng.random()
+    if pick < 0.1:
+        scaled = int(rng.choice([0, 1, 255, 256, 1 << 16, (1 << 32) - 1, 1 << 32, (1 << 34) - 1, 1 << 34]))
+    elif pick < 0.75:
+        scaled = int(round(2.0 ** rng.uniform(0, 34)))
+    elif pick < 0.85:
+        scaled = int(rng.integers(0, 1 << 34))
+    else:
+        nshift = int(rng.integers(0, NSHIFT_MAX + 1))
+        sn = int(rng.choice([0, 1, 0xFFFF, 0x10000, SIGMA_MAX, int(rng.integers(0, SIGMA_MAX + 1))]))
+        return sn >> nshift, nshift, sn, False
+    return noise_of(scaled) + (True,)
 
 
 def clip_code(x):
@@ -162,6 +203,25 @@ def qr_tone(rng, nss, sigma, max_rx):
             v = np.conj(q[j, i])
             b[i][j] = (clip_code(round(v.real * one)), clip_code(round(v.imag * one)))
     return r, b
+
+
+def field_maxima(maxima, rec, nss):
+    """Largest value and saturated count of the new fields over the present streams."""
+    limits = {"rdiag": (1 << RDIAG_W) - 1, "roff": (1 << (ROFF_W - 1)) - 1, "sinr": (1 << SINR_W) - 1,
+              "s": (1 << (S_W - 1)) - 1, "w": rec["top"], "ninv": 1 << 16}
+    values = {
+        "rdiag": max(rec["rdiag"][:nss]),
+        "roff": max([abs(part) for (i, j), parts in rec["roff"].items() if j < nss for part in parts], default=0),
+        "sinr": max(rec["sinr_m"][:nss] + rec["sinr_s"][:nss]),
+        "s": rec["s_max"],
+        "w": max(rec["wm"][:nss] + rec["ws"][:nss]),
+        "ninv": rec["ninv"],
+    }
+    for name, value in values.items():
+        entry = maxima.setdefault(name, [0, limits[name], 0])
+        entry[0] = max(entry[0], value)
+        entry[1] = max(entry[1], limits[name])
+        entry[2] += int(value >= limits[name])
 
 
 def random_tone(rng, kind):
@@ -208,7 +268,7 @@ def keep_build(rec, max_streams, max_rx):
             if i >= max_streams or k >= max_rx:
                 rec["qh"][i][k] = (0, 0)
     for i in range(max_streams, 4):
-        for name in ("rdiag", "rinv", "sinr_m", "unb_m", "sinr_s", "unb_s"):
+        for name in ("rdiag", "rinv", "sinr_m", "unb_m", "sinr_s", "unb_s", "wm", "ws"):
             rec[name][i] = 0
         rec["rank"][i] = False
     for (i, j) in list(rec["rtil"]):
@@ -222,16 +282,10 @@ def generate(out, max_streams=4, max_rx=4, seed=SEED):
     rng = np.random.default_rng(seed)
     in_lines = []
     ex_lines = []
+    maxima = {}
     for tone in range(TONES):
         nss = int(rng.integers(1, max_streams + 1))
-        pick = rng.random()
-        if pick < 0.1:
-            sigma = int(rng.choice([0, 1, 2, SIGMA_MAX, SIGMA_MAX - 1, 256, 65536]))
-        elif pick < 0.6:
-            sigma = int(round(65536 * 2.0 ** rng.uniform(-12, 0.9)))
-            sigma = min(sigma, SIGMA_MAX)
-        else:
-            sigma = int(rng.integers(0, SIGMA_MAX + 1))
+        sigma, nshift, sn, real_noise = random_noise(rng)
         kind = rng.choice(["qr", "qr", "qr", "full", "small", "pivot", "edge"])
         if kind == "qr":
             r, b = qr_tone(rng, nss, sigma, max_rx)
@@ -254,10 +308,12 @@ def generate(out, max_streams=4, max_rx=4, seed=SEED):
                 word |= (to_bits(b[i][j][0], 26) | to_bits(b[i][j][1], 26) << 26) << (IN_B + (4 * i + j) * 52)
         word |= real << IN_REAL | last << IN_LAST | tone % 2048 << IN_TONE | bank << IN_BANK
         word |= perm << IN_PERM | sigma << IN_SIGMA | exp << IN_EXP | clamp << IN_CLAMP
-        word |= (nss - 1) << IN_NSS | gap << IN_GAP
-        rec = record(r, b, sigma, nss)
+        word |= (nss - 1) << IN_NSS | gap << IN_GAP | nshift << IN_NSHIFT | sn << IN_SN
+        rec = record(r, b, nshift, sn, nss)
         keep_build(rec, max_streams, max_rx)
-        q, g = pack_groups(rec, sigma, perm & ((1 << (2 * max_streams)) - 1), exp, clamp)
+        q, g = pack_groups(rec, nshift, sn, perm & ((1 << (2 * max_streams)) - 1), exp, clamp)
+        if kind == "qr" and real_noise:
+            field_maxima(maxima, rec, nss)
         rank_event = int(any(rec["rank"][i] for i in range(nss)))
         expect = q << EX_Q | g << EX_R | rank_event << EX_RANK
         in_lines.append("%0*x" % ((IN_BITS + 3) // 4, word))
@@ -267,6 +323,8 @@ def generate(out, max_streams=4, max_rx=4, seed=SEED):
     with open(os.path.join(out, "qrd_post_expect.hex"), "w") as handle:
         handle.write("\n".join(ex_lines) + "\n")
     print("wrote %d tones for %d streams and %d lanes" % (TONES, max_streams, max_rx))
+    for name in sorted(maxima):
+        print("field %s largest %d of %d, %d tones at the limit" % ((name,) + tuple(maxima[name])))
 
 
 if __name__ == "__main__":

@@ -6,7 +6,7 @@ module tb_qrd_post #(
 );
 
   localparam int TONES = 3000;
-  localparam int IN_BITS = 1718;
+  localparam int IN_BITS = 1739;
   localparam int EX_BITS = `HL_QGRP_W + `HL_RGRP_W + 1;
   localparam int EX_RANK = `HL_QGRP_W + `HL_RGRP_W;
   localparam int RESET_AT = 1500;
@@ -27,6 +27,8 @@ module tb_qrd_post #(
   localparam int IN_CLAMP = 1707;
   localparam int IN_NSS = 1708;
   localparam int IN_GAP = 1710;
+  localparam int IN_NSHIFT = 1718;
+  localparam int IN_SN = 1722;
 
   logic clk = 0;
   logic rst_n = 0;
@@ -61,6 +63,8 @@ module tb_qrd_post #(
       .in_b_i     (word[IN_B+:`HL_QR_MAT_W]),
       .in_perm_i  (word[IN_PERM+:`HL_PERM_W]),
       .in_sigma_i (word[IN_SIGMA+:`HL_SIGMA_W]),
+      .in_nshift_i(word[IN_NSHIFT+:`HL_NSHIFT_W]),
+      .in_sn_i    (word[IN_SN+:`HL_SIGMA_W]),
       .in_exp_i   (word[IN_EXP+:`HL_EXP_W]),
       .in_clamp_i (word[IN_CLAMP]),
       .in_nss_m1_i(word[IN_NSS+:2]),
@@ -101,50 +105,53 @@ module tb_qrd_post #(
       width.push_back(36);
     end
     names.push_back("exp");
-    lsb.push_back(576);
-    width.push_back(4);
+    lsb.push_back(`HL_QGRP_EXP_LSB);
+    width.push_back(`HL_EXP_W);
+    names.push_back("nshift");
+    lsb.push_back(`HL_QGRP_NSHIFT_LSB);
+    width.push_back(`HL_NSHIFT_W);
     for (int i = 0; i < 4; i++) begin
       names.push_back($sformatf("rdiag%0d", i));
-      lsb.push_back(580 + `HL_RGRP_RDIAG_LSB + 20 * i);
-      width.push_back(20);
+      lsb.push_back(`HL_QGRP_W + `HL_RGRP_RDIAG_LSB + `HL_RDIAG_W * i);
+      width.push_back(`HL_RDIAG_W);
       names.push_back($sformatf("rinv%0d", i));
-      lsb.push_back(580 + `HL_RGRP_RINV_LSB + `HL_RINV_W * i);
+      lsb.push_back(`HL_QGRP_W + `HL_RGRP_RINV_LSB + `HL_RINV_W * i);
       width.push_back(`HL_RINV_W);
       names.push_back($sformatf("sinr_m%0d", i));
-      lsb.push_back(580 + `HL_RGRP_SINRM_LSB + 24 * i);
-      width.push_back(24);
+      lsb.push_back(`HL_QGRP_W + `HL_RGRP_SINRM_LSB + `HL_SINR_W * i);
+      width.push_back(`HL_SINR_W);
       names.push_back($sformatf("unb_m%0d", i));
-      lsb.push_back(580 + `HL_RGRP_UNBM_LSB + 24 * i);
-      width.push_back(24);
+      lsb.push_back(`HL_QGRP_W + `HL_RGRP_UNBM_LSB + `HL_UNB_W * i);
+      width.push_back(`HL_UNB_W);
       names.push_back($sformatf("sinr_s%0d", i));
-      lsb.push_back(580 + `HL_RGRP_SINRS_LSB + 24 * i);
-      width.push_back(24);
+      lsb.push_back(`HL_QGRP_W + `HL_RGRP_SINRS_LSB + `HL_SINR_W * i);
+      width.push_back(`HL_SINR_W);
       names.push_back($sformatf("unb_s%0d", i));
-      lsb.push_back(580 + `HL_RGRP_UNBS_LSB + 24 * i);
-      width.push_back(24);
+      lsb.push_back(`HL_QGRP_W + `HL_RGRP_UNBS_LSB + `HL_UNB_W * i);
+      width.push_back(`HL_UNB_W);
     end
     for (int p = 0; p < 6; p++) begin
       names.push_back($sformatf("rtil_pair%0d", p));
-      lsb.push_back(580 + `HL_RGRP_RTIL_LSB + 2 * `HL_RTIL_W * p);
+      lsb.push_back(`HL_QGRP_W + `HL_RGRP_RTIL_LSB + 2 * `HL_RTIL_W * p);
       width.push_back(2 * `HL_RTIL_W);
       names.push_back($sformatf("roff_pair%0d", p));
-      lsb.push_back(580 + `HL_RGRP_ROFF_LSB + 2 * `HL_ROFF_W * p);
+      lsb.push_back(`HL_QGRP_W + `HL_RGRP_ROFF_LSB + 2 * `HL_ROFF_W * p);
       width.push_back(2 * `HL_ROFF_W);
     end
-    names.push_back("isig2");
-    lsb.push_back(580 + `HL_RGRP_ISIG2_LSB);
-    width.push_back(24);
+    names.push_back("ninv");
+    lsb.push_back(`HL_QGRP_W + `HL_RGRP_NINV_LSB);
+    width.push_back(`HL_NINV_W);
     names.push_back("sigma");
-    lsb.push_back(580 + `HL_RGRP_SIGMA_LSB);
-    width.push_back(17);
+    lsb.push_back(`HL_QGRP_W + `HL_RGRP_SIGMA_LSB);
+    width.push_back(`HL_SIGMA_W);
     names.push_back("perm");
-    lsb.push_back(580 + `HL_RGRP_PERM_LSB);
-    width.push_back(8);
+    lsb.push_back(`HL_QGRP_W + `HL_RGRP_PERM_LSB);
+    width.push_back(`HL_PERM_W);
     names.push_back("rank");
-    lsb.push_back(580 + `HL_RGRP_RANK_LSB);
+    lsb.push_back(`HL_QGRP_W + `HL_RGRP_RANK_LSB);
     width.push_back(4);
     names.push_back("clamp");
-    lsb.push_back(580 + `HL_RGRP_CLAMP_BIT);
+    lsb.push_back(`HL_QGRP_W + `HL_RGRP_CLAMP_BIT);
     width.push_back(1);
     names.push_back("rank_event");
     lsb.push_back(EX_RANK);
