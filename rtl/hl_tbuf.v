@@ -82,7 +82,7 @@ module hl_tbuf #(
     input integer field;
     begin
       case (field)
-        0: stream_width = `HL_R_W;
+        0: stream_width = `HL_RDIAG_W;
         1: stream_width = `HL_RINV_W;
         2: stream_width = `HL_SINR_W;
         3: stream_width = `HL_UNB_W;
@@ -124,11 +124,12 @@ module hl_tbuf #(
   endfunction
 
   localparam PQ_EXP = MAX_STREAMS * MAX_RX * QH_W;
-  localparam PQ_W = PQ_EXP + `HL_EXP_W;
+  localparam PQ_NSHIFT = PQ_EXP + `HL_EXP_W;
+  localparam PQ_W = PQ_NSHIFT + `HL_NSHIFT_W;
   localparam PR_RTIL = MAX_STREAMS * stream_offset(STREAM_FIELDS);
   localparam PR_ROFF = PR_RTIL + PAIRS * CT_W;
-  localparam PR_ISIG2 = PR_ROFF + PAIRS * CO_W;
-  localparam PR_SIGMA = PR_ISIG2 + `HL_ISIG2_W;
+  localparam PR_NINV = PR_ROFF + PAIRS * CO_W;
+  localparam PR_SIGMA = PR_NINV + `HL_NINV_W;
   localparam PR_CLAMP = PR_SIGMA + `HL_SIGMA_W;
   localparam PR_W = PR_CLAMP + 1;
 
@@ -262,11 +263,13 @@ module hl_tbuf #(
   endgenerate
 
   assign q_write[PQ_EXP+:`HL_EXP_W] = wr_qgrp_i[`HL_QGRP_EXP_LSB+:`HL_EXP_W];
+  assign q_write[PQ_NSHIFT+:`HL_NSHIFT_W] = wr_qgrp_i[`HL_QGRP_NSHIFT_LSB+:`HL_NSHIFT_W];
   assign q_full[`HL_QGRP_EXP_LSB+:`HL_EXP_W] = q_word[PQ_EXP+:`HL_EXP_W];
-  assign r_write[PR_ISIG2+:`HL_ISIG2_W] = wr_rgrp_i[`HL_RGRP_ISIG2_LSB+:`HL_ISIG2_W];
+  assign q_full[`HL_QGRP_NSHIFT_LSB+:`HL_NSHIFT_W] = q_word[PQ_NSHIFT+:`HL_NSHIFT_W];
+  assign r_write[PR_NINV+:`HL_NINV_W] = wr_rgrp_i[`HL_RGRP_NINV_LSB+:`HL_NINV_W];
   assign r_write[PR_SIGMA+:`HL_SIGMA_W] = wr_rgrp_i[`HL_RGRP_SIGMA_LSB+:`HL_SIGMA_W];
   assign r_write[PR_CLAMP] = wr_rgrp_i[`HL_RGRP_CLAMP_BIT];
-  assign r_full[`HL_RGRP_ISIG2_LSB+:`HL_ISIG2_W] = r_word[PR_ISIG2+:`HL_ISIG2_W];
+  assign r_full[`HL_RGRP_NINV_LSB+:`HL_NINV_W] = r_word[PR_NINV+:`HL_NINV_W];
   assign r_full[`HL_RGRP_SIGMA_LSB+:`HL_SIGMA_W] = r_word[PR_SIGMA+:`HL_SIGMA_W];
   assign r_full[`HL_RGRP_CLAMP_BIT] = r_word[PR_CLAMP];
 

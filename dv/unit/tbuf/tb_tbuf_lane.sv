@@ -129,7 +129,7 @@ module tb_tbuf_lane #(
   function automatic logic [`HL_RGRP_W-1:0] keep_r(logic [`HL_RGRP_W-1:0] v);
     int pair;
     for (int i = MAX_STREAMS; i < 4; i++) begin
-      v[`HL_RGRP_RDIAG_LSB+i*`HL_R_W+:`HL_R_W] = '0;
+      v[`HL_RGRP_RDIAG_LSB+i*`HL_RDIAG_W+:`HL_RDIAG_W] = '0;
       v[`HL_RGRP_RINV_LSB+i*`HL_RINV_W+:`HL_RINV_W] = '0;
       v[`HL_RGRP_SINRM_LSB+i*`HL_SINR_W+:`HL_SINR_W] = '0;
       v[`HL_RGRP_UNBM_LSB+i*`HL_UNB_W+:`HL_UNB_W] = '0;
@@ -154,9 +154,9 @@ module tb_tbuf_lane #(
       $sformatf("_s%0dr%0d", MAX_STREAMS, MAX_RX);
 
   // bank word widths from the fields kept
-  localparam int Q_BITS = MAX_STREAMS * MAX_RX * 2 * `HL_QH_W + `HL_EXP_W;
-  localparam int R_BITS = MAX_STREAMS * (`HL_R_W + `HL_RINV_W + 2 * `HL_SINR_W + 2 * `HL_UNB_W + 3) +
-      MAX_STREAMS * (MAX_STREAMS - 1) / 2 * 2 * (`HL_RTIL_W + `HL_ROFF_W) + `HL_ISIG2_W +
+  localparam int Q_BITS = MAX_STREAMS * MAX_RX * 2 * `HL_QH_W + `HL_EXP_W + `HL_NSHIFT_W;
+  localparam int R_BITS = MAX_STREAMS * (`HL_RDIAG_W + `HL_RINV_W + 2 * `HL_SINR_W + 2 * `HL_UNB_W + 3) +
+      MAX_STREAMS * (MAX_STREAMS - 1) / 2 * 2 * (`HL_RTIL_W + `HL_ROFF_W) + `HL_NINV_W +
       `HL_SIGMA_W + 1;
 
   // MODEL
@@ -687,6 +687,11 @@ module tb_tbuf_lane #(
       if (q_macros != (Q_BITS + macro_w - 1) / macro_w ||
           r_macros != (R_BITS + macro_w - 1) / macro_w)
         fail($sformatf("macro tiling q %0d r %0d", q_macros, r_macros));
+      // a full-size bank holds whole groups, 584 and 1,319 bits
+      if (MAX_STREAMS == 4 && MAX_RX == 4 && (Q_BITS != `HL_QGRP_W || R_BITS != `HL_RGRP_W))
+        fail($sformatf("bank word bits q %0d r %0d", Q_BITS, R_BITS));
+      if (MAX_STREAMS == 4 && MAX_RX == 4 && BANK_TONES > 256 && (q_macros != 15 || r_macros != 34))
+        fail($sformatf("full-size bank of q %0d r %0d macros, expected 15 and 34", q_macros, r_macros));
     end
     done = 1;
   end
