@@ -1,4 +1,5 @@
 +incdir+rtl/include
++incdir+dv/model
 rtl/sim/fakeregfile_64x64.v
 rtl/sim/hl_sim_ram.v
 rtl/mem/hl_ram_pad.v
@@ -10,4 +11,5 @@ rtl/hl_qrd_post_solve.v
 rtl/hl_qrd_post_smat.v
 rtl/hl_qrd_post_snr.v
 rtl/hl_qrd_post.v
+dv/model/hl_model_pkg.sv
 dv/unit/qrd_post/tb_qrd_post.sv

@@ -4,6 +4,7 @@ module tb_qrd_post #(
     parameter int MaxStreams = 4,
     parameter int MaxRx = 4
 );
+  import hl_model_pkg::*;
 
   localparam int TONES = 3000;
   localparam int IN_BITS = 1739;
@@ -84,6 +85,7 @@ module tb_qrd_post #(
   int issued_at[TONES];
   int checked = 0;
   int errors = 0;
+  int model_differs = 0;
   int dropped = 0;
   int lat_min = 1 << 30;
   int lat_max = 0;
@@ -165,6 +167,63 @@ module tb_qrd_post #(
     end
   endfunction
 
+  // REFERENCE MODEL
+  // The stimulus file holds the record of an independent script. The record class of the model
+  // must give the same word from the same working values, taken as already sorted.
+  function automatic logic [EX_BITS-1:0] model_word(int k);
+    hl_qr_work qr;
+    hl_record rec;
+    logic [IN_BITS-1:0] w;
+    bit [`HL_QGRP_W-1:0] q;
+    bit [`HL_RGRP_W-1:0] g;
+    int nss;
+    bit rank_event;
+    qr = new();
+    rec = new();
+    w = in_mem[k];
+    for (int i = 0; i < 4; i++) begin
+      for (int j = 0; j < 4; j++) begin
+        qr.ar[i][j] = longint'($signed(w[IN_R+(4*i+j)*52+:26]));
+        qr.ai[i][j] = longint'($signed(w[IN_R+(4*i+j)*52+26+:26]));
+        qr.br[i][j] = longint'($signed(w[IN_B+(4*i+j)*52+:26]));
+        qr.bi[i][j] = longint'($signed(w[IN_B+(4*i+j)*52+26+:26]));
+      end
+      // the back end takes the real part of the diagonal only
+      qr.ai[i][i] = 0;
+      qr.perm[i] = i;
+    end
+    nss = int'(w[IN_NSS+:2]) + 1;
+    rec.build(qr, int'(w[IN_NSHIFT+:`HL_NSHIFT_W]), longint'(w[IN_SN+:`HL_SIGMA_W]),
+              int'(w[IN_EXP+:`HL_EXP_W]), nss, w[IN_CLAMP]);
+    q = rec.pack_q();
+    g = rec.pack_r();
+    g[`HL_RGRP_PERM_LSB+:`HL_PERM_W] = w[IN_PERM+:`HL_PERM_W];
+    rank_event = 0;
+    for (int i = 0; i < 4; i++) begin
+      for (int r = 0; r < 4; r++)
+      if (i >= MaxStreams || r >= MaxRx) q[`HL_QGRP_QH_LSB+(4*i+r)*2*`HL_QH_W+:2*`HL_QH_W] = '0;
+      if (i >= MaxStreams) begin
+        g[`HL_RGRP_RDIAG_LSB+i*`HL_RDIAG_W+:`HL_RDIAG_W] = '0;
+        g[`HL_RGRP_RINV_LSB+i*`HL_RINV_W+:`HL_RINV_W] = '0;
+        g[`HL_RGRP_SINRM_LSB+i*`HL_SINR_W+:`HL_SINR_W] = '0;
+        g[`HL_RGRP_UNBM_LSB+i*`HL_UNB_W+:`HL_UNB_W] = '0;
+        g[`HL_RGRP_SINRS_LSB+i*`HL_SINR_W+:`HL_SINR_W] = '0;
+        g[`HL_RGRP_UNBS_LSB+i*`HL_UNB_W+:`HL_UNB_W] = '0;
+        g[`HL_RGRP_PERM_LSB+2*i+:2] = '0;
+        g[`HL_RGRP_RANK_LSB+i] = 1'b0;
+      end else if (i < nss && g[`HL_RGRP_RANK_LSB+i]) begin
+        rank_event = 1;
+      end
+    end
+    for (int p = 0, i = 0; i < 3; i++)
+    for (int j = i + 1; j < 4; j++, p++)
+    if (j >= MaxStreams) begin
+      g[`HL_RGRP_RTIL_LSB+p*2*`HL_RTIL_W+:2*`HL_RTIL_W] = '0;
+      g[`HL_RGRP_ROFF_LSB+p*2*`HL_ROFF_W+:2*`HL_ROFF_W] = '0;
+    end
+    return {rank_event, g, q};
+  endfunction
+
   // MONITOR
   // Outputs count once a reset edge has cleared the random start-up state.
   always @(posedge clk) begin
@@ -210,6 +269,17 @@ module tb_qrd_post #(
     if (!$value$plusargs("BUILD=%s", build)) build = ".";
     $readmemh({build, "/qrd_post_in.hex"}, in_mem);
     $readmemh({build, "/qrd_post_expect.hex"}, ex_mem);
+    for (int k = 0; k < TONES; k++) begin
+      logic [EX_BITS-1:0] want;
+      want = model_word(k);
+      if (want !== ex_mem[k]) begin
+        model_differs++;
+        if (model_differs <= 5) begin
+          $display("ERROR tone %0d: the model record differs from the script", k);
+          report_fields(k, want, ex_mem[k]);
+        end
+      end
+    end
     repeat (5) @(posedge clk);
     rst_n <= 1;
     @(posedge clk);
@@ -247,8 +317,8 @@ module tb_qrd_post #(
   // END AND WATCHDOG
   initial begin
     while (!driving_done && cycle < WATCHDOG) @(posedge clk);
-    $display("qrd_post tones %0d checked %0d dropped by reset %0d errors %0d", TONES, checked,
-             dropped, errors);
+    $display("qrd_post tones %0d checked %0d dropped by reset %0d errors %0d model differs %0d",
+             TONES, checked, dropped, errors, model_differs);
     $display("FIGURE qrd_post_latency %0d target fixed", lat_max);
     $display("FIGURE qrd_post_interval %0.2f target 4", real'(burst_last - burst_first) /
              real'(burst_count - 1));
@@ -258,6 +328,7 @@ module tb_qrd_post #(
     else if (checked + dropped != TONES) $display("RESULT: FAIL %0d tones unaccounted", TONES - checked - dropped);
     else if (dropped == 0) $display("RESULT: FAIL the reset dropped no tone in flight");
     else if (errors != 0) $display("RESULT: FAIL %0d records differ", errors);
+    else if (model_differs != 0) $display("RESULT: FAIL %0d model records differ", model_differs);
     else $display("RESULT: PASS");
     $finish;
   end
