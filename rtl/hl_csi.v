@@ -28,6 +28,8 @@ module hl_csi #(
     output wire [     `HL_HMAT_W-1:0] tone_h_o,
     output wire [      `HL_EXP_W-1:0] tone_exp_o,
     output wire [    `HL_SIGMA_W-1:0] tone_sigma_o,
+    output wire [   `HL_NSHIFT_W-1:0] tone_nshift_o,
+    output wire [    `HL_SIGMA_W-1:0] tone_sn_o,
     output wire                       tone_clamp_o,
     output wire [                1:0] tone_nss_m1_o,
     output wire [                1:0] tone_nrx_m1_o,
@@ -58,8 +60,10 @@ module hl_csi #(
   localparam RAD_W = 2 * SIGMA_W;
   localparam SHIFT_W = 6;
   localparam SHIFT_BASE = 20;
-  localparam MAX_SHIFT = SHIFT_BASE + 2 * ((1 << EXP_W) - 1);
-  localparam WIDE_W = MANT_W + MAX_SHIFT;
+  localparam NSHIFT_W = `HL_NSHIFT_W;
+  localparam LENGTH_W = 4;  // bit length of the mantissa
+  localparam ROOM_W = SHIFT_W + 1;
+  localparam ROOM_BASE = RAD_W - SHIFT_BASE;
   localparam ROOT_STEPS = 2;
   localparam ROOT_STAGES = (SIGMA_W + ROOT_STEPS - 1) / ROOT_STEPS;
 
@@ -96,7 +100,8 @@ module hl_csi #(
   localparam META_W = META_TONE + TONE_W;
   localparam LATE_EXP = META_W;
   localparam LATE_CLAMP = LATE_EXP + EXP_W;
-  localparam LATE_W = LATE_CLAMP + 1;
+  localparam LATE_NSHIFT = LATE_CLAMP + 1;
+  localparam LATE_W = LATE_NSHIFT + NSHIFT_W;
 
   // INPUT FIELDS
   wire [TONE_W-1:0] in_tone = s_csi_tuser[`HL_CSI_TONE_LSB+:TONE_W];
@@ -457,6 +462,41 @@ module hl_csi #(
   wire [SHIFT_W-1:0] noise_shift = SHIFT_BASE[SHIFT_W-1:0] + {1'b0, exponent, 1'b0} -
       {2'b00, noise_exp};
 
+  // NOISE SHIFT
+  // With L the bit length of the mantissa, N * 4^n stays below 2^34 while 2n is at most the room
+  // 34 - L - noise_shift. The room is formed as (14 + E - L) - 2e, so that only its last
+  // subtraction waits for the exponent. A negative room is a clamped sigma.
+  wire [MANT_W-1:0] mantissa = head_nvar_reg[MANT_W-1:0];
+  integer j;
+  reg [LENGTH_W-1:0] mant_length;
+
+  always @(*) begin
+    mant_length = {LENGTH_W{1'b0}};
+    for (j = 0; j < MANT_W; j = j + 1) begin
+      if (mantissa[j]) begin
+        mant_length = j[LENGTH_W-1:0] + 1'b1;
+      end
+    end
+  end
+
+  wire [ROOM_W-1:0] room_base = ROOM_BASE[ROOM_W-1:0] + {3'b000, noise_exp} - {3'b000, mant_length};
+  wire [ROOM_W-1:0] room = room_base - {2'b00, exponent, 1'b0};
+  wire mant_zero = ~|mantissa;
+  wire over = !mant_zero && room[ROOM_W-1];
+  reg [NSHIFT_W-1:0] nshift;
+
+  always @(*) begin
+    if (mant_zero) begin
+      nshift = `HL_NSHIFT_MAX;
+    end else if (room[ROOM_W-1]) begin
+      nshift = {NSHIFT_W{1'b0}};
+    end else if (room[ROOM_W-2:1] >= {1'b0, `HL_NSHIFT_MAX}) begin
+      nshift = `HL_NSHIFT_MAX;
+    end else begin
+      nshift = room[NSHIFT_W:1];
+    end
+  end
+
   // RADICAND STAGE
   reg shift_valid_reg;
   reg shift_valid_next;
@@ -468,13 +508,19 @@ module hl_csi #(
   reg [SHIFT_W-1:0] shift_amount_next;
   reg [MANT_W-1:0] shift_mant_reg;
   reg [MANT_W-1:0] shift_mant_next;
+  reg [NSHIFT_W-1:0] shift_nshift_reg;
+  reg [NSHIFT_W-1:0] shift_nshift_next;
+  reg shift_clamp_reg;
+  reg shift_clamp_next;
 
   always @(*) begin
     shift_valid_next = head_valid_reg;
     shift_meta_next = head_meta_reg;
     shift_exp_next = exponent;
     shift_amount_next = noise_shift;
-    shift_mant_next = head_nvar_reg[MANT_W-1:0];
+    shift_mant_next = mantissa;
+    shift_nshift_next = nshift;
+    shift_clamp_next = over;
   end
 
   always @(posedge clk) begin
@@ -490,9 +536,14 @@ module hl_csi #(
     shift_exp_reg <= shift_exp_next;
     shift_amount_reg <= shift_amount_next;
     shift_mant_reg <= shift_mant_next;
+    shift_nshift_reg <= shift_nshift_next;
+    shift_clamp_reg <= shift_clamp_next;
   end
 
-  wire [WIDE_W-1:0] radicand_wide = {{(WIDE_W - MANT_W) {1'b0}}, shift_mant_reg} << shift_amount_reg;
+  // One root serves sigma and sn, because sigma = sn >> n exactly. The radicand M << (s + 2n)
+  // fits 34 bits unless the tone is clamped, and a zero mantissa gives zero for any shift.
+  wire [SHIFT_W:0] total_shift = {1'b0, shift_amount_reg} + {2'b00, shift_nshift_reg, 1'b0};
+  wire [RAD_W-1:0] radicand_shifted = {{(RAD_W - MANT_W) {1'b0}}, shift_mant_reg} << total_shift;
 
   // ROOT STAGES
   reg root_valid_reg;
@@ -504,8 +555,8 @@ module hl_csi #(
 
   always @(*) begin
     root_valid_next = shift_valid_reg;
-    root_meta_next  = {|radicand_wide[WIDE_W-1:RAD_W], shift_exp_reg, shift_meta_reg};
-    radicand_next   = radicand_wide[RAD_W-1:0];
+    root_meta_next  = {shift_nshift_reg, shift_clamp_reg, shift_exp_reg, shift_meta_reg};
+    radicand_next   = radicand_shifted;
   end
 
   always @(posedge clk) begin
@@ -561,6 +612,7 @@ module hl_csi #(
   wire [GEO_W-1:0] out_nss_m1 = out_meta[META_NSS+:GEO_W];
   wire [EXP_W-1:0] out_exp = out_meta[LATE_EXP+:EXP_W];
   wire out_clamp = out_meta[LATE_CLAMP];
+  wire [NSHIFT_W-1:0] out_nshift = out_meta[LATE_NSHIFT+:NSHIFT_W];
   wire [SLOT_BITS-1:0] out_slot_data = slot_reg[out_slot*SLOT_BITS+:SLOT_BITS];
 
   // Entries of absent columns and lanes stay zero in the bundle.
@@ -611,6 +663,10 @@ module hl_csi #(
   reg [SIGMA_W-1:0] tone_sigma_next;
   reg tone_clamp_reg;
   reg tone_clamp_next;
+  reg [NSHIFT_W-1:0] tone_nshift_reg;
+  reg [NSHIFT_W-1:0] tone_nshift_next;
+  reg [SIGMA_W-1:0] tone_sn_reg;
+  reg [SIGMA_W-1:0] tone_sn_next;
 
   always @(*) begin
     tone_valid_next = out_valid;
@@ -618,8 +674,10 @@ module hl_csi #(
     tone_meta_next = out_meta[META_W-1:0];
     tone_h_next = shifted;
     tone_exp_next = out_exp;
-    tone_sigma_next = out_clamp ? `HL_SIGMA_MAX : root;
+    tone_sigma_next = out_clamp ? `HL_SIGMA_MAX : root >> out_nshift;
     tone_clamp_next = out_clamp;
+    tone_nshift_next = out_nshift;
+    tone_sn_next = out_clamp ? `HL_SIGMA_MAX : root;
   end
 
   always @(posedge clk) begin
@@ -638,6 +696,8 @@ module hl_csi #(
     tone_exp_reg <= tone_exp_next;
     tone_sigma_reg <= tone_sigma_next;
     tone_clamp_reg <= tone_clamp_next;
+    tone_nshift_reg <= tone_nshift_next;
+    tone_sn_reg <= tone_sn_next;
   end
 
   assign tone_valid_o = tone_valid_reg;
@@ -649,6 +709,8 @@ module hl_csi #(
   assign tone_exp_o = tone_exp_reg;
   assign tone_sigma_o = tone_sigma_reg;
   assign tone_clamp_o = tone_clamp_reg;
+  assign tone_nshift_o = tone_nshift_reg;
+  assign tone_sn_o = tone_sn_reg;
   assign tone_nss_m1_o = tone_meta_reg[META_NSS+:GEO_W];
   assign tone_nrx_m1_o = tone_meta_reg[META_NRX+:GEO_W];
   assign ev_clamp_o = ev_clamp_reg;
