@@ -5,4 +5,5 @@ rtl/hl_isqrt.v
 rtl/hl_csi.v
 dv/unit/common/tb_unit_end.sv
 dv/unit/csi/tb_csi_lane.sv
+dv/unit/csi/tb_csi_noise.sv
 dv/unit/csi/tb_csi.sv

@@ -3,12 +3,13 @@ module tb_csi #(
     parameter int STREAMS[2]  = '{4, 4},
     parameter int RX     [2]  = '{4, 4},
     parameter int SEEDS  [2]  = '{11, 23},
-    parameter int ROOT_CHECKS = 20000  // 0 skips the hl_isqrt check
+    parameter int ROOT_CHECKS = 20000,  // 0 skips the hl_isqrt check
+    parameter int NOISE_SWEEP = 1  // 0 skips the sweep of the noise exponents
 );
 
   logic       clk = 0;
-  logic [2:0] done;
-  int         errors[3];
+  logic [3:0] done;
+  int         errors[4];
 
   always #5 clk = ~clk;
 
@@ -69,9 +70,18 @@ module tb_csi #(
   assign done[2]   = root_checked == ROOT_CHECKS;
   assign errors[2] = root_errors;
 
+  // noise sweep as the fourth lane
+  tb_csi_noise #(
+      .SWEEP(NOISE_SWEEP)
+  ) u_noise (
+      .clk   (clk),
+      .done  (done[3]),
+      .errors(errors[3])
+  );
+
   tb_unit_end #(
-      .WATCHDOG(200000),
-      .LANES   (3)
+      .WATCHDOG(400000),
+      .LANES   (4)
   ) u_end (
       .clk   (clk),
       .done  (done),

@@ -28,6 +28,8 @@ module tb_csi_lane #(
     int           exponent;
     int           sigma;
     bit           clamp;
+    int           nshift;
+    int           sn;
     longint       cycle;
   } bundle_t;
 
@@ -53,6 +55,8 @@ module tb_csi_lane #(
   logic [511:0] tone_h;
   logic [  3:0] tone_exp;
   logic [ 16:0] tone_sigma;
+  logic [  3:0] tone_nshift;
+  logic [ 16:0] tone_sn;
   logic         tone_clamp;
   logic [  1:0] tone_nss_m1;
   logic [  1:0] tone_nrx_m1;
@@ -90,6 +94,8 @@ module tb_csi_lane #(
       .tone_h_o      (tone_h),
       .tone_exp_o    (tone_exp),
       .tone_sigma_o  (tone_sigma),
+      .tone_nshift_o (tone_nshift),
+      .tone_sn_o     (tone_sn),
       .tone_clamp_o  (tone_clamp),
       .tone_nss_m1_o (tone_nss_m1),
       .tone_nrx_m1_o (tone_nrx_m1),
@@ -202,6 +208,21 @@ module tb_csi_lane #(
     end
   endfunction
 
+  // A one-entry tone of exponent e and noise variance (mant, nexp), so N = mant << (20 + 2e - nexp)
+  function automatic void add_noise_parts(int mant, int e, int nexp, int tone, bit last);
+    logic [127:0] d;
+    d = '0;
+    d[15:0] = e == 15 ? 16'h0 : 16'(16'h4000 >> e);
+    push(d, user_word(tone % BANK_TONES, {4'(nexp), 12'(mant)}, 0, 0, 14, 0), last, 0);
+  endfunction
+
+  // the same with N = mant << shift, for shift 5 to 50
+  function automatic void add_noise(int mant, int shift, int tone, bit last);
+    int e;
+    e = shift > 20 ? (shift - 19) / 2 : 0;
+    add_noise_parts(mant, e, 20 + 2 * e - shift, tone, last);
+  endfunction
+
   // MODEL
   bit m_live;
   bit m_open;
@@ -265,13 +286,7 @@ module tb_csi_lane #(
     mant = nvar & 12'hFFF;
     nexp = (nvar >> 12) & 4'hF;
     n = longint'(mant) << (20 + 2 * e - nexp);
-    if (n >= (64'd1 << 34)) begin
-      b.sigma = 131071;
-      b.clamp = 1;
-    end else begin
-      b.sigma = int'(root_floor(n));
-      b.clamp = 0;
-    end
+    noise_expected(n, b.sigma, b.clamp, b.nshift, b.sn);
   endfunction
 
   // state that decides the presented beat
@@ -374,6 +389,7 @@ module tb_csi_lane #(
   longint first_accept = -1;
   longint last_accept = -1;
   int event_count[5] = '{0, 0, 0, 0, 0};
+  int nshift_count[13];
 
   task automatic fail(string what);
     errors++;
@@ -450,6 +466,16 @@ module tb_csi_lane #(
           if (tone_sigma != b.sigma[16:0] || tone_clamp != b.clamp)
             fail($sformatf(
                  "sigma %0d clamp %0b expected %0d %0b", tone_sigma, tone_clamp, b.sigma, b.clamp));
+          if (tone_nshift != b.nshift[3:0] || tone_sn != b.sn[16:0])
+            fail($sformatf(
+                 "tone %0d nshift %0d sn %0d expected %0d %0d",
+                 b.tone,
+                 tone_nshift,
+                 tone_sn,
+                 b.nshift,
+                 b.sn
+                 ));
+          if (!b.clamp) nshift_count[b.nshift]++;
           if (ev_clamp !== b.clamp) fail("clamp event");
           if (b.clamp) clamp_seen++;
         end else if (ev_clamp) fail("clamp event on a closing bundle");
@@ -669,6 +695,37 @@ module tb_csi_lane #(
     run_stim(100);
     drain();
 
+    // noise shift: zero noise, both sides of every power of two, the largest N below 2^34 and
+    // clamped tones
+    tone = 0;
+    for (int shift = 5; shift <= 50; shift += 5) add_noise(0, shift, tone++, 0);
+    for (int j = 5; j <= 37; j++) begin
+      int low_shift;
+      int high_shift;
+      add_noise(1, j, tone++, 0);
+      low_shift = j - 12 > 5 ? j - 12 : 5;
+      if (j > 5) add_noise((1 << (j - low_shift)) - 1, low_shift, tone++, 0);
+      high_shift = j - 11 > 5 ? j - 11 : 5;
+      add_noise((1 << (j - high_shift)) + 1, high_shift, tone++, 0);
+    end
+    add_noise(12'hFFF, 22, tone++, 0);
+    add_noise(12'hFFF, 50, tone++, 0);
+    add_noise(12'h800, 23, tone++, 1);
+    run_stim(100);
+    drain();
+
+    // every exponent and noise exponent with mantissas of several lengths
+    for (int e = 0; e < 16; e++) begin
+      for (int nexp = 0; nexp < 16; nexp++) begin
+        int mants[8];
+        mants = '{1, 3, 12'h7F, 12'h80, 12'h5A5, 12'h800, 12'hFFF, 0};
+        mants[7] = int'(rnd() & 12'hFFF);
+        foreach (mants[k]) add_noise_parts(mants[k], e, nexp, tone++, e == 15 && nexp == 15 && k == 7);
+      end
+    end
+    run_stim(100);
+    drain();
+
     // sets beyond the build limits between sets within them
     add_set(3, 3, 3, 2, 0, 0, 0, 400);
     add_set(2, MAX_STREAMS - 1, MAX_RX - 1, 3, 0, 0, 0, 410);
@@ -732,6 +789,7 @@ module tb_csi_lane #(
     $display("lane %0d/%0d/%0d: %0d beats, %0d bundles (%0d tones, %0d clamped), events %0d %0d %0d %0d %0d",
              BANK_TONES, MAX_STREAMS, MAX_RX, accepted, bundles_seen, real_seen, clamp_seen,
              event_count[0], event_count[1], event_count[2], event_count[3], event_count[4]);
+    foreach (nshift_count[k]) if (nshift_count[k] == 0) fail($sformatf("noise shift %0d not seen", k));
     if (real_seen < 100 || clamp_seen == 0 || event_count[1] == 0 || event_count[2] == 0 ||
         event_count[3] == 0 || (BANK_TONES < 2048 && event_count[0] == 0) ||
         ((MAX_STREAMS < 4 || MAX_RX < 4) && event_count[4] < 5))

@@ -5,7 +5,8 @@ module tb_csi_small;
       .STREAMS    ('{2, 3}),
       .RX         ('{2, 4}),
       .SEEDS      ('{31, 37}),
-      .ROOT_CHECKS(0)
+      .ROOT_CHECKS(0),
+      .NOISE_SWEEP(0)
   ) u_tb ();
 
 endmodule
