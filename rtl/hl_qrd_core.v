@@ -15,6 +15,8 @@ module hl_qrd_core #(
     input  wire [  `HL_HMAT_W-1:0] in_h_i,
     input  wire [   `HL_EXP_W-1:0] in_exp_i,
     input  wire [ `HL_SIGMA_W-1:0] in_sigma_i,
+    input  wire [`HL_NSHIFT_W-1:0] in_nshift_i,
+    input  wire [ `HL_SIGMA_W-1:0] in_sn_i,
     input  wire                    in_clamp_i,
     input  wire [             1:0] in_nss_m1_i,
     input  wire [             1:0] in_nrx_m1_i,
@@ -27,6 +29,8 @@ module hl_qrd_core #(
     output wire [`HL_QR_MAT_W-1:0] out_b_o,
     output wire [  `HL_PERM_W-1:0] out_perm_o,
     output wire [ `HL_SIGMA_W-1:0] out_sigma_o,
+    output wire [`HL_NSHIFT_W-1:0] out_nshift_o,
+    output wire [ `HL_SIGMA_W-1:0] out_sn_o,
     output wire [   `HL_EXP_W-1:0] out_exp_o,
     output wire                    out_clamp_o,
     output wire [             1:0] out_nss_m1_o
@@ -44,8 +48,8 @@ module hl_qrd_core #(
   localparam [1:0] LAUNCH_PHASE = 2'd1;  // step 0 then starts on phase 0
   localparam [QW-1:0] ONE = {{(QW - `HL_QR_F - 1) {1'b0}}, 1'b1, {`HL_QR_F{1'b0}}};
 
-  // side bundle: tone, bank, real, last, exp, clamp, output countdown
-  localparam SIDE_W = `HL_TONE_W + 1 + 1 + 1 + `HL_EXP_W + 1 + 2;
+  // side bundle: tone, bank, real, last, exp, clamp, noise shift, sn, output countdown
+  localparam SIDE_W = `HL_TONE_W + 1 + 1 + 1 + `HL_EXP_W + 1 + `HL_NSHIFT_W + SIGMA_W + 2;
 
   wire unused_nrx = ^in_nrx_m1_i;
 
@@ -85,7 +89,15 @@ module hl_qrd_core #(
     if (in_valid_i) begin
       hold_h_next = in_h_i;
       hold_side_next = {
-        countdown, in_clamp_i, in_exp_i, in_last_i, in_real_i, in_bank_i, in_tone_i
+        countdown,
+        in_sn_i,
+        in_nshift_i,
+        in_clamp_i,
+        in_exp_i,
+        in_last_i,
+        in_real_i,
+        in_bank_i,
+        in_tone_i
       };
       hold_sigma_next = in_sigma_i;
       hold_nss_next = in_nss_m1_i;
@@ -729,8 +741,8 @@ module hl_qrd_core #(
   assign out_perm_o = out_perm_reg;
   assign out_sigma_o = out_sigma_reg;
   assign out_nss_m1_o = out_nss_reg;
-  assign {out_clamp_o, out_exp_o, out_last_o, out_real_o, out_bank_o, out_tone_o} =
-      out_side_reg[SIDE_W-3:0];
+  assign {out_sn_o, out_nshift_o, out_clamp_o, out_exp_o} = out_side_reg[SIDE_W-3:`HL_TONE_W+3];
+  assign {out_last_o, out_real_o, out_bank_o, out_tone_o} = out_side_reg[`HL_TONE_W+2:0];
 
   wire unused_side_count = ^out_side_reg[SIDE_W-1-:2];
 

@@ -13,14 +13,14 @@ module hl_qrd_step3 #(
     input  wire [                             (MAX_STREAMS-3)*2-1:0] cols_i,
     input  wire [                                   `HL_SIGMA_W-1:0] sigma_i,
     input  wire [                                               1:0] nss_m1_i,
-    input  wire [                          `HL_TONE_W+`HL_EXP_W+5:0] side_i,
+    input  wire [ `HL_TONE_W+`HL_EXP_W+`HL_NSHIFT_W+`HL_SIGMA_W+5:0] side_i,
     output wire [             8*(MAX_STREAMS+MAX_RX-4)*`HL_QR_W-1:0] rows_o,
     output wire [((MAX_STREAMS>4)?MAX_STREAMS-4 : 1)*`HL_NORM_W-1:0] norms_o,
     output wire [         ((MAX_STREAMS>4)?MAX_STREAMS-4 : 1)*2-1:0] cols_o,
     output wire [                                               1:0] pivot_o,
     output wire [                                   `HL_SIGMA_W-1:0] sigma_o,
     output wire [                                               1:0] nss_m1_o,
-    output wire [                          `HL_TONE_W+`HL_EXP_W+5:0] side_o,
+    output wire [ `HL_TONE_W+`HL_EXP_W+`HL_NSHIFT_W+`HL_SIGMA_W+5:0] side_o,
     output wire [                                      `HL_QR_W-1:0] diag_o,
     output wire [((MAX_STREAMS>4)?MAX_STREAMS-4 : 1)*2*`HL_QR_W-1:0] rrow_o,
     output wire [                             MAX_RX*2*`HL_QR_W-1:0] brow_o,
@@ -46,7 +46,8 @@ module hl_qrd_step3 #(
     input  wire [     4*((2*(MAX_STREAMS+MAX_RX)-5)/4)*`HL_QR_W-1:0] givens_rot_v_i
 );
 
-  localparam SIDE_W = `HL_TONE_W + `HL_EXP_W + 6;  // side bundle of hl_qrd_core
+  // side bundle of hl_qrd_core
+  localparam SIDE_W = `HL_TONE_W + `HL_EXP_W + `HL_NSHIFT_W + `HL_SIGMA_W + 6;
 
   hl_qrd_step #(
       .STEP       (3),

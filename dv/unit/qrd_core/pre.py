@@ -136,6 +136,9 @@ def main(streams=4, lanes=4):
         bank = rng.randrange(2)
         last = case["last"] if not case["real"] else int(rng.random() < 0.05)
         gap = 4 if rng.random() < 0.6 else rng.randint(4, 7)
+        # The core only carries the noise shift and sn, so any values do.
+        nshift = rng.randint(0, 15)
+        sn = rng.randrange(1 << 17)
         h = case["h"]
         hbits = 0
         for r in range(4):
@@ -148,8 +151,8 @@ def main(streams=4, lanes=4):
                 hbits |= v << ((4 * c + r) * 32)
         word = gap
         for value, width in ((case["nrx"] - 1, 2), (case["nss"] - 1, 2), (case["clamp"], 1),
-                             (case["exp"], 4), (case["sigma"], 17), (hbits, 512), (tone, 11),
-                             (bank, 1), (case["real"], 1), (last, 1)):
+                             (case["exp"], 4), (case["sigma"], 17), (nshift, 4), (sn, 17),
+                             (hbits, 512), (tone, 11), (bank, 1), (case["real"], 1), (last, 1)):
             word = (word << width) | value
         fin.write("%x\n" % word)
 
@@ -172,8 +175,8 @@ def main(streams=4, lanes=4):
             pbits |= perm[i] << (2 * i)
         word = 0
         for value, width in ((rbits, 832), (bbits, 832), (pbits, 8), (case["sigma"], 17),
-                             (case["exp"], 4), (case["clamp"], 1), (case["nss"] - 1, 2), (tone, 11),
-                             (bank, 1), (case["real"], 1), (last, 1)):
+                             (nshift, 4), (sn, 17), (case["exp"], 4), (case["clamp"], 1),
+                             (case["nss"] - 1, 2), (tone, 11), (bank, 1), (case["real"], 1), (last, 1)):
             word = (word << width) | value
         fexp.write("%x\n" % word)
     fin.close()

@@ -7,8 +7,8 @@ module tb_qrd_core #(
 );
 
   localparam MAX_CASES = 1024;
-  localparam IN_W = 3 + 2 + 2 + 1 + 4 + 17 + 512 + 11 + 1 + 1 + 1;
-  localparam EXP_W = 832 + 832 + 8 + 17 + 4 + 1 + 2 + 11 + 1 + 1 + 1;
+  localparam IN_W = 3 + 2 + 2 + 1 + 4 + 17 + 4 + 17 + 512 + 11 + 1 + 1 + 1;
+  localparam EXP_W = 832 + 832 + 8 + 17 + 4 + 17 + 4 + 1 + 2 + 11 + 1 + 1 + 1;
   localparam BURST = 64;  // leading tones sent at the full rate
   localparam QUIET = 600;
 
@@ -24,6 +24,8 @@ module tb_qrd_core #(
   logic [511:0] in_h;
   logic [3:0] in_exp;
   logic [16:0] in_sigma;
+  logic [3:0] in_nshift;
+  logic [16:0] in_sn;
   logic in_clamp;
   logic [1:0] in_nss_m1;
   logic [1:0] in_nrx_m1;
@@ -37,6 +39,8 @@ module tb_qrd_core #(
   wire [831:0] out_b;
   wire [7:0] out_perm;
   wire [16:0] out_sigma;
+  wire [3:0] out_nshift;
+  wire [16:0] out_sn;
   wire [3:0] out_exp;
   wire out_clamp;
   wire [1:0] out_nss_m1;
@@ -55,6 +59,8 @@ module tb_qrd_core #(
       .in_h_i      (in_h),
       .in_exp_i    (in_exp),
       .in_sigma_i  (in_sigma),
+      .in_nshift_i (in_nshift),
+      .in_sn_i     (in_sn),
       .in_clamp_i  (in_clamp),
       .in_nss_m1_i (in_nss_m1),
       .in_nrx_m1_i (in_nrx_m1),
@@ -67,6 +73,8 @@ module tb_qrd_core #(
       .out_b_o     (out_b),
       .out_perm_o  (out_perm),
       .out_sigma_o (out_sigma),
+      .out_nshift_o(out_nshift),
+      .out_sn_o    (out_sn),
       .out_exp_o   (out_exp),
       .out_clamp_o (out_clamp),
       .out_nss_m1_o(out_nss_m1)
@@ -95,12 +103,13 @@ module tb_qrd_core #(
   task automatic send(input int n);
     logic [IN_W-1:0] word;
     word = in_mem[n];
-    {in_nrx_m1, in_nss_m1, in_clamp, in_exp, in_sigma, in_h, in_tone, in_bank, in_real, in_last} <=
-        word[IN_W-4:0];
+    {in_nrx_m1, in_nss_m1, in_clamp, in_exp, in_sigma, in_nshift, in_sn, in_h, in_tone, in_bank,
+     in_real, in_last} <= word[IN_W-4:0];
     in_valid <= 1'b1;
     @(posedge clk);
     in_valid <= 1'b0;
     {in_real, in_last, in_h} <= {$urandom, $urandom, {16{$urandom}}};
+    {in_nshift, in_sn} <= 21'($urandom);
   endtask
 
   // MONITOR
@@ -130,20 +139,23 @@ module tb_qrd_core #(
     logic [831:0] r_exp, b_exp;
     logic [7:0] perm_exp;
     logic [16:0] sigma_exp;
+    logic [3:0] nshift_exp;
+    logic [16:0] sn_exp;
     logic [3:0] exp_exp;
     logic clamp_exp, real_exp, last_exp, bank_exp;
     logic [1:0] nss_exp;
     logic [10:0] tone_exp;
     int lat;
     e = exp_mem[n];
-    {r_exp, b_exp, perm_exp, sigma_exp, exp_exp, clamp_exp, nss_exp, tone_exp, bank_exp, real_exp,
-     last_exp} = e;
+    {r_exp, b_exp, perm_exp, sigma_exp, nshift_exp, sn_exp, exp_exp, clamp_exp, nss_exp, tone_exp,
+     bank_exp, real_exp, last_exp} = e;
     lat = int'(cycle - in_cycle[n]);
 
     if (lat < lat_min) lat_min = lat;
     if (lat > lat_max) lat_max = lat;
-    if ({out_sigma, out_exp, out_clamp, out_nss_m1, out_tone, out_bank, out_real, out_last} !==
-        {sigma_exp, exp_exp, clamp_exp, nss_exp, tone_exp, bank_exp, real_exp, last_exp}) begin
+    if ({out_sigma, out_nshift, out_sn, out_exp, out_clamp, out_nss_m1, out_tone, out_bank, out_real,
+         out_last} !== {sigma_exp, nshift_exp, sn_exp, exp_exp, clamp_exp, nss_exp, tone_exp, bank_exp,
+                        real_exp, last_exp}) begin
       errors++;
       if (errors < 10) $display("ERROR case %0d side fields differ", n);
     end
