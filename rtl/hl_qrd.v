@@ -5,27 +5,29 @@ module hl_qrd #(
     parameter MAX_STREAMS = 4,
     parameter MAX_RX = 4
 ) (
-    input  wire                   clk,
-    input  wire                   rst_n,
-    input  wire                   tone_valid_i,
-    input  wire                   tone_real_i,
-    input  wire                   tone_last_i,
-    input  wire [ `HL_TONE_W-1:0] tone_index_i,
-    input  wire                   tone_bank_i,
-    input  wire [ `HL_HMAT_W-1:0] tone_h_i,
-    input  wire [  `HL_EXP_W-1:0] tone_exp_i,
-    input  wire [`HL_SIGMA_W-1:0] tone_sigma_i,
-    input  wire                   tone_clamp_i,
-    input  wire [            1:0] tone_nss_m1_i,
-    input  wire [            1:0] tone_nrx_m1_i,
-    output wire                   wr_en_o,
-    output wire                   wr_bank_o,
-    output wire [ `HL_TONE_W-1:0] wr_tone_o,
-    output wire [ `HL_QGRP_W-1:0] wr_qgrp_o,
-    output wire [ `HL_RGRP_W-1:0] wr_rgrp_o,
-    output wire                   set_done_o,
-    output wire                   set_done_bank_o,
-    output wire                   ev_rank_o
+    input  wire                    clk,
+    input  wire                    rst_n,
+    input  wire                    tone_valid_i,
+    input  wire                    tone_real_i,
+    input  wire                    tone_last_i,
+    input  wire [  `HL_TONE_W-1:0] tone_index_i,
+    input  wire                    tone_bank_i,
+    input  wire [  `HL_HMAT_W-1:0] tone_h_i,
+    input  wire [   `HL_EXP_W-1:0] tone_exp_i,
+    input  wire [ `HL_SIGMA_W-1:0] tone_sigma_i,
+    input  wire [`HL_NSHIFT_W-1:0] tone_nshift_i,
+    input  wire [ `HL_SIGMA_W-1:0] tone_sn_i,
+    input  wire                    tone_clamp_i,
+    input  wire [             1:0] tone_nss_m1_i,
+    input  wire [             1:0] tone_nrx_m1_i,
+    output wire                    wr_en_o,
+    output wire                    wr_bank_o,
+    output wire [  `HL_TONE_W-1:0] wr_tone_o,
+    output wire [  `HL_QGRP_W-1:0] wr_qgrp_o,
+    output wire [  `HL_RGRP_W-1:0] wr_rgrp_o,
+    output wire                    set_done_o,
+    output wire                    set_done_bank_o,
+    output wire                    ev_rank_o
 );
 
   // QR CORE
@@ -38,6 +40,8 @@ module hl_qrd #(
   wire [`HL_QR_MAT_W-1:0] core_b;
   wire [  `HL_PERM_W-1:0] core_perm;
   wire [ `HL_SIGMA_W-1:0] core_sigma;
+  wire [`HL_NSHIFT_W-1:0] core_nshift;
+  wire [ `HL_SIGMA_W-1:0] core_sn;
   wire [   `HL_EXP_W-1:0] core_exp;
   wire                    core_clamp;
   wire [             1:0] core_nss_m1;
@@ -56,6 +60,8 @@ module hl_qrd #(
       .in_h_i      (tone_h_i),
       .in_exp_i    (tone_exp_i),
       .in_sigma_i  (tone_sigma_i),
+      .in_nshift_i (tone_nshift_i),
+      .in_sn_i     (tone_sn_i),
       .in_clamp_i  (tone_clamp_i),
       .in_nss_m1_i (tone_nss_m1_i),
       .in_nrx_m1_i (tone_nrx_m1_i),
@@ -68,6 +74,8 @@ module hl_qrd #(
       .out_b_o     (core_b),
       .out_perm_o  (core_perm),
       .out_sigma_o (core_sigma),
+      .out_nshift_o(core_nshift),
+      .out_sn_o    (core_sn),
       .out_exp_o   (core_exp),
       .out_clamp_o (core_clamp),
       .out_nss_m1_o(core_nss_m1)
@@ -94,6 +102,8 @@ module hl_qrd #(
       .in_b_i     (core_b),
       .in_perm_i  (core_perm),
       .in_sigma_i (core_sigma),
+      .in_nshift_i(core_nshift),
+      .in_sn_i    (core_sn),
       .in_exp_i   (core_exp),
       .in_clamp_i (core_clamp),
       .in_nss_m1_i(core_nss_m1),
