@@ -9,31 +9,36 @@ PAIRS = [(0, 1), (0, 2), (0, 3), (1, 2), (1, 3), (2, 3)]
 
 # RECORD LAYOUT
 QH_W = 18
-RDIAG_W = 20
+RDIAG_W = 23
 RTIL_W = 27
 RINV_W = 28
-ROFF_W = 19
+ROFF_W = 24
+SINR_W = 33
+UNB_W = 24
+NINV_W = 17
 QGRP_EXP = 576
+QGRP_NSHIFT = 580
 RGRP_RDIAG = 0
-RGRP_RTIL = 80
-RGRP_RINV = 404
-RGRP_SINR_M = 516
-RGRP_UNB_M = 612
-RGRP_SINR_S = 708
-RGRP_UNB_S = 804
-RGRP_ISIG2 = 900
-RGRP_SIGMA = 924
-RGRP_PERM = 941
-RGRP_RANK = 949
-RGRP_CLAMP = 953
-RGRP_ROFF = 954
+RGRP_RTIL = 92
+RGRP_RINV = 416
+RGRP_SINR_M = 528
+RGRP_UNB_M = 660
+RGRP_SINR_S = 756
+RGRP_UNB_S = 888
+RGRP_NINV = 984
+RGRP_SIGMA = 1001
+RGRP_PERM = 1018
+RGRP_RANK = 1026
+RGRP_CLAMP = 1030
+RGRP_ROFF = 1031
 
 # SATURATION CODES
 QH_MAX = (1 << (QH_W - 1)) - 1
-RDIAG_MAX = (1 << (RDIAG_W - 1)) - 1
+RDIAG_MAX = (1 << RDIAG_W) - 1
 RTIL_MAX = (1 << (RTIL_W - 1)) - 1
 RINV_MAX = (1 << RINV_W) - 1
 ROFF_MAX = (1 << (ROFF_W - 1)) - 1
+SINR_MAX = (1 << SINR_W) - 1
 
 
 def field(word, lsb, width):
@@ -383,6 +388,7 @@ def decode(qgrp, rgrp):
             record["qh_code"][i, r] = (re, im)
             record["qh"][i, r] = (re + 1j * im) / 65536.0
     record["exp"] = field(qgrp, QGRP_EXP, 4)
+    record["nshift"] = field(qgrp, QGRP_NSHIFT, 4)
     record["rdiag"] = [field(rgrp, RGRP_RDIAG + RDIAG_W * i, RDIAG_W) for i in range(4)]
     record["rtil"], record["roff"] = {}, {}
     for k, pair in enumerate(PAIRS):
@@ -391,7 +397,10 @@ def decode(qgrp, rgrp):
         record["roff"][pair] = tuple(signed(field(rgrp, RGRP_ROFF + ROFF_W * (2 * k + part), ROFF_W), ROFF_W)
                                      for part in range(2))
     record["rinv"] = [field(rgrp, RGRP_RINV + RINV_W * i, RINV_W) for i in range(4)]
-    record["isig2"] = field(rgrp, RGRP_ISIG2, 24)
+    for name, lsb, width in (("sinr_m", RGRP_SINR_M, SINR_W), ("unb_m", RGRP_UNB_M, UNB_W),
+                             ("sinr_s", RGRP_SINR_S, SINR_W), ("unb_s", RGRP_UNB_S, UNB_W)):
+        record[name] = [field(rgrp, lsb + width * i, width) for i in range(4)]
+    record["ninv"] = field(rgrp, RGRP_NINV, NINV_W)
     record["sigma"] = field(rgrp, RGRP_SIGMA, 17)
     record["perm"] = [field(rgrp, RGRP_PERM + 2 * i, 2) for i in range(4)]
     record["rank"] = [field(rgrp, RGRP_RANK + i, 1) for i in range(4)]
@@ -401,14 +410,14 @@ def decode(qgrp, rgrp):
 
 def record_layout():
     """(group, name, streams, lane, lsb, width) of every record field; lane is -1 for fields of no lane."""
-    fields = [("Q", "exp", (), -1, QGRP_EXP, 4)]
+    fields = [("Q", "exp", (), -1, QGRP_EXP, 4), ("Q", "nshift", (), -1, QGRP_NSHIFT, 4)]
     for i in range(4):
         for r in range(4):
             for part, name in enumerate(("re", "im")):
                 fields.append(("Q", "qh[%d][%d].%s" % (i, r, name), (i,), r, (4 * i + r) * 2 * QH_W + part * QH_W,
                                QH_W))
-    r_words = [("rdiag", RGRP_RDIAG, RDIAG_W), ("rinv", RGRP_RINV, RINV_W), ("sinr_m", RGRP_SINR_M, 24),
-               ("unb_m", RGRP_UNB_M, 24), ("sinr_s", RGRP_SINR_S, 24), ("unb_s", RGRP_UNB_S, 24),
+    r_words = [("rdiag", RGRP_RDIAG, RDIAG_W), ("rinv", RGRP_RINV, RINV_W), ("sinr_m", RGRP_SINR_M, SINR_W),
+               ("unb_m", RGRP_UNB_M, UNB_W), ("sinr_s", RGRP_SINR_S, SINR_W), ("unb_s", RGRP_UNB_S, UNB_W),
                ("perm", RGRP_PERM, 2), ("rank", RGRP_RANK, 1)]
     for name, lsb, width in r_words:
         for i in range(4):
@@ -419,13 +428,13 @@ def record_layout():
                            RTIL_W))
             fields.append(("R", "roff[%d][%d].%s" % (i, j, name), (i, j), -1, RGRP_ROFF + ROFF_W * (2 * k + part),
                            ROFF_W))
-    fields += [("R", "isig2", (), -1, RGRP_ISIG2, 24), ("R", "sigma", (), -1, RGRP_SIGMA, 17),
+    fields += [("R", "ninv", (), -1, RGRP_NINV, NINV_W), ("R", "sigma", (), -1, RGRP_SIGMA, 17),
                ("R", "clamp", (), -1, RGRP_CLAMP, 1)]
     return fields
 
 
 def record_r(record):
-    """R in float: rdiag on the diagonal and rtil times rdiag above it."""
+    """R in float: rdiag, taken in Q4.16, on the diagonal and rtil times rdiag above it."""
     r = np.zeros((4, 4), dtype=complex)
     for i in range(4):
         r[i, i] = record["rdiag"][i] / 65536.0
