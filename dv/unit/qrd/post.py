@@ -8,7 +8,7 @@ sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), ".."
 
 import hl_float
 import hl_qr_cases as cases
-from hl_fixed import rnd, sat
+from hl_fixed import rcp, rnd, sat, usat
 
 ERROR_LIMIT = 2.0 ** -12
 RABS_LIMIT = 2.0 ** -11
@@ -28,8 +28,15 @@ SPACING = 4
 # Every build must take the same number of cycles from tone to record.
 LATENCY = 366
 SINGULAR_KINDS = ("rank", "duplicate", "zero_column")
-ROFF_MAX = cases.ROFF_MAX
+# R in Q4.16 from the back end's input: the pivot rd and the raw entries of the accuracy checks
+RD_MAX = (1 << 19) - 1
+ROFF_MAX = (1 << 18) - 1
 RTIL_LIMIT = cases.RTIL_MAX / 65536.0
+QR_W = 26
+NOISE_RDIAG_W = cases.RDIAG_W
+NOISE_ROFF_W = cases.ROFF_W
+# The SINR field must hold every stream up to this signal-to-noise ratio per receive chain.
+SNR_LIMIT_DB = 60.0
 
 # Near the coupling bound (rtil close to (cond + 1/cond) / 2) R itself moves by up to about 1e-3
 # from numpy's R while Q R still meets the target, so on the directed couplings the |R| checks
@@ -38,6 +45,7 @@ JUDGE_WORST_FORWARD = False
 
 failures = []
 sizes = {"streams": 4, "lanes": 4}
+working_r = {}
 
 
 def fail(text):
@@ -59,7 +67,9 @@ def read_log(path):
         parts = line.split()
         if not parts:
             continue
-        if parts[0] == "Q":
+        if parts[0] == "R":
+            working_r[int(parts[1])] = int(parts[2], 16)
+        elif parts[0] == "Q":
             key = (int(parts[2]), parts[3], int(parts[4]))
             rotations.setdefault(int(parts[1]), {})[key] = (int(parts[5]), int(parts[6], 16), int(parts[7]),
                                                             int(parts[8]))
@@ -76,6 +86,110 @@ def read_log(path):
         elif parts[0] == "K":
             ranks.append(int(parts[1]))
     return inputs, writes, dones, ranks, models, rotations
+
+
+# RECORD WITH R IN Q4.16
+def working_entry(word, i, j):
+    entry = (word >> ((4 * i + j) * 2 * QR_W)) & ((1 << (2 * QR_W)) - 1)
+    return cases.signed(entry & ((1 << QR_W) - 1), QR_W), cases.signed(entry >> QR_W, QR_W)
+
+
+def decode_record(n, write):
+    """The record of write n, with rdiag and roff in Q4.16 from the back end's input as the accuracy
+    checks take them. The record's own fields in noise units are kept as rdiag_noise and roff_noise."""
+    record = cases.decode(write[3], write[4])
+    record["rdiag_noise"], record["roff_noise"] = record["rdiag"], record["roff"]
+    word = working_r.get(n)
+    if word is None:
+        fail("record %d: no working R logged" % n)
+        word = 0
+    record["working"] = {(i, j): working_entry(word, i, j) for i in range(4) for j in range(i, 4)}
+    record["rdiag"] = [usat(rnd(record["working"][(i, i)][0], 6), 19) for i in range(4)]
+    record["roff"] = {(i, j): tuple(sat(rnd(part, 6), 19) for part in record["working"][(i, j)])
+                      for (i, j) in cases.PAIRS}
+    return record
+
+
+def check_noise_fields(n, tone, record):
+    """Fields in noise units from the working R, none of them saturated, and the noise fields."""
+    nshift, sn, nss = tone["nshift"], tone["sn"], tone["nss"]
+    if record["nshift"] != nshift or record["sigma"] != sn:
+        fail("%s: nshift/sigma expected %d/%d, seen %d/%d" % (describe(n, tone), nshift, sn, record["nshift"],
+                                                             record["sigma"]))
+    ninv = rcp(48, max(sn * sn, 1 << 32), cases.NINV_W)
+    if record["ninv"] != ninv:
+        fail("%s: ninv expected %d, seen %d" % (describe(n, tone), ninv, record["ninv"]))
+    for i in range(sizes["streams"]):
+        want = usat(rnd(record["working"][(i, i)][0] << nshift, 14), NOISE_RDIAG_W)
+        if record["rdiag_noise"][i] != want:
+            fail("%s: rdiag[%d] expected %d, seen %d" % (describe(n, tone), i, want, record["rdiag_noise"][i]))
+        if i < nss and want == cases.RDIAG_MAX:
+            fail("%s: rdiag[%d] saturated" % (describe(n, tone), i))
+    for (i, j) in cases.PAIRS:
+        if j >= sizes["streams"]:
+            continue
+        want = tuple(sat(rnd(part << nshift, 14), NOISE_ROFF_W) for part in record["working"][(i, j)])
+        if record["roff_noise"][(i, j)] != want:
+            fail("%s: roff[%d][%d] expected %s, seen %s" % (describe(n, tone), i, j, want,
+                                                           record["roff_noise"][(i, j)]))
+        if j < nss and cases.ROFF_MAX in map(abs, want):
+            fail("%s: roff[%d][%d] saturated" % (describe(n, tone), i, j))
+
+
+def chain_snr_db(tone):
+    """Signal power per receive chain over the noise variance, with unit-power symbols."""
+    h = cases.channel(tone)
+    power = float(np.mean(np.sum(np.abs(h) ** 2, axis=1)))
+    sigma = cases.sigma_value(tone)
+    if sigma == 0.0:
+        return float("inf")
+    return 10 * np.log10(max(power, 1e-30) / sigma ** 2)
+
+
+def noise_figures(tones, writes):
+    """Largest values of the record fields in noise units and of the SINR, over present streams."""
+    top = {"rdiag": (0, None), "roff": (0, None), "sinr": (0, None), "unb": (0, None)}
+    sinr_saturated, ninv_low, ninv_high = 0, 1 << cases.NINV_W, 0
+    sinr_60db, saturated_60db, tones_60db = (0, None), 0, 0
+    for n, (tone, write) in enumerate(zip(tones, writes)):
+        record = cases.decode(write[3], write[4])
+        nss = tone["nss"]
+        sinr_all = record["sinr_m"][:nss] + record["sinr_s"][:nss]
+        if chain_snr_db(tone) <= SNR_LIMIT_DB:
+            tones_60db += 1
+            saturated_60db += sum(1 for v in sinr_all if v == cases.SINR_MAX)
+            if max(sinr_all) > sinr_60db[0]:
+                sinr_60db = (max(sinr_all), n)
+        values = {
+            "rdiag": max(record["rdiag"][:nss]),
+            "roff": max([abs(p) for (i, j), parts in record["roff"].items() if j < nss for p in parts], default=0),
+            "sinr": max(record["sinr_m"][:nss] + record["sinr_s"][:nss]),
+            "unb": max(record["unb_m"][:nss] + record["unb_s"][:nss]),
+        }
+        for name, value in values.items():
+            if value > top[name][0]:
+                top[name] = (value, n)
+        sinr_saturated += sum(1 for v in record["sinr_m"][:nss] + record["sinr_s"][:nss] if v == cases.SINR_MAX)
+        ninv_low, ninv_high = min(ninv_low, record["ninv"]), max(ninv_high, record["ninv"])
+    limits = {"rdiag": cases.RDIAG_MAX, "roff": cases.ROFF_MAX, "sinr": cases.SINR_MAX,
+              "unb": (1 << cases.UNB_W) - 1}
+    for name in ("rdiag", "roff", "sinr", "unb"):
+        value, n = top[name]
+        where = "" if n is None else " (%s, n %d)" % (describe(n, tones[n]), tones[n]["nshift"])
+        print("FIGURE %s_max %d saturation %d%s" % (name, value, limits[name], where))
+    sinr = top["sinr"][0]
+    print("FIGURE sinr_max_db %.1f field limit %.1f dB" % (
+        10 * np.log10(max(sinr, 1) / 1024.0), 10 * np.log10(cases.SINR_MAX / 1024.0)))
+    print("FIGURE sinr_saturated_streams %d reported (streams of either detector at the field limit)" %
+          sinr_saturated)
+    print("FIGURE ninv_range %d to %d" % (ninv_low, ninv_high))
+    value, n = sinr_60db
+    print("FIGURE sinr_max_60db %.1f dB, %d streams at the field limit (%d tones at %.0f dB per receive chain or "
+          "less%s)" % (10 * np.log10(max(value, 1) / 1024.0), saturated_60db, tones_60db, SNR_LIMIT_DB,
+                       "" if n is None else ", " + describe(n, tones[n])))
+    if saturated_60db:
+        fail("%d streams at %.0f dB per receive chain or less have the SINR at its field limit" % (
+            saturated_60db, SNR_LIMIT_DB))
 
 
 # REFERENCE MODEL
@@ -149,13 +263,10 @@ def check_flow(tones, inputs, writes, dones):
 # RECORD FIELDS
 def check_fields(n, tone, record):
     nss = tone["nss"]
-    if record["exp"] != tone["exp"] or record["sigma"] != tone["sigma"] or record["clamp"] != tone["clamp"]:
-        fail("%s: exp/sigma/clamp expected %d/%d/%d, seen %d/%d/%d" % (
-            describe(n, tone), tone["exp"], tone["sigma"], tone["clamp"], record["exp"], record["sigma"],
-            record["clamp"]))
-    if record["isig2"] != cases.rcp(40, tone["sigma"] ** 2, 24):
-        fail("%s: isig2 expected %d, seen %d" % (describe(n, tone), cases.rcp(40, tone["sigma"] ** 2, 24),
-                                                record["isig2"]))
+    if record["exp"] != tone["exp"] or record["clamp"] != tone["clamp"]:
+        fail("%s: exp/clamp expected %d/%d, seen %d/%d" % (
+            describe(n, tone), tone["exp"], tone["clamp"], record["exp"], record["clamp"]))
+    check_noise_fields(n, tone, record)
     for i in range(sizes["streams"]):
         rdiag = record["rdiag"][i]
         if rdiag >> 19:
@@ -289,7 +400,7 @@ def saturated_fields(tone, record):
     """Fields of present streams at their saturation code, or a rank flag."""
     nss, found = tone["nss"], []
     for i in range(nss):
-        if record["rdiag"][i] == cases.RDIAG_MAX:
+        if record["rdiag"][i] == RD_MAX:
             found.append("rdiag[%d]" % i)
         if record["rinv"][i] == cases.RINV_MAX or record["rank"][i]:
             found.append("rinv[%d] %d rank %d" % (i, record["rinv"][i], record["rank"][i]))
@@ -299,7 +410,7 @@ def saturated_fields(tone, record):
         for j in range(i + 1, nss):
             if cases.RTIL_MAX in np.abs(record["rtil"][(i, j)]):
                 found.append("rtil[%d][%d]" % (i, j))
-            if cases.ROFF_MAX in np.abs(record["roff"][(i, j)]):
+            if ROFF_MAX in np.abs(record["roff"][(i, j)]):
                 found.append("roff[%d][%d]" % (i, j))
     return found
 
@@ -311,7 +422,7 @@ def condition_figures(tones, writes, own):
         family, _, noise = tone["kind"].partition("_")
         if family not in ("cond", "worst"):
             continue
-        record = cases.decode(write[3], write[4])
+        record = decode_record(n, write)
         nss, nrx = tone["nss"], tone["nrx"]
         perm = record["perm"][:nss]
         if sorted(perm) != list(range(nss)):
@@ -319,7 +430,7 @@ def condition_figures(tones, writes, own):
         group = stats.setdefault((family, int(tone["condition"])), {
             "tones": 0, "realistic": 0.0, "small": 0.0, "moderate": 0.0, "rtil_rows": 0.0, "sigma_rows": 0.0,
             "own": 0.0, "forward": 0.0,
-            "rtil": 0, "rtil_abs": (0.0, None), "roff": 0, "qh": 0, "rdiag_min": cases.RDIAG_MAX, "rdiag_max": 0,
+            "rtil": 0, "rtil_abs": (0.0, None), "roff": 0, "qh": 0, "rdiag_min": RD_MAX, "rdiag_max": 0,
             "rinv": 0, "saturated": 0})
         group["tones"] += 1
 
@@ -385,10 +496,10 @@ def condition_figures(tones, writes, own):
                     label, size, (measured + 1.0 / measured) / 2.0, RTIL_LIMIT, describe(n, tones[n])))
             print("FIGURE rtil_max%s %d saturation %d (%.2f of %.0f)" % (
                 label, g["rtil"], cases.RTIL_MAX, g["rtil"] / 65536.0, RTIL_LIMIT))
-            print("FIGURE roff_max%s %d saturation %d" % (label, g["roff"], cases.ROFF_MAX))
+            print("FIGURE roff_q416_max%s %d saturation %d" % (label, g["roff"], ROFF_MAX))
             print("FIGURE qh_max%s %d saturation %d" % (label, g["qh"], cases.QH_MAX))
-            print("FIGURE rdiag_range%s %d to %d rank at %d or below, saturation %d" % (
-                label, g["rdiag_min"], g["rdiag_max"], cases.RANK_THRESHOLD, cases.RDIAG_MAX))
+            print("FIGURE rd_range%s %d to %d rank at %d or below, saturation %d" % (
+                label, g["rdiag_min"], g["rdiag_max"], cases.RANK_THRESHOLD, RD_MAX))
             print("FIGURE rinv_max%s %d saturation %d" % (label, g["rinv"], cases.RINV_MAX))
             print("FIGURE saturated_fields%s %d target 0" % (label, g["saturated"]))
 
@@ -416,7 +527,7 @@ def main():
     own, own_judged, own_above, qh_difference = {}, [], [], (0.0, None)
     lost_columns, undetermined, high_tones, rank_tones, clipped = 0, 0, 0, 0, 0
     for n, (tone, write) in enumerate(zip(tones, writes)):
-        record = cases.decode(write[3], write[4])
+        record = decode_record(n, write)
         roff = record["roff"]
         nss, nrx = tone["nss"], tone["nrx"]
         check_roff(n, tone, record, roff)
@@ -525,6 +636,7 @@ def main():
                         fail("%s: rtil[%d][%d] %s clipped, expected %.2f" % (describe(n, tone), i, j, part, value))
 
     condition_figures(tones, writes, own)
+    noise_figures(tones, writes)
 
     # RANK EVENTS
     if len(ranks) != rank_tones:

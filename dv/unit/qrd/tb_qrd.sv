@@ -8,7 +8,7 @@ module tb_qrd #(
   import hl_model_pkg::*;
 
   localparam MAX_TONES = 4096;
-  localparam WORD_W = 552;
+  localparam WORD_W = 573;
   localparam SPACING = 4;
   localparam IDLE_LIMIT = 4000;
   localparam DRAIN = 400;
@@ -25,6 +25,8 @@ module tb_qrd #(
   logic [`HL_HMAT_W-1:0] tone_h = '0;
   logic [`HL_EXP_W-1:0] tone_exp = '0;
   logic [`HL_SIGMA_W-1:0] tone_sigma = '0;
+  logic [`HL_NSHIFT_W-1:0] tone_nshift = '0;
+  logic [`HL_SIGMA_W-1:0] tone_sn = '0;
   logic tone_clamp = 1'b0;
   logic [1:0] tone_nss_m1 = '0;
   logic [1:0] tone_nrx_m1 = '0;
@@ -52,6 +54,8 @@ module tb_qrd #(
       .tone_h_i       (tone_h),
       .tone_exp_i     (tone_exp),
       .tone_sigma_i   (tone_sigma),
+      .tone_nshift_i  (tone_nshift),
+      .tone_sn_i      (tone_sn),
       .tone_clamp_i   (tone_clamp),
       .tone_nss_m1_i  (tone_nss_m1),
       .tone_nrx_m1_i  (tone_nrx_m1),
@@ -96,6 +100,18 @@ module tb_qrd #(
         $fdisplay(log_file, "K %0d", cycle);
         ranks++;
       end
+    end
+  end
+
+  // WORKING R
+  // The accuracy checks take R in Q4.16 from the back end's input, since the record holds its
+  // diagonal and raw entries in noise units.
+  int post_tones = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && dut.u_post.in_valid_i) begin
+      $fdisplay(log_file, "R %0d %h", post_tones, dut.u_post.in_r_i);
+      post_tones++;
     end
   end
 
@@ -211,14 +227,17 @@ module tb_qrd #(
       for (int n = 0; n < tones; n++) begin
         logic [`HL_HMAT_W-1:0]  h;
         logic [`HL_SIGMA_W-1:0] sigma;
+        logic [`HL_NSHIFT_W-1:0] nshift;
+        logic [`HL_SIGMA_W-1:0] sn;
         logic [`HL_EXP_W-1:0]   exp_value;
         logic                   clamp;
         logic [1:0]             nss_m1;
         bit [`HL_QGRP_W-1:0]    qgrp;
         bit [`HL_RGRP_W-1:0]    rgrp;
         {nss_m1, clamp, exp_value, sigma} = words[n][`HL_HMAT_W + `HL_TONE_W +: 24];
+        {sn, nshift} = words[n][WORD_W-1-:`HL_SIGMA_W+`HL_NSHIFT_W];
         h = words[n][`HL_HMAT_W-1:0];
-        model.qr_record(h, sigma, exp_value, int'(nss_m1) + 1, clamp, qgrp, rgrp);
+        model.qr_record(h, sigma, nshift, sn, exp_value, int'(nss_m1) + 1, clamp, qgrp, rgrp);
         $fdisplay(log_file, "M %0d %h %h", n, qgrp, rgrp);
       end
       if (range_errors != 0) $display("ERROR %0d model range errors", range_errors);
@@ -230,8 +249,8 @@ module tb_qrd #(
     last_activity = cycle;
 
     for (int n = 0; n < tones; n++) begin
-      {tone_last, tone_real, tone_bank, tone_nrx_m1, tone_nss_m1, tone_clamp, tone_exp, tone_sigma,
-       tone_index, tone_h} <= words[n];
+      {tone_sn, tone_nshift, tone_last, tone_real, tone_bank, tone_nrx_m1, tone_nss_m1, tone_clamp,
+       tone_exp, tone_sigma, tone_index, tone_h} <= words[n];
       tone_valid <= 1'b1;
       $fdisplay(log_file, "I %0d %0d", cycle, n);
       @(posedge clk);
@@ -241,6 +260,8 @@ module tb_qrd #(
       for (int k = 1; k < SPACING; k++) begin
         tone_h <= {16{$urandom}};
         tone_sigma <= 17'($urandom);
+        tone_sn <= 17'($urandom);
+        tone_nshift <= 4'($urandom);
         {tone_last, tone_real, tone_bank, tone_clamp, tone_exp, tone_nss_m1, tone_nrx_m1} <= 12'($urandom);
         tone_index <= 11'($urandom);
         @(posedge clk);

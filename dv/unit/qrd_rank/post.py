@@ -27,7 +27,7 @@ def errors(tone, record):
     q1 = record["qh"].conj().T[:, :nss]
     raw = post.roff_r(record, record["roff"])[:nss, :nss]
     lost = cases.unrepresentable(record, nss)
-    clipped = {j for (i, j), parts in record["roff"].items() if j < nss and cases.ROFF_MAX in map(abs, parts)}
+    clipped = {j for (i, j), parts in record["roff"].items() if j < nss and post.ROFF_MAX in map(abs, parts)}
 
     # H ROWS
     from_rtil = np.abs(q1 @ cases.record_r(record)[:nss, :nss] - target)
@@ -62,7 +62,7 @@ def main():
 
     judged, above, rank_tones, qh_difference = [], [], 0, 0.0
     for n, (tone, write) in enumerate(zip(tones, writes)):
-        record = cases.decode(write[3], write[4])
+        record = post.decode_record(n, write)
         if not post.check_fields(n, tone, record):
             continue
         post.check_pivots(n, tone, record)
