@@ -295,7 +295,7 @@ field           format    value
 ``rank[i]``     flag      ``rd[i] <= 16``
 ``rtil[i][j]``  Q11.16    ``sat(rnd(sat(rnd(R[i][j], 6), 20) * rinv[i], 16), 27)``, j > i, complex
 ``roff[i][j]``  Q16.8     ``sat(rnd(R[i][j] << n, 14), 24)``, j > i, complex
-``ninv``        Q1.16     ``rcp(48, max(sn * sn, 2^32), 17)``, in (2^14, 2^16]
+``ninv``        Q1.16     ``rcp(48, max(sn * sn, 2^32), 17)``, in [2^14, 2^16]
 ``sigma``       Q1.16     sn
 ``perm[i]``     2 bits    column of sorted stream i
 ``exp``         4 bits    tone exponent e
