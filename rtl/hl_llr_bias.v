@@ -29,8 +29,9 @@ module hl_llr_bias #(
   localparam SQ_W = 2 * LV;
   localparam Q_W = SQ_W + 1;
   localparam P_W = 28;  // c[i] * q stays below 2^28 for every modulation
-  localparam CM_SHIFT = 8;  // S is rounded to 8 fraction bits
+  localparam CM_SHIFT = 16;  // S is rounded to 16 fraction bits
   localparam SUM_W = MW + CM_SHIFT + 1;
+  localparam [CM_SHIFT-1:0] CM_ROUND = {1'b0, {(CM_SHIFT - 1) {1'b1}}};
   localparam MODS = 7;
   localparam HALF = K_MAX / 2;
   localparam QE_W = STREAMS * Q_W;  // q of one entry
@@ -212,7 +213,7 @@ module hl_llr_bias #(
   end
 
   // CORRECTED METRICS
-  // M - rnd(S, 8) is formed as (256 M + 127 - S) >> 8, one carry-save sum.
+  // M - rnd(S, 16) is formed as (2^16 M + 2^15 - 1 - S) >> 16, one carry-save sum.
   reg signed [SUM_W-1:0] cm_full;
   reg [MW-1:0] metric;
   reg [HALF*CW-1:0] cm_reg;
@@ -225,7 +226,7 @@ module hl_llr_bias #(
     unused_cm_bits = {CM_SHIFT{1'b0}};
     for (e = 0; e < HALF; e = e + 1) begin
       metric  = valid_reg[3] ? metric_last[e*MW+:MW] : metric_late_reg[e*MW+:MW];
-      cm_full = $signed({1'b0, metric, 8'd127});
+      cm_full = $signed({1'b0, metric, CM_ROUND});
       for (i = 0; i < STREAMS; i = i + 1) begin
         cm_full = cm_full - $signed({{(SUM_W - P_W) {1'b0}}, p_reg[(e*STREAMS+i)*P_W+:P_W]});
       end

@@ -16,7 +16,7 @@ module hl_llr_tree #(
     input  wire [ K_MAX*`HL_MET_W-1:0] metric_i,
     input  wire [K_MAX*`HL_PATH_W-1:0] path_i,
     input  wire [     `HL_SIGMA_W-1:0] sigma_i,
-    input  wire [     `HL_ISIG2_W-1:0] isig2_i,
+    input  wire [      `HL_NINV_W-1:0] ninv_i,
     input  wire [      `HL_PERM_W-1:0] perm_i,
     input  wire [                 3:0] gzero_i,   // g of sorted stream i is zero
     output wire [   8*6*`HL_LLR_W-1:0] llr_o,     // twelve cycles later, original order
@@ -38,11 +38,12 @@ module hl_llr_tree #(
   localparam SUM_W = CW + `HL_GT_W;
   localparam FRAC = 24;
   localparam POS_W = SUM_W - FRAC;
-  localparam GP_W = `HL_ISIG2_W + `HL_SCALE_W;
+  localparam GP_W = `HL_GT_W + 4;  // ninv * scale + 8 stays below 2^24
   localparam LAB_W = K_MAX * BITS;
   localparam KIND_W = MS * (`HL_MOD_W + 2);
   localparam PERM_W = 2 * MS;
   localparam [SUM_W-1:0] HALF = {{(SUM_W - FRAC) {1'b0}}, 1'b1, {(FRAC - 1) {1'b0}}};
+  localparam [GP_W-1:0] GAIN_HALF = 8;
 
   integer e;
   integer f;
@@ -60,7 +61,6 @@ module hl_llr_tree #(
   reg [LV-1:0] m;
   reg [LV-1:0] gray;
   reg [GP_W-1:0] gain_full;
-  reg [GP_W-5:0] gain_round;
   reg [3:0] unused_gain_bits;
 
   // Delay lines are flat vectors, stage j at j times the stage width.
@@ -110,21 +110,16 @@ module hl_llr_tree #(
       end
     end
 
-    // gt = usat(rnd(isig2 * scale, 4), 24)
-    gain_full = isig2_i * scale_i + 32'd8;
-    gain_round = gain_full[GP_W-1:4];
+    // gt = rnd(ninv * scale, 4)
+    gain_full = ninv_i * scale_i + GAIN_HALF;
+    gt_first = gain_full[GP_W-1:4];
     unused_gain_bits = gain_full[3:0];
-    if (gain_round[GP_W-5:`HL_GT_W] != {(GP_W - 4 - `HL_GT_W) {1'b0}}) begin
-      gt_first = {`HL_GT_W{1'b1}};
-    end else begin
-      gt_first = gain_round[`HL_GT_W-1:0];
-    end
 
-    lab_next  = {lab_reg[0+:6*LAB_W], lab_first};
+    lab_next = {lab_reg[0+:6*LAB_W], lab_first};
     live_next = {live_reg[0+:6*K_MAX], live_i};
     kind_next = {kind_reg[0+:10*KIND_W], gzero_i[0+:MS], used_sorted, mod_sorted_flat};
     clip_next = {clip_reg[0+:10*`HL_CLIP_W], clip_i};
-    gt_next   = {gt_reg[0+:7*`HL_GT_W], gt_first};
+    gt_next = {gt_reg[0+:7*`HL_GT_W], gt_first};
     perm_next = {perm_reg[0+:11*PERM_W], perm_i[0+:PERM_W]};
   end
 
@@ -275,7 +270,7 @@ module hl_llr_tree #(
   // GAIN PRODUCTS
   // Lists come every other cycle at most, so the multipliers take entries
   // below H in the cycle after delta and the others in the next. Live entries
-  // have 0 <= delta < 2^27, so delta is taken as unsigned.
+  // have 0 <= delta < 2^22 + 2^14, so delta is taken as unsigned.
   localparam H = K_MAX / 2;
   localparam [SUM_W-1:0] HALF_LOW = HALF - 1'b1;
 
