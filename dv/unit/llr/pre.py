@@ -1,3 +1,4 @@
+import collections
 import os
 import random
 import sys
@@ -29,9 +30,15 @@ DET_KBEST = 2
 PAM = [2, 2, 4, 8, 16, 32, 64]
 A2 = [16777216, 8388608, 1677722, 399458, 98690, 24600, 6146]
 U_MAX = (1 << 17) - 1
-MET_W = 26
+MET_W = 22
+MET_MAX = (1 << MET_W) - 1
 PATH_W = 48
 SIGMA_MAX = (1 << 17) - 1
+NINV_W = 17
+NINV_LOW = 1 << 14  # sn of 131069 and above
+NINV_HIGH = 1 << 16
+GL_W = 32
+GL_MAX = (1 << GL_W) - 1
 
 T_EST = 26
 GAP_TREE_LIN = 85
@@ -45,8 +52,14 @@ def gray_bit(m, b):
     return ((m ^ (m >> 1)) >> b) & 1
 
 
+# Every run must reach these corners, and the stimulus step fails without one.
+CORNERS = ["bias_rounding_half", "scale_1", "scale_255", "ninv_2^14", "ninv_2^14+1", "ninv_2^16", "metric_limit",
+           "metric_limit_in_d", "no_counter_hypothesis", "g_zero", "corrected_metric_negative", "gl_top",
+           "gl_above_24_bits"]
+
+
 # LINEAR REFERENCE
-def axis_llrs(u, pam, gl, clip):
+def axis_llrs(u, pam, gl, clip, seen):
     bits = pam.bit_length() - 1
     levels = [2 * m - pam + 1 for m in range(pam)]
     labels = [m ^ (m >> 1) for m in range(pam)]
@@ -63,11 +76,15 @@ def axis_llrs(u, pam, gl, clip):
         v = rnd(d * gl, 26)
         if abs(v) > clip:
             over = True
+        if gl >= GL_MAX - (1 << 20) and d != 0:
+            seen["gl_top"] += 1
+        if gl >= 1 << 24 and v != 0 and abs(v) <= clip:
+            seen["gl_above_24_bits"] += 1
         out.append(min(clip, max(-clip, v)))
     return out, over
 
 
-def linear_lanes(vec):
+def linear_lanes(vec, seen):
     lanes = []
     over = False
     for s in range(vec["nss"]):
@@ -75,7 +92,8 @@ def linear_lanes(vec):
         mod = vec["mods"][s]
         axes = [0] if mod == 0 else [0, 1]
         for a in axes:
-            llrs, sat = axis_llrs(vec["u"][i][a], PAM[mod], vec["gl"][i], vec["clip"])
+            llrs, sat = axis_llrs(vec["u"][i][a], PAM[mod], vec["gl"][i], vec["clip"],
+                                  seen if not vec["err"] else collections.Counter())
             lanes += llrs
             over = over or sat
     if vec["err"]:
@@ -86,7 +104,7 @@ def linear_lanes(vec):
 # LIST REFERENCE
 # Bias removal and list LLRs as written in the specification, with the minima of
 # both bit values taken directly over the live entries.
-def corrected_metrics(vec):
+def corrected_metrics(vec, seen):
     nss = vec["nss"]
     sigma = vec["sigma"]
     out = {}
@@ -103,15 +121,21 @@ def corrected_metrics(vec):
             li = 2 * path[i][0] - pam + 1
             lq = 0 if mod == 0 else 2 * path[i][1] - pam + 1
             total += c[i] * (li * li + lq * lq)
-        out[e] = vec["metric"][e] - rnd(total, 8)
+        if total & 0xFFFF == 0x8000:
+            seen["bias_rounding_half"] += 1
+        out[e] = vec["metric"][e] - rnd(total, 16)
     return out
 
 
-def tree_lanes(vec):
+def tree_lanes(vec, seen):
     if vec["err"]:
         return [0] * 48, False
-    cm = corrected_metrics(vec)
-    gt = min((1 << 24) - 1, max(0, rnd(vec["isig2"] * vec["scale"], 4)))
+    cm = corrected_metrics(vec, seen)
+    if min(cm.values()) < 0:
+        seen["corrected_metric_negative"] += 1
+    if any(vec["metric"][e] == MET_MAX for e in cm):
+        seen["metric_limit"] += 1
+    gt = rnd(vec["ninv"] * vec["scale"], 4)
     clip = vec["clip"]
     lanes = []
     over = False
@@ -122,21 +146,37 @@ def tree_lanes(vec):
         for a in ([0] if mod == 0 else [0, 1]):
             for b in range(nb - 1, -1, -1):
                 if vec["gzero"][i]:
+                    seen["g_zero"] += 1
                     lanes.append(0)
                     continue
                 best = {}
+                limited = set()
                 for e, metric in cm.items():
                     value = gray_bit(vec["paths"][e][i][a], b)
                     if value not in best or metric < best[value]:
                         best[value] = metric
+                        limited.discard(value)
+                        if vec["metric"][e] == MET_MAX:
+                            limited.add(value)
                 if 1 not in best:
+                    seen["no_counter_hypothesis"] += 1
                     lanes.append(clip)
                 elif 0 not in best:
+                    seen["no_counter_hypothesis"] += 1
                     lanes.append(-clip)
                 else:
                     v = rnd((best[1] - best[0]) * gt, 24)
                     if abs(v) > clip:
                         over = True
+                    if limited:
+                        seen["metric_limit_in_d"] += 1
+                    if v != 0 and abs(v) <= clip:
+                        for corner, hit in (("scale_1", vec["scale"] == 1), ("scale_255", vec["scale"] == 255),
+                                            ("ninv_2^14", vec["ninv"] == NINV_LOW),
+                                            ("ninv_2^14+1", vec["ninv"] == NINV_LOW + 1),
+                                            ("ninv_2^16", vec["ninv"] == NINV_HIGH)):
+                            if hit:
+                                seen[corner] += 1
                     lanes.append(min(clip, max(-clip, v)))
     return lanes + [0] * (48 - len(lanes)), over
 
@@ -159,10 +199,12 @@ def pick_gl(rng):
     style = rng.random()
     if style < 0.08:
         return 0
-    if style < 0.15:
-        return (1 << 24) - 1
+    if style < 0.12:
+        return GL_MAX
+    if style < 0.16:
+        return GL_MAX - rng.getrandbits(rng.randint(1, 20))
     if style < 0.6:
-        return rng.getrandbits(rng.randint(1, 24))
+        return rng.getrandbits(rng.randint(1, GL_W))
     return rng.randint(1 << 12, 1 << 19)
 
 
@@ -204,33 +246,62 @@ def random_linear(rng, max_streams=4):
     return vec
 
 
-def pick_gain(rng):
+# sn and ninv come from one record most of the time, as rcp(48, max(sn^2, 2^32), 17)
+def pick_noise(rng):
     style = rng.random()
-    if style < 0.25:
-        isig2 = rng.choice([0, 1, 255, 256, 1 << 16, 1 << 23, (1 << 24) - 1])
-    elif style < 0.6:
-        isig2 = rng.randint(1 << 8, 1 << 18)
+    if style < 0.1:
+        sigma = 0
+    elif style < 0.2:
+        sigma = SIGMA_MAX
+    elif style < 0.3:
+        sigma = rng.getrandbits(rng.randint(1, 16))
     else:
-        isig2 = rng.getrandbits(rng.randint(1, 24))
-    scale = rng.choice([0, 1, 16, 255, 16, rng.getrandbits(8), rng.getrandbits(8)])
-    return isig2, scale
-
-
-def pick_sigma(rng):
+        sigma = rng.randint(1 << 16, SIGMA_MAX)
     style = rng.random()
-    if style < 0.15:
-        return 0
-    if style < 0.3:
-        return SIGMA_MAX
-    if style < 0.6:
-        return rng.randint(0, 1 << 14)
-    return rng.getrandbits(17)
+    if style < 0.1:
+        ninv = NINV_LOW
+    elif style < 0.2:
+        ninv = NINV_LOW + 1
+    elif style < 0.3:
+        ninv = NINV_HIGH
+    elif style < 0.45:
+        ninv = rng.randint(NINV_LOW, NINV_HIGH)
+    else:
+        ninv = min((1 << NINV_W) - 1, (1 << 48) // max(sigma * sigma, 1 << 32))
+    return sigma, ninv
+
+
+def pick_scale(rng):
+    return rng.choice([0, 1, 1, 2, 16, 254, 255, 255, rng.getrandbits(8), rng.getrandbits(8)])
+
+
+# Values of sn and a point near the centre that put the bias of the point
+# exactly on a rounding half, c (LI^2 + LQ^2) = 2^15 mod 2^16, per modulation.
+def half_sigmas():
+    table = []
+    for mod in range(len(A2)):
+        if mod == 0:
+            points = [(1, 0)]
+        elif mod == 1:
+            points = [(1, 1)]
+        else:
+            points = [(1, 1), (1, 3), (3, 3)]
+        table.append([(sn, li, lq) for sn in range(SIGMA_MAX + 1) for li, lq in points
+                      if (rnd(sn * sn * A2[mod], 32) * (li * li + lq * lq)) & 0xFFFF == 0x8000])
+    return table
+
+
+HALF_SIGMAS = half_sigmas()
 
 
 def random_tree(rng, k_max, max_streams=4):
     vec = {"tree": True, "det": DET_KBEST}
     vec["nss"] = rng.randint(1, max_streams)
     vec["mods"] = pick_mods(rng)
+    # now and then a single stream whose inner points sit on a rounding half
+    on_half = rng.random() < 0.04 and HALF_SIGMAS[vec["mods"][0]]
+    if on_half:
+        vec["nss"] = 1
     # present columns are sorted first, the others follow in index order
     perm = list(range(vec["nss"]))
     rng.shuffle(perm)
@@ -239,8 +310,10 @@ def random_tree(rng, k_max, max_streams=4):
     vec["clip"] = pick_clip(rng)
     vec["ksel"] = rng.randint(0, k_max // 4 - 1)
     k = 4 * (vec["ksel"] + 1)
-    vec["isig2"], vec["scale"] = pick_gain(rng)
-    vec["sigma"] = pick_sigma(rng)
+    vec["sigma"], vec["ninv"] = pick_noise(rng)
+    if on_half:
+        vec["sigma"], half_li, half_lq = rng.choice(HALF_SIGMAS[vec["mods"][0]])
+    vec["scale"] = pick_scale(rng)
     vec["err"] = rng.random() < 0.05
     vec["gzero"] = [int(rng.random() < 0.3) for _ in range(4)] if rng.random() < 0.1 else [0] * 4
 
@@ -271,6 +344,10 @@ def random_tree(rng, k_max, max_streams=4):
             pam = PAM[mod]
             if i >= vec["nss"]:
                 path.append((rng.randrange(64), rng.randrange(64)) if rng.random() < 0.3 else (0, 0))
+            elif on_half and rng.random() < 0.5:
+                # level L has index (L + P - 1) / 2
+                path.append(((rng.choice([-half_li, half_li]) + pam - 1) // 2,
+                             0 if mod == 0 else (rng.choice([-half_lq, half_lq]) + pam - 1) // 2))
             elif fixed[i] or rng.random() < 0.2:
                 path.append(base[i])
             else:
@@ -279,15 +356,15 @@ def random_tree(rng, k_max, max_streams=4):
     vec["paths"] = paths
 
     # metrics spread around the range where the LLRs do not all clip
-    gt = min((1 << 24) - 1, rnd(vec["isig2"] * vec["scale"], 4))
+    gt = rnd(vec["ninv"] * vec["scale"], 4)
     style = rng.random()
     if style < 0.4 and gt > 0:
-        spread = max(1, min((1 << 25), int((1 << 32) / gt * rng.random())))
+        spread = max(1, min(MET_MAX, int((1 << 32) / gt * rng.random())))
     elif style < 0.55:
         spread = rng.choice([0, 1, 2, 3])
     else:
-        spread = 1 << rng.randint(0, 25)
-    start = rng.randrange((1 << MET_W) - spread) if rng.random() < 0.8 else 0
+        spread = (1 << rng.randint(0, MET_W)) - 1
+    start = rng.randint(0, MET_MAX - spread) if rng.random() < 0.8 else 0
     if rng.random() < 0.2:
         values = [start + rng.randint(0, spread) for _ in range(3)]
         metric = [rng.choice(values) for _ in range(k_max)]
@@ -295,8 +372,13 @@ def random_tree(rng, k_max, max_streams=4):
         metric = [start + rng.randint(0, spread) for _ in range(k_max)]
     if rng.random() < 0.5:
         metric.sort()
-    if rng.random() < 0.03:
-        metric = [(1 << MET_W) - 1 - rng.randint(0, 3) for _ in range(k_max)]
+    style = rng.random()
+    if style < 0.03:
+        metric = [MET_MAX - rng.randint(0, 3) for _ in range(k_max)]
+    elif style < 0.08:
+        # entries the search limited, after a few that it did not
+        keep = rng.randint(1, k_max)
+        metric = sorted(metric)[:keep] + [MET_MAX] * (k_max - keep)
     vec["metric"] = metric
     vec["other"] = rng.getrandbits(CTX_W)
     return vec
@@ -325,14 +407,14 @@ def est_word(rng, vec, ctx):
     for i in range(4):
         if vec["tree"]:
             u = [rng.randint(-(1 << 17), U_MAX), rng.randint(-(1 << 17), U_MAX)]
-            gl = rng.getrandbits(24)
+            gl = rng.getrandbits(GL_W)
         else:
             u = vec["u"][i]
             gl = vec["gl"][i]
         uword |= (to_bits(u[0], 18) | to_bits(u[1], 18) << 18) << (36 * i)
-        glword |= gl << (24 * i)
+        glword |= gl << (GL_W * i)
     permword = sum(p << (2 * i) for i, p in enumerate(vec["perm"]))
-    return ctx | uword << CTX_W | glword << (CTX_W + 144) | permword << (CTX_W + 240)
+    return ctx | uword << CTX_W | glword << (CTX_W + 144) | permword << (CTX_W + 144 + 4 * GL_W)
 
 
 def list_word(vec, ctx, k_max):
@@ -351,8 +433,8 @@ def list_word(vec, ctx, k_max):
     pos += PATH_W * k_max
     word |= vec["sigma"] << pos
     pos += 17
-    word |= vec["isig2"] << pos
-    pos += 24
+    word |= vec["ninv"] << pos
+    pos += NINV_W
     word |= sum(p << (2 * i) for i, p in enumerate(vec["perm"])) << pos
     pos += 8
     word |= sum(z << i for i, z in enumerate(vec["gzero"])) << pos
@@ -389,7 +471,7 @@ def schedule(rng, lin_left, tree_left):
     return order, times
 
 
-def write_bench(out, rng, k_max, max_streams=4):
+def write_bench(out, rng, k_max, seen, max_streams=4):
     if max_streams == 4:
         order, times = schedule(rng, LINEAR_COUNT[k_max], TREE_COUNT[k_max])
     else:
@@ -414,11 +496,11 @@ def write_bench(out, rng, k_max, max_streams=4):
             vec = random_linear(rng, max_streams)
         ctx = pack_ctx(vec)
         if vec["tree"]:
-            lanes, over = tree_lanes(vec)
+            lanes, over = tree_lanes(vec, seen)
             list_lines.append("%x" % list_word(vec, ctx, k_max))
             count_tree += 1
         else:
-            lanes, over = linear_lanes(vec)
+            lanes, over = linear_lanes(vec, seen)
         est_lines.append("%x" % est_word(rng, vec, ctx))
         data = 0
         for lane, value in enumerate(lanes):
@@ -443,12 +525,18 @@ def write_bench(out, rng, k_max, max_streams=4):
 def main():
     out = sys.argv[1]
     os.makedirs(out, exist_ok=True)
+    seen = collections.Counter()
     rng = random.Random(SEED)
     for k_max in K_MAX_LIST:
-        write_bench(out, rng, k_max)
+        write_bench(out, rng, k_max, seen)
     rng = random.Random(SMALL_SEED)
     for max_streams, k_max in SMALL_BUILDS:
-        write_bench(out, rng, k_max, max_streams)
+        write_bench(out, rng, k_max, seen, max_streams)
+    for corner in CORNERS:
+        print("FIGURE llr_corner %s %d" % (corner, seen[corner]))
+    missing = [corner for corner in CORNERS if seen[corner] == 0]
+    if missing:
+        sys.exit("stimulus misses " + ", ".join(missing))
 
 
 if __name__ == "__main__":

@@ -18,6 +18,7 @@ module tb_llr;
   int dropped[Lanes];
   int sat_events[Lanes];
   int model_checked[Lanes];
+  int cm_checked[Lanes];
   int lin_latency[Lanes];
   int tree_latency[Lanes];
 
@@ -36,6 +37,7 @@ module tb_llr;
           .dropped     (dropped[g]),
           .sat_events  (sat_events[g]),
           .model_checked(model_checked[g]),
+          .cm_checked  (cm_checked[g]),
           .lin_latency (lin_latency[g]),
           .tree_latency(tree_latency[g])
       );
@@ -55,6 +57,7 @@ module tb_llr;
       .dropped     (dropped[4]),
       .sat_events  (sat_events[4]),
       .model_checked(model_checked[4]),
+      .cm_checked  (cm_checked[4]),
       .lin_latency (lin_latency[4]),
       .tree_latency(tree_latency[4])
   );
@@ -67,6 +70,7 @@ module tb_llr;
     int total_lin = 0;
     int total_tree = 0;
     int total_model = 0;
+    int total_cm = 0;
     bit latency_ok = 1'b1;
     #1;
     wait (&done);
@@ -75,6 +79,7 @@ module tb_llr;
       total_lin += checked_lin[l];
       total_tree += checked_tree[l];
       total_model += model_checked[l];
+      total_cm += cm_checked[l];
       if (lin_latency[l] != LinTarget || tree_latency[l] != TreeTarget) latency_ok = 1'b0;
       $display("FIGURE llr_%s_vectors linear %0d tree %0d dropped_by_reset %0d sat_llr_events %0d",
                l < 4 ? $sformatf("k%0d", 4 * (l + 1)) : "s2k4", checked_lin[l], checked_tree[l], dropped[l], sat_events[l]);
@@ -82,8 +87,11 @@ module tb_llr;
     $display("FIGURE llr_linear_latency_cycles %0d target %0d", lin_latency[3], LinTarget);
     $display("FIGURE llr_tree_latency_cycles %0d target %0d", tree_latency[3], TreeTarget);
     $display("FIGURE llr_vectors_checked linear %0d tree %0d", total_lin, total_tree);
-    $display("FIGURE llr_tree_words_matched_by_model %0d", total_model);
-    if (total_errors == 0 && latency_ok && total_lin > 0 && total_tree > 0) $display("RESULT: PASS");
+    $display("FIGURE llr_words_matched_by_model %0d", total_model);
+    $display("FIGURE llr_corrected_metric_lists_checked %0d", total_cm);
+    if (total_errors == 0 && latency_ok && total_lin > 0 && total_tree > 0 && total_model > 0 &&
+        total_cm > 0)
+      $display("RESULT: PASS");
     else $display("RESULT: FAIL %0d errors, latency %s", total_errors, latency_ok ? "as specified" : "wrong");
     $finish;
   end

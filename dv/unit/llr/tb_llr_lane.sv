@@ -14,6 +14,7 @@ module tb_llr_lane
     output int   dropped,
     output int   sat_events,
     output int   model_checked,
+    output int   cm_checked,
     output int   lin_latency,
     output int   tree_latency
 );
@@ -21,12 +22,13 @@ module tb_llr_lane
   localparam int MaxVectors = 10000;
   localparam int EstW = `HL_PERM_W + `HL_EST_GL_W + `HL_EST_U_W + `HL_CTX_W;
   localparam int ListW = `HL_CTX_W + KMax + KMax * `HL_MET_W + KMax * `HL_PATH_W
-                       + `HL_SIGMA_W + `HL_ISIG2_W + `HL_PERM_W + 4;
+                       + `HL_SIGMA_W + `HL_NINV_W + `HL_PERM_W + 4;
   localparam int ExpW = `HL_LLR_DATA_W + 1;
   localparam int DueEst = `HL_T_EST;
   localparam int DueList = `HL_T_LIST;
   localparam int DueLin = `HL_T_WR_LIN;
   localparam int DueTree = `HL_T_WR_TREE;
+  localparam int CmDelay = 6;  // list to corrected metrics in hl_llr_bias
 
   // DUT
   logic                          rst_n = 1'b0;
@@ -41,7 +43,7 @@ module tb_llr_lane
   logic [   KMax*`HL_MET_W-1:0]  list_metric = '0;
   logic [  KMax*`HL_PATH_W-1:0]  list_path = '0;
   logic [       `HL_SIGMA_W-1:0] list_sigma = '0;
-  logic [       `HL_ISIG2_W-1:0] list_isig2 = '0;
+  logic [        `HL_NINV_W-1:0] list_ninv = '0;
   logic [        `HL_PERM_W-1:0] list_perm = '0;
   logic [                    3:0] list_gzero = '0;
   wire                           llr_valid;
@@ -66,7 +68,7 @@ module tb_llr_lane
       .list_metric_i(list_metric),
       .list_path_i  (list_path),
       .list_sigma_i (list_sigma),
-      .list_isig2_i (list_isig2),
+      .list_ninv_i  (list_ninv),
       .list_perm_i  (list_perm),
       .list_gzero_i (list_gzero),
       .llr_valid_o  (llr_valid),
@@ -86,6 +88,10 @@ module tb_llr_lane
   int              count;
   int              tree_count;
   longint          reset_at;
+  longint          cm_want    [MaxVectors][KMax];
+  bit              cm_live    [MaxVectors][KMax];
+  longint          cm_due[$];
+  int              cm_vector[$];
 
   function automatic logic [ListW-1:0] noise_list();
     logic [ListW-1:0] word;
@@ -130,8 +136,37 @@ module tb_llr_lane
   endtask
 
   // SECOND REFERENCE
-  // The list rules of the reference model must agree with the expected words.
-  task automatic model_check(int n);
+  // The LLR rules of the reference model must agree with the expected words.
+  task automatic model_check_linear(int n);
+    logic [EstW-1:0] word = est_mem[n];
+    logic [ExpW-1:0] want = expect_mem[n];
+    logic [`HL_CTX_W-1:0] ctx = word[`HL_CTX_W-1:0];
+    logic [`HL_MW_W-1:0] mw = ctx[`HL_CTX_MW_LSB+:`HL_MW_W];
+    logic [`HL_EST_U_W-1:0] u = word[`HL_CTX_W+:`HL_EST_U_W];
+    logic [`HL_EST_GL_W-1:0] gl = word[`HL_CTX_W+`HL_EST_U_W+:`HL_EST_GL_W];
+    logic [`HL_PERM_W-1:0] perm = word[`HL_CTX_W+`HL_EST_U_W+`HL_EST_GL_W+:`HL_PERM_W];
+    int nss = int'(ctx[`HL_CTX_NSS_LSB+:2]) + 1;
+    int clip = int'(mw[`HL_MW_CLIP_LSB+:`HL_CLIP_W]);
+    int lane = 0;
+    bit [`HL_LLR_DATA_W-1:0] lanes = '0;
+    bit sat = 1'b0;
+    if (ctx[`HL_CTX_ERR_BIT]) return;
+    for (int stream = 0; stream < nss; stream++)
+      for (int i = 0; i < 4; i++)
+        if (int'(perm[2*i+:2]) == stream) begin
+          int code = int'(mw[`HL_MW_MOD_LSB+3*stream+:3]);
+          longint gain = longint'(gl[i*`HL_GL_W+:`HL_GL_W]);
+          longint u_re = longint'($signed(u[i*2*`HL_U_W+:`HL_U_W]));
+          longint u_im = longint'($signed(u[i*2*`HL_U_W+`HL_U_W+:`HL_U_W]));
+          axis_llrs(u_re, pam_size(code), gain, clip, lane, lanes, sat);
+          if (code != 0) axis_llrs(u_im, pam_size(code), gain, clip, lane, lanes, sat);
+        end
+    if (lanes !== want[`HL_LLR_DATA_W-1:0] || sat !== want[ExpW-1])
+      fail(0, $sformatf("linear vector %0d: reference model and expected word disagree", n));
+    model_checked++;
+  endtask
+
+  task automatic model_check_tree(int n);
     logic [ListW-1:0] word = list_mem[list_index[n]];
     logic [ExpW-1:0] want = expect_mem[n];
     logic [`HL_CTX_W-1:0] ctx = word[`HL_CTX_W-1:0];
@@ -146,14 +181,17 @@ module tb_llr_lane
     bit sat;
     int point_i[4];
     int point_q[4];
+    int entry[$];
+    longint corrected[$];
+    for (int e = 0; e < KMax; e++) cm_live[n][e] = 1'b0;
     if (ctx[`HL_CTX_ERR_BIT]) return;
     pos += KMax + KMax * `HL_MET_W + KMax * `HL_PATH_W;
     rec.sigma = longint'(word[pos+:`HL_SIGMA_W]);
-    rec.isig2 = longint'(word[pos+`HL_SIGMA_W+:`HL_ISIG2_W]);
+    rec.ninv = longint'(word[pos+`HL_SIGMA_W+:`HL_NINV_W]);
     for (int i = 0; i < 4; i++) begin
-      rec.perm[i] = int'(word[pos+`HL_SIGMA_W+`HL_ISIG2_W+2*i+:2]);
+      rec.perm[i] = int'(word[pos+`HL_SIGMA_W+`HL_NINV_W+2*i+:2]);
       // any non-zero rdiag gives a non-zero g
-      rec.rdiag[i] = word[pos+`HL_SIGMA_W+`HL_ISIG2_W+`HL_PERM_W+i] ? 0 : 65536;
+      rec.rdiag[i] = word[pos+`HL_SIGMA_W+`HL_NINV_W+`HL_PERM_W+i] ? 0 : 65536;
     end
     for (int e = 0; e < KMax; e++) begin
       if (word[`HL_CTX_W+e]) begin
@@ -165,13 +203,32 @@ module tb_llr_lane
         end
         path_m_i.push_back(point_i);
         path_m_q.push_back(point_q);
+        entry.push_back(e);
       end
+    end
+    tree_corrected(rec, nss, mw[`HL_MW_MOD_LSB+:12], metric, path_m_i, path_m_q, corrected);
+    foreach (entry[x]) begin
+      cm_want[n][entry[x]] = corrected[x];
+      cm_live[n][entry[x]] = 1'b1;
     end
     tree_llrs(rec, nss, mw[`HL_MW_MOD_LSB+:12], mw[`HL_MW_SCALE_LSB+:`HL_SCALE_W],
               mw[`HL_MW_CLIP_LSB+:`HL_CLIP_W], metric, path_m_i, path_m_q, lanes, sat);
     if (lanes !== want[`HL_LLR_DATA_W-1:0] || sat !== want[ExpW-1])
-      fail(0, $sformatf("vector %0d: reference model and expected word disagree", n));
+      fail(0, $sformatf("tree vector %0d: reference model and expected word disagree", n));
     model_checked++;
+  endtask
+
+  // CORRECTED METRICS
+  // The bias removal is checked inside the unit, because a one-code error in a
+  // corrected metric seldom reaches an LLR.
+  task automatic check_corrected(int n, longint cycle);
+    for (int e = 0; e < KMax; e++) begin
+      logic signed [`HL_CM_W-1:0] seen = u_dut.u_tree.cm[e*`HL_CM_W+:`HL_CM_W];
+      if (cm_live[n][e] && longint'(seen) != cm_want[n][e])
+        fail(cycle, $sformatf("tree vector %0d entry %0d corrected metric %0d expected %0d", n, e, seen,
+                              cm_want[n][e]));
+    end
+    cm_checked++;
   endtask
 
   // RUN
@@ -196,6 +253,7 @@ module tb_llr_lane
     dropped = 0;
     sat_events = 0;
     model_checked = 0;
+    cm_checked = 0;
     lin_latency = -1;
     tree_latency = -1;
     void'($urandom(Seed));
@@ -229,7 +287,10 @@ module tb_llr_lane
       $readmemh({prefix, "_est.hex"}, est_mem);
       $readmemh({prefix, "_list.hex"}, list_mem);
       $readmemh({prefix, "_expect.hex"}, expect_mem);
-      for (int n = 0; n < count; n++) if (tree[n]) model_check(n);
+      for (int n = 0; n < count; n++) begin
+        if (tree[n]) model_check_tree(n);
+        else model_check_linear(n);
+      end
 
       est_next = 0;
       list_next = 0;
@@ -243,6 +304,10 @@ module tb_llr_lane
       for (longint cycle = 0; cycle <= last_due; cycle++) begin
         @(negedge clk);
         rst_n = !(cycle < 4 || (cycle >= reset_at && cycle < reset_at + 2));
+        while (cm_due.size() > 0 && cm_due[0] <= cycle) begin
+          check_corrected(cm_vector.pop_front(), cycle);
+          void'(cm_due.pop_front());
+        end
 
         // estimates of every vector, lists of tree vectors
         while (est_next < count && adm[est_next] + DueEst < cycle) est_next++;
@@ -257,11 +322,15 @@ module tb_llr_lane
         while (list_next < count && (!tree[list_next] || adm[list_next] + DueList < cycle)) list_next++;
         if (list_next < count && adm[list_next] + DueList == cycle && driven(list_next, cycle)) begin
           list_valid = 1'b1;
-          {list_gzero, list_perm, list_isig2, list_sigma, list_path, list_metric, list_live, list_ctx} =
+          {list_gzero, list_perm, list_ninv, list_sigma, list_path, list_metric, list_live, list_ctx} =
               list_mem[list_index[list_next]];
+          if (expected(list_next)) begin
+            cm_due.push_back(cycle + CmDelay);
+            cm_vector.push_back(list_next);
+          end
         end else begin
           list_valid = 1'b0;
-          {list_gzero, list_perm, list_isig2, list_sigma, list_path, list_metric, list_live, list_ctx} = noise_list();
+          {list_gzero, list_perm, list_ninv, list_sigma, list_path, list_metric, list_live, list_ctx} = noise_list();
         end
 
         // output words in admission order at their exact cycle
