@@ -383,17 +383,20 @@ or of yr (in the format of its class) on a sorted stream below ``nss``.
 stream ``perm[i]``. The tables hold, per modulation, a = 1 / sqrt(n) for the
 constellation normalization n and the PAM size per axis.
 
-========== ==== ===== ========== ========== ==========
-modulation n    PAM   A (Q1.16)  IA (Q7.10) A2 (Q1.24)
-========== ==== ===== ========== ========== ==========
-BPSK       1    2     65536      1024       16777216
-QPSK       2    2     46341      1448       8388608
-16-QAM     10   4     20724      3238       1677722
-64-QAM     42   8     10112      6636       399458
-256-QAM    170  16    5026       13351      98690
-1024-QAM   682  32    2510       26742      24600
-4096-QAM   2730 64    1254       53503      6146
-========== ==== ===== ========== ========== ==========
+========== ==== ===== ========== ========== ========== ===========
+modulation n    PAM   A (Q1.16)  IA (Q7.10) A2 (Q1.24) AT (Q1.24)
+========== ==== ===== ========== ========== ========== ===========
+BPSK       1    2     65536      1024       16777216   16777216
+QPSK       2    2     46341      1448       8388608    11863283
+16-QAM     10   4     20724      3238       1677722    5305422
+64-QAM     42   8     10112      6636       399458     2588781
+256-QAM    170  16    5026       13351      98690      1286754
+1024-QAM   682  32    2510       26742      24600      642433
+4096-QAM   2730 64    1254       53503      6146       321099
+========== ==== ===== ========== ========== ========== ===========
+
+A and AT are a rounded to 16 and to 24 fractional bits. Only the tree
+search uses AT.
 
 With the unbias factor and SINR of the detector (``unb_m``, ``sinr_m`` for
 MMSE, ``unb_s``, ``sinr_s`` for MMSE-SIC):
@@ -468,9 +471,13 @@ square of that unit.
 **Level constants.** For every sorted stream l below ``nss`` and every j
 with l < j < ``nss``:
 
-* ``g[l] = rnd(rdiag[l] * A_l, 10)``, unsigned Q15.14 in 29 bits, half the
+* ``g[l] = rnd(rdiag[l] * AT_l, 18)``, unsigned Q15.14 in 29 bits, half the
   point spacing of stream l as it appears in the rotated vector,
-* ``pj[l][j] = rnd(roff[l][j] * A_j, 10)``, complex Q16.14 in 30 bits.
+* ``pj[l][j] = rnd(roff[l][j] * AT_j, 18)``, complex Q16.14 in 30 bits.
+
+AT has eight more fractional bits than A because the outer levels of
+4096-QAM multiply the error of the constant by 63. With A, an outer level of
+a strong stream at 60 dB would lie about 0.3 sigma off.
 
 **Residual.** A parent at level l has a path of points s_j for j = l + 1 to
 ``nss - 1`` (the root parent has an empty path). Its residual is

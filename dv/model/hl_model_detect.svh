@@ -26,6 +26,18 @@ function automatic longint const_a(int code);
   endcase
 endfunction
 
+function automatic longint const_at(int code);
+  case (code)
+    0:       return 16777216;
+    1:       return 11863283;
+    2:       return 5305422;
+    3:       return 2588781;
+    4:       return 1286754;
+    5:       return 642433;
+    default: return 321099;
+  endcase
+endfunction
+
 function automatic longint const_ia(int code);
   case (code)
     0:       return 1024;

@@ -125,14 +125,14 @@ function automatic void tree_children(input longint b_re, input longint b_im, in
 endfunction
 
 // LEVEL CONSTANTS
-// g = rnd(rdiag A, 10) in Q15.14, half the point spacing of a stream
+// g = rnd(rdiag AT, 18) in Q15.14, half the point spacing of a stream
 function automatic longint tree_half_spacing(longint rdiag, int code);
-  return fit(rnd(mul(rdiag, const_a(code)), 10), `HL_G_W + 1);
+  return fit(rnd(mul(rdiag, const_at(code)), 18), `HL_G_W + 1);
 endfunction
 
-// pj = rnd(roff A_j, 10) in Q16.14, one part
+// pj = rnd(roff AT_j, 18) in Q16.14, one part
 function automatic longint tree_offdiag(longint roff, int code);
-  return fit(rnd(mul(roff, const_a(code)), 10), `HL_PJ_W);
+  return fit(rnd(mul(roff, const_at(code)), 18), `HL_PJ_W);
 endfunction
 
 // b = sat(rnd((yr << 6) - sum, 6), 24) in Q16.8, one part, with the exact sum of pj s
