@@ -287,7 +287,7 @@ module hl_qrd_step #(
   // Part g of unit u leaves Givens step m in phase 3 + m + g; the row is whole one cycle
   // after its last part.
   reg  [OROW_W-1:0] gather_row_reg [0:3];
-  reg  [OROW_W-1:0] gather_row_next[0:3];
+  wire [OROW_W-1:0] gather_row_next[0:3];
   reg  [OROW_W-1:0] gather_k_reg;
   reg  [OROW_W-1:0] gather_k_next;
   wire [OROW_W-1:0] next_row       [0:3];
@@ -300,11 +300,11 @@ module hl_qrd_step #(
         for (j = 0; j < 2; j = j + 1) begin : g_part
           localparam integer TAKE_SUM = 3 + m + 2 * (e % 2) + j;
           localparam [1:0] TAKE_PHASE = TAKE_SUM[1:0];
-          always @(*) begin
-            if (e * CW < LIVE_W)
-              gather_row_next[m][e*CW+j*QW+:QW] = (phase_i == TAKE_PHASE) ?
-                  rot_row_out[m*UNITS+e/2] : gather_row_reg[m][e*CW+j*QW+:QW];
-            else gather_row_next[m][e*CW+j*QW+:QW] = {QW{1'b0}};
+          if (e * CW < LIVE_W) begin : g_live
+            assign gather_row_next[m][e*CW+j*QW+:QW] = (phase_i == TAKE_PHASE) ?
+                rot_row_out[m*UNITS+e/2] : gather_row_reg[m][e*CW+j*QW+:QW];
+          end else begin : g_zero
+            assign gather_row_next[m][e*CW+j*QW+:QW] = {QW{1'b0}};
           end
           if (m == 3) begin : g_k
             always @(*) begin
