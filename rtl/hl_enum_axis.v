@@ -3,27 +3,34 @@
 `include "hl_enum.vh"
 
 module hl_enum_axis #(
-    parameter R = 4,
-    parameter HALVES = 1  // also the near-half and far-half lists
+    parameter R      = 4,
+    parameter HALVES = 1,  // also the near-half list
+    parameter FAR    = 1   // also the far-half list
 ) (
-    input  wire                                   clk,
-    input  wire [                    `HL_B_W-1:0] bp_i,
-    input  wire [                    `HL_G_W-1:0] g_i,
-    input  wire [             `HL_ELV_MASK_W-1:0] mask_i,
-    input  wire                                   gzero_i,
-    output wire [(1+2*HALVES)*R*`HL_ENUM_T_W-1:0] t_o,        // full, near, far
-    output wire [   (1+2*HALVES)*R*`HL_LVL_W-1:0] lvl_o,
-    output wire [             (1+2*HALVES)*R-1:0] valid_o,
-    output wire                                   near_neg_o
+    input  wire                                     clk,
+    input  wire [                      `HL_B_W-1:0] bp_i,
+    input  wire [                      `HL_G_W-1:0] g_i,
+    input  wire [                `HL_ENUM_G3_W-1:0] g3_i,
+    input  wire [               `HL_ELV_MASK_W-1:0] mask_i,
+    input  wire                                     gzero_i,
+    output wire [(1+HALVES+FAR)*R*`HL_ENUM_T_W-1:0] t_o,      // full, near, far
+    output wire [   (1+HALVES+FAR)*R*`HL_LVL_W-1:0] lvl_o,
+    output wire [             (1+HALVES+FAR)*R-1:0] valid_o
 );
 
-  localparam NE = (2 + HALVES) * R;
-  localparam SIDE_W = `HL_B_W + `HL_G_W + `HL_ELV_MASK_W + 1;
+  localparam NE = (2 + FAR) * R;
+  localparam BW = `HL_B_W;
+  localparam GW = `HL_G_W;
+  localparam CW = `HL_ENUM_GC_W;
+  localparam DW = `HL_ENUM_D_W;
+  localparam LIM = `HL_ENUM_LIM_W;
+  localparam UP = 6;  // Q16.8 residual to Q.14
+  localparam BP_LIM = LIM - UP;
+  localparam SIDE_W = 1 + DW + GW + CW + `HL_ENUM_G3_W + `HL_ELV_MASK_W + 1;
 
   // SLICE
   wire [`HL_ENUM_R_W-1:0] r;
   wire [   `HL_LVL_W-1:0] m;
-  wire [      SIDE_W-1:0] side;
 
   hl_enum_slice u_slice (
       .clk   (clk),
@@ -34,55 +41,87 @@ module hl_enum_axis #(
       .m_o   (m)
   );
 
+  // FAR ANCHOR
+  // The nearest far level is at g + |bp << 6|, and both terms are limited
+  // like every other distance operand.
+  reg  [BW-1:0] bp_abs;
+  reg  [CW-1:0] g_lim;
+  reg  [DW-1:0] far;
+  wire          bp_neg = bp_i[BW-1];
+
+  always @(*) begin
+    bp_abs = bp_neg ? -bp_i : bp_i;
+    g_lim = (|g_i[GW-1:LIM]) ? ({{(CW - 1) {1'b0}}, 1'b1} << LIM)
+        : {{(CW - LIM) {1'b0}}, g_i[LIM-1:0]};
+    far = {{(DW - CW) {1'b0}}, g_lim};
+    if (|bp_abs[BW-1:BP_LIM]) far = far + ({{(DW - 1) {1'b0}}, 1'b1} << LIM);
+    else far = far + {{(DW - LIM) {1'b0}}, bp_abs[BP_LIM-1:0], {UP{1'b0}}};
+  end
+
+  wire [SIDE_W-1:0] side;
+
   hl_lin_delay #(
       .WIDTH(SIDE_W),
       .DEPTH(3)
   ) u_side_delay (
       .clk(clk),
-      .d_i({bp_i, g_i, mask_i, gzero_i}),
+      .d_i({bp_neg, far, g_i, g_lim, g3_i, mask_i, gzero_i}),
       .q_o(side)
   );
 
+  wire                      side_bp_neg;
+  wire [            DW-1:0] side_far;
+  wire [            GW-1:0] side_g;
+  wire [            CW-1:0] side_g_lim;
+  wire [ `HL_ENUM_G3_W-1:0] side_g3;
+  wire [`HL_ELV_MASK_W-1:0] side_mask;
+  wire                      side_gzero;
+
+  assign {side_bp_neg, side_far, side_g, side_g_lim, side_g3, side_mask, side_gzero} = side;
+
   // WINDOW
-  wire [NE*(`HL_D_CAP+1)-1:0] dcap;
-  wire [    NE*`HL_LVL_W-1:0] lvl;
-  wire [              NE-1:0] valid;
-  wire [             2*R-1:0] near;
-  wire [    2*R*`HL_RK_W-1:0] rank_full;
-  wire [    2*R*`HL_RK_W-1:0] rank_near;
-  wire [ 4*`HL_ENUM_IX_W-1:0] bound;
-  wire                        flat;
-  wire                        near_neg;
+  wire [    NE*`HL_DQ_W-1:0] dq;
+  wire [   NE*`HL_LVL_W-1:0] lvl;
+  wire [             NE-1:0] valid;
+  wire [            2*R-1:0] near;
+  wire [   2*R*`HL_RK_W-1:0] rank_full;
+  wire [   2*R*`HL_RK_W-1:0] rank_near;
+  wire [4*`HL_ENUM_IX_W-1:0] bound;
+  wire                       flat;
 
   hl_enum_window #(
       .R     (R),
-      .HALVES(HALVES)
+      .HALVES(HALVES),
+      .FAR   (FAR)
   ) u_window (
       .clk        (clk),
       .r_i        (r),
       .m_i        (m),
-      .bp_i       (side[SIDE_W-1-:`HL_B_W]),
-      .g_i        (side[`HL_ELV_MASK_W+1+:`HL_G_W]),
-      .mask_i     (side[1+:`HL_ELV_MASK_W]),
-      .gzero_i    (side[0]),
-      .dcap_o     (dcap),
+      .bp_neg_i   (side_bp_neg),
+      .g_i        (side_g),
+      .g_lim_i    (side_g_lim),
+      .g3_i       (side_g3),
+      .far_i      (side_far),
+      .mask_i     (side_mask),
+      .gzero_i    (side_gzero),
+      .dq_o       (dq),
       .lvl_o      (lvl),
       .valid_o    (valid),
       .near_o     (near),
       .rank_full_o(rank_full),
       .rank_near_o(rank_near),
       .bound_o    (bound),
-      .flat_o     (flat),
-      .near_neg_o (near_neg)
+      .flat_o     (flat)
   );
 
   // LISTS
   hl_enum_axis_sel #(
       .R     (R),
-      .HALVES(HALVES)
+      .HALVES(HALVES),
+      .FAR   (FAR)
   ) u_sel (
       .clk        (clk),
-      .dcap_i     (dcap),
+      .dq_i       (dq),
       .lvl_i      (lvl),
       .valid_i    (valid),
       .near_i     (near),
@@ -90,11 +129,9 @@ module hl_enum_axis #(
       .rank_near_i(rank_near),
       .bound_i    (bound),
       .flat_i     (flat),
-      .near_neg_i (near_neg),
       .t_o        (t_o),
       .lvl_o      (lvl_o),
-      .valid_o    (valid_o),
-      .near_neg_o (near_neg_o)
+      .valid_o    (valid_o)
   );
 
 endmodule

@@ -23,8 +23,6 @@ module hl_enum_child (
       .b_im_i  (b_im_i),
       .level_i (level_i),
       .presel_i(1'b0),
-      .q_re_i  (1'b0),
-      .q_im_i  (1'b0),
       .live_o  (live_o),
       .part_o  (part_o),
       .sym_o   (sym_o)

@@ -7,12 +7,14 @@ module hl_enum_slice (
     input  wire [       `HL_B_W-1:0] bp_i,
     input  wire [       `HL_G_W-1:0] g_i,
     input  wire [`HL_ELV_MASK_W-1:0] mask_i,  // P - 1, zero for a single level
-    output wire [  `HL_ENUM_R_W-1:0] r_o,     // bp - g L, three cycles later
+    output wire [  `HL_ENUM_R_W-1:0] r_o,     // (bp << 6) - g L, three cycles later
     output wire [     `HL_LVL_W-1:0] m_o
 );
 
   localparam RW = `HL_ENUM_R_W;
+  localparam BW = `HL_B_W;
   localparam MW = `HL_LVL_W;
+  localparam UP = 6;  // Q16.8 residual to Q.14
   localparam MASK1_W = `HL_ELV_MASK_W - 2;  // levels left after the first stage
   localparam MASK2_W = MASK1_W - 2;
 
@@ -56,7 +58,7 @@ module hl_enum_slice (
   reg [RW+MW-1:0] s1b;
 
   always @(*) begin
-    s1a = step({{(RW - `HL_B_W) {bp_i[`HL_B_W-1]}}, bp_i}, {MW{1'b0}}, g_i, mask_i[5], 5);
+    s1a = step({{(RW - BW - UP) {bp_i[BW-1]}}, bp_i, {UP{1'b0}}}, {MW{1'b0}}, g_i, mask_i[5], 5);
     s1b = step(s1a[MW+:RW], s1a[0+:MW], g_i, mask_i[4], 4);
     r1_next = s1b[MW+:RW];
     m1_next = s1b[0+:MW];

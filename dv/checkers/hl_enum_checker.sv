@@ -14,6 +14,10 @@ module hl_enum_checker #(
   // first parent has passed the whole pipeline.
   localparam int Settle = `HL_ENUM_ROOT_LAT + 2;
 
+  // Two terms of the largest dq, rnd((2^15 - 1)^2, 8) each
+  localparam longint DqMax = (longint'(1) << `HL_DQ_W) - 1;
+  localparam longint PartMax = 2 * ((DqMax * DqMax + 128) >> 8);
+
   int  cycles;
   wire settled = (cycles >= Settle);
 
@@ -26,6 +30,11 @@ module hl_enum_checker #(
   for (genvar n = 0; n < CHILDREN; n++) begin : g_child
     wire [`HL_PART_W-1:0] part = part_o[n*`HL_PART_W+:`HL_PART_W];
     wire [ `HL_SYM_W-1:0] sym = sym_o[n*`HL_SYM_W+:`HL_SYM_W];
+
+    // PARTIAL METRIC RANGE
+    assert property (@(posedge clk) disable iff (!settled)
+      live_o[n] |-> longint'(part) <= PartMax)
+    else $error("enum child %0d part %0d above two largest terms", n, part);
 
     // FIELDS OF ABSENT CHILDREN
     assert property (@(posedge clk) disable iff (!settled)

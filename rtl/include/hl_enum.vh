@@ -7,17 +7,25 @@
 `define HL_ENUM_ROOT_LAT 20  // residual to children, K_MAX children
 
 // LEVEL BUS
-`define HL_ELV_W 25
-`define HL_ELV_G_LSB 0  // g, Q5.12
-`define HL_ELV_MASK_LSB 17  // P - 1 of the I axis
+// g is at most rnd((2^23 - 1) A, 10) for the A of the level's modulation,
+// which keeps every slicing remainder within HL_ENUM_R_W.
+`define HL_ELV_W 60
+`define HL_ELV_G_LSB 0  // g, Q15.14
+`define HL_ELV_G3_LSB 29  // three times the limited g
+`define HL_ELV_MASK_LSB 52  // P - 1 of the I axis
 `define HL_ELV_MASK_W 6
-`define HL_ELV_BPSK_BIT 23  // Q axis has the single level LQ = 0
-`define HL_ELV_GZERO_BIT 24  // g is zero, every level of an axis ties
+`define HL_ELV_BPSK_BIT 58  // Q axis has the single level LQ = 0
+`define HL_ELV_GZERO_BIT 59  // g is zero, every level of an axis ties
 
 // ENUMERATOR INTERNALS
-`define HL_ENUM_R_W 26  // slicing remainder, signed Q.12
-`define HL_ENUM_D_W 27  // signed distance to a level, Q.12
-`define HL_ENUM_T_W 23  // per-axis term, at most 2^22
+// Every distance at or above 2^21 - 96 rounds to the largest dq, so the
+// operands of a distance are limited to 2^HL_ENUM_LIM_W before the sum.
+`define HL_ENUM_LIM_W 21
+`define HL_ENUM_GC_W 22  // g limited to 2^21
+`define HL_ENUM_G3_W 23  // three times the limited g
+`define HL_ENUM_R_W 32  // slicing remainder (bp << 6) - g L, signed Q.14
+`define HL_ENUM_D_W 25  // distance of limited operands plus the rounding, signed Q.14
+`define HL_ENUM_T_W 22  // per-axis term t, Q14.8
 `define HL_ENUM_IX_W 8  // signed level index with room for -1 and P
 `define HL_RK_W 5  // rank of a level within its axis list
 
