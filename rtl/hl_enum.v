@@ -48,7 +48,6 @@ module hl_enum #(
   end
 
   wire [       `HL_G_W-1:0] g = level_reg[`HL_ELV_G_LSB+:`HL_G_W];
-  wire [ `HL_ENUM_G3_W-1:0] g3 = level_reg[`HL_ELV_G3_LSB+:`HL_ENUM_G3_W];
   wire [`HL_ELV_MASK_W-1:0] mask = level_reg[`HL_ELV_MASK_LSB+:`HL_ELV_MASK_W];
   wire                      bpsk = level_reg[`HL_ELV_BPSK_BIT];
   wire                      gzero = level_reg[`HL_ELV_GZERO_BIT];
@@ -72,7 +71,6 @@ module hl_enum #(
       .clk    (clk),
       .bp_i   (b_re_reg),
       .g_i    (g),
-      .g3_i   (g3),
       .mask_i (mask),
       .gzero_i(gzero),
       .t_o    (i_t),
@@ -88,7 +86,6 @@ module hl_enum #(
       .clk    (clk),
       .bp_i   (b_im_reg),
       .g_i    (g),
-      .g3_i   (g3),
       .mask_i (bpsk ? {`HL_ELV_MASK_W{1'b0}} : mask),
       .gzero_i(gzero),
       .t_o    (q_t),

@@ -10,7 +10,6 @@ module hl_enum_axis #(
     input  wire                                     clk,
     input  wire [                      `HL_B_W-1:0] bp_i,
     input  wire [                      `HL_G_W-1:0] g_i,
-    input  wire [                `HL_ENUM_G3_W-1:0] g3_i,
     input  wire [               `HL_ELV_MASK_W-1:0] mask_i,
     input  wire                                     gzero_i,
     output wire [(1+HALVES+FAR)*R*`HL_ENUM_T_W-1:0] t_o,      // full, near, far
@@ -26,58 +25,71 @@ module hl_enum_axis #(
   localparam LIM = `HL_ENUM_LIM_W;
   localparam UP = 6;  // Q16.8 residual to Q.14
   localparam BP_LIM = LIM - UP;
-  localparam SIDE_W = 1 + DW + GW + CW + `HL_ENUM_G3_W + `HL_ELV_MASK_W + 1;
+  localparam SIDE_W = 1 + `HL_ELV_MASK_W + 1;
 
   // SLICE
-  wire [`HL_ENUM_R_W-1:0] r;
-  wire [   `HL_LVL_W-1:0] m;
+  wire [ `HL_ENUM_R_W-1:0] r;
+  wire [    `HL_LVL_W-1:0] m;
+  wire                     tie;
+  wire [`HL_ENUM_GC_W-1:0] g_lim;
+  wire [`HL_ENUM_G3_W-1:0] g3;
 
   hl_enum_slice u_slice (
-      .clk   (clk),
-      .bp_i  (bp_i),
-      .g_i   (g_i),
-      .mask_i(mask_i),
-      .r_o   (r),
-      .m_o   (m)
+      .clk    (clk),
+      .bp_i   (bp_i),
+      .g_i    (g_i),
+      .mask_i (mask_i),
+      .r_o    (r),
+      .m_o    (m),
+      .tie_o  (tie),
+      .g_lim_o(g_lim),
+      .g3_o   (g3)
   );
 
-  // FAR ANCHOR
-  // The nearest far level is at g + |bp << 6|, and both terms are limited
-  // like every other distance operand.
-  reg  [BW-1:0] bp_abs;
-  reg  [CW-1:0] g_lim;
-  reg  [DW-1:0] far;
-  wire          bp_neg = bp_i[BW-1];
-
-  always @(*) begin
-    bp_abs = bp_neg ? -bp_i : bp_i;
-    g_lim = (|g_i[GW-1:LIM]) ? ({{(CW - 1) {1'b0}}, 1'b1} << LIM)
-        : {{(CW - LIM) {1'b0}}, g_i[LIM-1:0]};
-    far = {{(DW - CW) {1'b0}}, g_lim};
-    if (|bp_abs[BW-1:BP_LIM]) far = far + ({{(DW - 1) {1'b0}}, 1'b1} << LIM);
-    else far = far + {{(DW - LIM) {1'b0}}, bp_abs[BP_LIM-1:0], {UP{1'b0}}};
-  end
-
   wire [SIDE_W-1:0] side;
+  wire              bp_neg = bp_i[BW-1];
 
   hl_lin_delay #(
       .WIDTH(SIDE_W),
       .DEPTH(3)
   ) u_side_delay (
       .clk(clk),
-      .d_i({bp_neg, far, g_i, g_lim, g3_i, mask_i, gzero_i}),
+      .d_i({bp_neg, mask_i, gzero_i}),
       .q_o(side)
   );
 
-  wire                      side_bp_neg;
-  wire [            DW-1:0] side_far;
-  wire [            GW-1:0] side_g;
-  wire [            CW-1:0] side_g_lim;
-  wire [ `HL_ENUM_G3_W-1:0] side_g3;
-  wire [`HL_ELV_MASK_W-1:0] side_mask;
-  wire                      side_gzero;
+  // FAR ANCHOR
+  // The nearest far level is at g + |bp << 6|, and both terms are limited
+  // like every other distance operand.
+  wire [DW-1:0] side_far;
 
-  assign {side_bp_neg, side_far, side_g, side_g_lim, side_g3, side_mask, side_gzero} = side;
+  generate
+    if (FAR) begin : g_far
+      reg [BW-1:0] bp_abs;
+      reg [CW-1:0] g_first;
+      reg [DW-1:0] far;
+
+      always @(*) begin
+        bp_abs = bp_neg ? -bp_i : bp_i;
+        g_first = (|g_i[GW-1:LIM]) ? ({{(CW - 1) {1'b0}}, 1'b1} << LIM)
+            : {{(CW - LIM) {1'b0}}, g_i[LIM-1:0]};
+        far = {{(DW - CW) {1'b0}}, g_first};
+        if (|bp_abs[BW-1:BP_LIM]) far = far + ({{(DW - 1) {1'b0}}, 1'b1} << LIM);
+        else far = far + {{(DW - LIM) {1'b0}}, bp_abs[BP_LIM-1:0], {UP{1'b0}}};
+      end
+
+      hl_lin_delay #(
+          .WIDTH(DW),
+          .DEPTH(3)
+      ) u_far_delay (
+          .clk(clk),
+          .d_i(far),
+          .q_o(side_far)
+      );
+    end else begin : g_near_only
+      assign side_far = {DW{1'b0}};
+    end
+  endgenerate
 
   // WINDOW
   wire [    NE*`HL_DQ_W-1:0] dq;
@@ -97,13 +109,13 @@ module hl_enum_axis #(
       .clk        (clk),
       .r_i        (r),
       .m_i        (m),
-      .bp_neg_i   (side_bp_neg),
-      .g_i        (side_g),
-      .g_lim_i    (side_g_lim),
-      .g3_i       (side_g3),
+      .tie_i      (tie),
+      .bp_neg_i   (side[SIDE_W-1]),
+      .g_lim_i    (g_lim),
+      .g3_i       (g3),
       .far_i      (side_far),
-      .mask_i     (side_mask),
-      .gzero_i    (side_gzero),
+      .mask_i     (side[1+:`HL_ELV_MASK_W]),
+      .gzero_i    (side[0]),
       .dq_o       (dq),
       .lvl_o      (lvl),
       .valid_o    (valid),

@@ -6,13 +6,19 @@ module hl_enum_slice (
     input  wire                      clk,
     input  wire [       `HL_B_W-1:0] bp_i,
     input  wire [       `HL_G_W-1:0] g_i,
-    input  wire [`HL_ELV_MASK_W-1:0] mask_i,  // P - 1, zero for a single level
-    output wire [  `HL_ENUM_R_W-1:0] r_o,     // (bp << 6) - g L, three cycles later
-    output wire [     `HL_LVL_W-1:0] m_o
+    input  wire [`HL_ELV_MASK_W-1:0] mask_i,   // P - 1, zero for a single level
+    output wire [  `HL_ENUM_R_W-1:0] r_o,      // (bp << 6) - g L, three cycles later
+    output wire [     `HL_LVL_W-1:0] m_o,
+    output wire                      tie_o,    // r = -g, midway to the level below
+    output wire [ `HL_ENUM_GC_W-1:0] g_lim_o,  // g limited to 2^21
+    output wire [ `HL_ENUM_G3_W-1:0] g3_o      // three times the limited g
 );
 
   localparam RW = `HL_ENUM_R_W;
   localparam BW = `HL_B_W;
+  localparam GW = `HL_G_W;
+  localparam CW = `HL_ENUM_GC_W;
+  localparam LIM = `HL_ENUM_LIM_W;
   localparam MW = `HL_LVL_W;
   localparam UP = 6;  // Q16.8 residual to Q.14
   localparam MASK1_W = `HL_ELV_MASK_W - 2;  // levels left after the first stage
@@ -102,26 +108,51 @@ module hl_enum_slice (
   end
 
   // LEVELS 1 AND 0
+  // The last step moves r by g, so r ends at -g exactly when it was 0 or
+  // -2g before that step. The sum test r + 2g = 0 needs no carry chain.
   reg [RW-1:0] r3_reg;
   reg [RW-1:0] r3_next;
   reg [MW-1:0] m3_reg;
   reg [MW-1:0] m3_next;
+  reg tie3_reg;
+  reg tie3_next;
+  reg [CW-1:0] g_lim3_reg;
+  reg [CW-1:0] g_lim3_next;
+  reg [`HL_ENUM_G3_W-1:0] g3_3_reg;
+  reg [`HL_ENUM_G3_W-1:0] g3_3_next;
   reg [RW+MW-1:0] s3a;
   reg [RW+MW-1:0] s3b;
+  reg [RW-1:0] r_mid;
+  reg [RW-1:0] g_two;
 
   always @(*) begin
     s3a = step(r2_reg, m2_reg, g2_reg, mask2_reg[1], 1);
     s3b = step(s3a[MW+:RW], s3a[0+:MW], g2_reg, mask2_reg[0], 0);
     r3_next = s3b[MW+:RW];
     m3_next = s3b[0+:MW];
+
+    r_mid = s3a[MW+:RW];
+    g_two = {{(RW - GW - 1) {1'b0}}, g2_reg, 1'b0};
+    tie3_next = mask2_reg[0] && (r_mid[RW-1] ? ((r_mid ^ g_two) == ((r_mid | g_two) << 1))
+        : (r_mid == {RW{1'b0}}));
+
+    g_lim3_next = (|g2_reg[GW-1:LIM]) ? ({{(CW - 1) {1'b0}}, 1'b1} << LIM)
+        : {{(CW - LIM) {1'b0}}, g2_reg[LIM-1:0]};
+    g3_3_next = {1'b0, g_lim3_next} + {g_lim3_next, 1'b0};
   end
 
   always @(posedge clk) begin
-    r3_reg <= r3_next;
-    m3_reg <= m3_next;
+    r3_reg     <= r3_next;
+    m3_reg     <= m3_next;
+    tie3_reg   <= tie3_next;
+    g_lim3_reg <= g_lim3_next;
+    g3_3_reg   <= g3_3_next;
   end
 
   assign r_o = r3_reg;
   assign m_o = m3_reg;
+  assign tie_o = tie3_reg;
+  assign g_lim_o = g_lim3_reg;
+  assign g3_o = g3_3_reg;
 
 endmodule

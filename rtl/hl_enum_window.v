@@ -10,8 +10,8 @@ module hl_enum_window #(
     input  wire                           clk,
     input  wire [       `HL_ENUM_R_W-1:0] r_i,
     input  wire [          `HL_LVL_W-1:0] m_i,
+    input  wire                           tie_i,        // r = -g
     input  wire                           bp_neg_i,
-    input  wire [            `HL_G_W-1:0] g_i,
     input  wire [      `HL_ENUM_GC_W-1:0] g_lim_i,
     input  wire [      `HL_ENUM_G3_W-1:0] g3_i,
     input  wire [       `HL_ENUM_D_W-1:0] far_i,        // limited g + |bp << 6|
@@ -31,7 +31,6 @@ module hl_enum_window #(
   localparam FAR0 = 2 * R;
   localparam RW = `HL_ENUM_R_W;
   localparam DW = `HL_ENUM_D_W;
-  localparam GW = `HL_G_W;
   localparam CW = `HL_ENUM_GC_W;
   localparam G3W = `HL_ENUM_G3_W;
   localparam IW = `HL_ENUM_IX_W;
@@ -127,7 +126,6 @@ module hl_enum_window #(
   reg                   on_level_a;
   reg signed [  DW-1:0] r_lim_a;
   reg        [WR_W-1:0] mult_a;
-  reg        [  RW-1:0] g_ext;
   reg                   single;
 
   always @(*) begin
@@ -150,10 +148,7 @@ module hl_enum_window #(
     neg_a = r_i[RW-1];
     ml_a = {{(IW - LW) {1'b0}}, m_i} - {{(IW - 1) {1'b0}}, neg_a};
 
-    // r = -g without a carry chain: r + g is zero exactly when r XOR g
-    // equals (r OR g) shifted up by one.
-    g_ext = {{(RW - GW) {1'b0}}, g_i};
-    left_first_a = !neg_a || ((r_i ^ g_ext) == ((r_i | g_ext) << 1));
+    left_first_a = !neg_a || tie_i;
     on_level_a = (r_i == {RW{1'b0}});
 
     if (!neg_a && |r_i[RW-2:LIM]) r_lim_a = R_MAX;

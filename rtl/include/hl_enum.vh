@@ -9,13 +9,12 @@
 // LEVEL BUS
 // g is at most rnd((2^23 - 1) A, 10) for the A of the level's modulation,
 // which keeps every slicing remainder within HL_ENUM_R_W.
-`define HL_ELV_W 60
+`define HL_ELV_W 37
 `define HL_ELV_G_LSB 0  // g, Q15.14
-`define HL_ELV_G3_LSB 29  // three times the limited g
-`define HL_ELV_MASK_LSB 52  // P - 1 of the I axis
+`define HL_ELV_MASK_LSB 29  // P - 1 of the I axis
 `define HL_ELV_MASK_W 6
-`define HL_ELV_BPSK_BIT 58  // Q axis has the single level LQ = 0
-`define HL_ELV_GZERO_BIT 59  // g is zero, every level of an axis ties
+`define HL_ELV_BPSK_BIT 35  // Q axis has the single level LQ = 0
+`define HL_ELV_GZERO_BIT 36  // g is zero, every level of an axis ties
 
 // ENUMERATOR INTERNALS
 // Every distance at or above 2^21 - 96 rounds to the largest dq, so the
