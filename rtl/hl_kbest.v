@@ -12,14 +12,13 @@ module hl_kbest #(
     input  wire [       `HL_CTX_W-1:0] vec_ctx_i,
     input  wire [        `HL_YR_W-1:0] vec_yr_i,
     input  wire [      `HL_RGRP_W-1:0] vec_rgrp_i,
-    input  wire [   `HL_YT_SIGN_W-1:0] yt_sign_i,
     output wire                        list_valid_o,
     output wire [       `HL_CTX_W-1:0] list_ctx_o,
     output wire [           K_MAX-1:0] list_live_o,
     output wire [ K_MAX*`HL_MET_W-1:0] list_metric_o,
     output wire [K_MAX*`HL_PATH_W-1:0] list_path_o,
-    output wire [     `HL_SIGMA_W-1:0] list_sigma_o,
-    output wire [     `HL_ISIG2_W-1:0] list_isig2_o,
+    output wire [     `HL_SIGMA_W-1:0] list_sigma_o,   // noise-unit sigma sn
+    output wire [      `HL_NINV_W-1:0] list_ninv_o,
     output wire [      `HL_PERM_W-1:0] list_perm_o,
     output wire [     `HL_GZERO_W-1:0] list_gzero_o    // bit i: g of sorted stream i is 0
 );
@@ -32,8 +31,7 @@ module hl_kbest #(
   localparam ROOT_LAT = (K_MAX == `HL_CHILDREN) ? `HL_ENUM_LAT : `HL_ENUM_ROOT_LAT;
   localparam ROOT_IN = ROOT_OUT - ROOT_LAT;
   localparam CONST_AT = 3;
-  localparam ROOT_SIGN_AT = `HL_T_YT_SIGN - `HL_T_VEC;
-  localparam ROOT_WAIT = ROOT_IN - ROOT_SIGN_AT;
+  localparam ROOT_WAIT = ROOT_IN - CONST_AT;
   localparam ROOT_LEVEL_WAIT = ROOT_IN - `HL_ENUM_LEVEL_LAT - CONST_AT;
   localparam SIDE_LAT = ROOT_OUT + LEVEL_LAT;
   localparam RAM_DELAY_MAX = 64;
@@ -42,18 +40,24 @@ module hl_kbest #(
   localparam MISSING_LAT = (3 - LAST_SLOT) * LEVEL_LAT;
 
   localparam MW = `HL_MET_W;
+  localparam PW = `HL_PART_W;
   localparam SW = `HL_SYM_W;
-  localparam RW = `HL_R_W;
+  localparam DW = `HL_RDIAG_W;
   localparam OW = `HL_ROFF_W;
-  localparam YW = `HL_Y_W;
+  localparam CW = `HL_PJ_W;
+  localparam YW = `HL_YN_W;
   localparam GW = `HL_G_W;
   localparam MODW = `HL_MOD_W;
   localparam KW = `HL_KSEL_W;
-  localparam SIDE_W = `HL_CTX_W + `HL_SIGMA_W + `HL_ISIG2_W + `HL_PERM_W;
+  localparam SIDE_W = `HL_CTX_W + `HL_SIGMA_W + `HL_NINV_W + `HL_PERM_W;
+  localparam [MW-1:0] MET_MAX = {MW{1'b1}};
 
   integer e;
   genvar s;
+  genvar i;
 
+  // Line of slot s: {yr, roff of the slots above, g, modulations, ksel,
+  // active, nss - 1}, and the zero-spacing flags on top for slot 2.
   function integer const_width;
     input integer slot;
     begin
@@ -85,8 +89,7 @@ module hl_kbest #(
   wire [4*GW-1:0] g_all;
   wire [4*MODW-1:0] mod_slot;
   wire [4*2*YW-1:0] yr_slot;
-  wire [6*2*OW-1:0] coef;
-  wire [2*`HL_B_W-1:0] root_b;
+  wire [6*2*OW-1:0] roff_slot;
   wire presel;
   wire [KW-1:0] ksel;
   wire [`HL_GEO_W-1:0] nss_m1;
@@ -98,72 +101,44 @@ module hl_kbest #(
       .ksel_i  (mode_word[`HL_MW_KSEL_LSB+:KW]),
       .nss_m1_i(vec_ctx_i[`HL_CTX_NSS_LSB+:`HL_GEO_W]),
       .perm_i  (vec_rgrp_i[`HL_RGRP_PERM_LSB+:`HL_PERM_W]),
-      .rdiag_i (vec_rgrp_i[`HL_RGRP_RDIAG_LSB+:4*RW]),
+      .rdiag_i (vec_rgrp_i[`HL_RGRP_RDIAG_LSB+:4*DW]),
       .roff_i  (vec_rgrp_i[`HL_RGRP_ROFF_LSB+:6*2*OW]),
       .yr_i    (vec_yr_i),
       .g_o     (g_all),
       .mod_o   (mod_slot),
       .yr_o    (yr_slot),
-      .coef_o  (coef),
-      .root_b_o(root_b),
+      .roff_o  (roff_slot),
       .presel_o(presel),
       .ksel_o  (ksel),
       .nss_m1_o(nss_m1)
   );
 
-  // The root takes slot 0 from root_b, and the record fields of the linear
-  // detectors pass by.
+  // The record fields of the linear detectors and the LLR fields of the
+  // mode pass by.
   wire unused_inputs = ^{vec_rgrp_i[`HL_RGRP_CLAMP_BIT:`HL_RGRP_RANK_LSB],
-      vec_rgrp_i[`HL_RGRP_ISIG2_LSB-1:`HL_RGRP_RTIL_LSB], mode_word[`HL_MW_W-1:`HL_MW_SCALE_LSB],
-      yr_slot[0+:2*YW]};
+      vec_rgrp_i[`HL_RGRP_NINV_LSB-1:`HL_RGRP_RTIL_LSB], mode_word[`HL_MW_W-1:`HL_MW_SCALE_LSB]};
 
   // ROOT LEVEL
-  // The root signs are the yt signs of slot 0. A smaller root enumerator is
-  // faster, so its inputs wait until the root list lines up with the slots.
-  wire [2*`HL_B_W-1:0] root_b_sign;
-  wire [`HL_GEO_W:0] root_flags_early;
+  // The root residual is yr of slot 0, and its signs are the preselection
+  // signs. A smaller root enumerator is faster, so its inputs wait until the
+  // root list lines up with the slots.
+  wire [2*YW-1:0] root_b_in;
+  wire root_select;
+  wire [GW+MODW-1:0] root_level_in;
 
   hl_lin_delay #(
-      .WIDTH(2 * `HL_B_W),
-      .DEPTH(ROOT_SIGN_AT - CONST_AT)
-  ) u_root_b_delay (
+      .WIDTH(2 * YW + 1),
+      .DEPTH(ROOT_WAIT)
+  ) u_root_wait (
       .clk(clk),
-      .d_i(root_b),
-      .q_o(root_b_sign)
+      .d_i({yr_slot[0+:2*YW], presel}),
+      .q_o({root_b_in, root_select})
   );
-
-  hl_lin_delay #(
-      .WIDTH(`HL_GEO_W + 1),
-      .DEPTH(ROOT_SIGN_AT - CONST_AT)
-  ) u_root_flag_delay (
-      .clk(clk),
-      .d_i({presel, nss_m1}),
-      .q_o(root_flags_early)
-  );
-
-  wire [1:0] root_q = yt_sign_i[2*root_flags_early[`HL_GEO_W-1:0]+:2];
-  wire [2*`HL_B_W-1:0] root_b_in;
-  wire [`HL_G_W+MODW-1:0] root_level_in;
-  wire [2:0] root_select;
 
   generate
-    if (ROOT_WAIT > 0) begin : g_root_wait
-      hl_lin_delay #(
-          .WIDTH(2 * `HL_B_W + 3),
-          .DEPTH(ROOT_WAIT)
-      ) u_root_wait (
-          .clk(clk),
-          .d_i({root_b_sign, root_flags_early[2], root_q}),
-          .q_o({root_b_in, root_select})
-      );
-    end else begin : g_root_now
-      assign root_b_in   = root_b_sign;
-      assign root_select = {root_flags_early[2], root_q};
-    end
-
     if (ROOT_LEVEL_WAIT > 0) begin : g_level_wait
       hl_lin_delay #(
-          .WIDTH(`HL_G_W + MODW),
+          .WIDTH(GW + MODW),
           .DEPTH(ROOT_LEVEL_WAIT)
       ) u_root_level_wait (
           .clk(clk),
@@ -185,19 +160,17 @@ module hl_kbest #(
   );
 
   wire [K_MAX-1:0] root_live;
-  wire [K_MAX*`HL_PART_W-1:0] root_part;
+  wire [K_MAX*PW-1:0] root_part;
   wire [K_MAX*SW-1:0] root_sym;
 
   hl_enum #(
       .CHILDREN(K_MAX)
   ) u_root_enum (
       .clk     (clk),
-      .b_re_i  (root_b_in[0+:`HL_B_W]),
-      .b_im_i  (root_b_in[`HL_B_W+:`HL_B_W]),
+      .b_re_i  (root_b_in[0+:YW]),
+      .b_im_i  (root_b_in[YW+:YW]),
       .level_i (root_level_bus),
-      .presel_i(root_select[2]),
-      .q_re_i  (root_select[0]),
-      .q_im_i  (root_select[1]),
+      .presel_i(root_select),
       .live_o  (root_live),
       .part_o  (root_part),
       .sym_o   (root_sym)
@@ -224,14 +197,19 @@ module hl_kbest #(
   generate
     if (MAX_STREAMS < 4) begin : g_slots_unused
       wire unused_slots = ^{g_all[4*GW-1:MAX_STREAMS*GW], mod_slot[4*MODW-1:MAX_STREAMS*MODW],
-          yr_slot[4*2*YW-1:MAX_STREAMS*2*YW], coef[6*2*OW-1:PAIRS_BUILT*2*OW]};
+          yr_slot[4*2*YW-1:MAX_STREAMS*2*YW], roff_slot[6*2*OW-1:PAIRS_BUILT*2*OW]};
     end
   endgenerate
 
   // LEVELS
-  // Each slot keeps its constants in a delay line until one cycle before its
-  // level starts. Slot 2 also carries the zero-spacing flags to the side path.
-  // A build with fewer streams has levels up to slot MAX_STREAMS - 1 only.
+  // Each slot keeps its constants in a delay line until two cycles before
+  // its level starts, and forms its pj = rnd(roff A, 10) in the last cycle,
+  // which keeps the narrower roff in the line. Slot 2 also carries the
+  // zero-spacing flags to the side path. A build with fewer streams has
+  // levels up to slot MAX_STREAMS - 1 only.
+  localparam PJ_PROD_W = OW + `HL_A_W + 1;
+  localparam PJ_RND = 10;  // roff A in Q.24 to pj in Q16.14
+
   reg [K_MAX-1:0] root_live_reg;
   reg [K_MAX-1:0] root_live_next;
   reg [K_MAX*MW-1:0] root_metric_reg;
@@ -242,26 +220,20 @@ module hl_kbest #(
   generate
     for (s = 1; s < MAX_STREAMS; s = s + 1) begin : g_level
       localparam EXTRA_W = (s == 2) ? `HL_GZERO_W : 0;
-      localparam CW = const_width(s);
+      localparam LINE_W = const_width(s);
+      localparam LEVEL_W = LINE_W + s * 2 * (CW - OW);
       localparam START = ROOT_OUT + (s - 1) * LEVEL_LAT;
-      localparam WAIT = START - CONST_AT;
+      localparam WAIT = START - CONST_AT - 1;
       localparam IN_W = s * SW;
       localparam OUT_SYMS = (s == LAST_SLOT) ? 4 : s + 1;
-      wire [CW-1:0] cline_in;
-      wire [CW-1:0] cline;
-      wire [2*YW-1:0] yr;
-      wire [s*2*OW-1:0] lcoef;
-      wire [GW-1:0] g;
-      wire [(s+1)*MODW-1:0] mods;
-      wire [KW-1:0] lksel;
-      wire active;
-      wire [`HL_GEO_W-1:0] lnss;
+      wire [LINE_W-1:0] line_in;
+      wire [LINE_W-1:0] line_out;
 
       if (s == 2) begin : g_flags
-        assign cline_in = {
+        assign line_in = {
           gzero,
           yr_slot[s*2*YW+:2*YW],
-          coef[(s*(s-1)/2)*2*OW+:s*2*OW],
+          roff_slot[(s*(s-1)/2)*2*OW+:s*2*OW],
           g_all[s*GW+:GW],
           mod_slot[0+:(s+1)*MODW],
           ksel,
@@ -269,9 +241,9 @@ module hl_kbest #(
           nss_m1
         };
       end else begin : g_plain
-        assign cline_in = {
+        assign line_in = {
           yr_slot[s*2*YW+:2*YW],
-          coef[(s*(s-1)/2)*2*OW+:s*2*OW],
+          roff_slot[(s*(s-1)/2)*2*OW+:s*2*OW],
           g_all[s*GW+:GW],
           mod_slot[0+:(s+1)*MODW],
           ksel,
@@ -281,40 +253,109 @@ module hl_kbest #(
       end
 
       if (WAIT > RAM_DELAY_MAX) begin : g_two
-        wire [CW-1:0] cline_mid;
+        wire [LINE_W-1:0] line_mid;
 
         hl_lin_rdelay #(
-            .WIDTH(CW),
+            .WIDTH(LINE_W),
             .DEPTH(WAIT / 2)
         ) u_const_rdelay_a (
             .clk  (clk),
             .rst_n(rst_n),
-            .d_i  (cline_in),
-            .q_o  (cline_mid)
+            .d_i  (line_in),
+            .q_o  (line_mid)
         );
 
         hl_lin_rdelay #(
-            .WIDTH(CW),
+            .WIDTH(LINE_W),
             .DEPTH(WAIT - WAIT / 2)
         ) u_const_rdelay_b (
             .clk  (clk),
             .rst_n(rst_n),
-            .d_i  (cline_mid),
-            .q_o  (cline)
+            .d_i  (line_mid),
+            .q_o  (line_out)
         );
       end else begin : g_one
         hl_lin_rdelay #(
-            .WIDTH(CW),
+            .WIDTH(LINE_W),
             .DEPTH(WAIT)
         ) u_const_rdelay (
             .clk  (clk),
             .rst_n(rst_n),
-            .d_i  (cline_in),
-            .q_o  (cline)
+            .d_i  (line_in),
+            .q_o  (line_out)
         );
       end
 
-      assign {yr, lcoef, g, mods, lksel, active, lnss} = cline[CW-EXTRA_W-1:0];
+      // OFF-DIAGONAL CONSTANTS
+      wire [2*YW-1:0] line_yr;
+      wire [s*2*OW-1:0] line_roff;
+      wire [LINE_W-EXTRA_W-2*YW-s*2*OW-1:0] line_rest;
+      wire [s*`HL_A_W-1:0] a_above;
+      reg [s*2*CW-1:0] pj;
+      reg signed [PJ_PROD_W-1:0] pj_sum;
+      integer n;
+      reg [LEVEL_W-1:0] level_const_reg;
+      reg [LEVEL_W-1:0] level_const_next;
+
+      assign {line_yr, line_roff, line_rest} = line_out[LINE_W-EXTRA_W-1:0];
+
+      for (i = 0; i < s; i = i + 1) begin : g_scale
+        wire [`HL_INVA_W-2:0] ia_unused;
+        wire [`HL_A2M_W-1:0] a2m_unused;
+        wire [`HL_A2E_W-1:0] a2e_unused;
+        wire [`HL_HALF_W-1:0] half_unused;
+        wire bpsk_unused;
+
+        hl_lin_const #(
+            .HALF_W(`HL_HALF_W)
+        ) u_const (
+            .mod_i (line_rest[KW+1+`HL_GEO_W+i*MODW+:MODW]),
+            .a_o   (a_above[i*`HL_A_W+:`HL_A_W]),
+            .ia_o  (ia_unused),
+            .a2m_o (a2m_unused),
+            .a2e_o (a2e_unused),
+            .half_o(half_unused),
+            .bpsk_o(bpsk_unused)
+        );
+
+        wire unused_const = ^{ia_unused, a2m_unused, a2e_unused, half_unused, bpsk_unused};
+      end
+
+      always @(*) begin
+        for (n = 0; n < 2 * s; n = n + 1) begin
+          pj_sum = $signed(line_roff[n*OW+:OW]) * $signed({1'b0, a_above[(n/2)*`HL_A_W+:`HL_A_W]}) +
+              $signed({{(PJ_PROD_W - PJ_RND) {1'b0}}, 1'b1, {(PJ_RND - 1) {1'b0}}});
+          pj[n*CW+:CW] = pj_sum[PJ_RND+:CW];
+        end
+      end
+
+      if (s == 2) begin : g_flags_on
+        wire [`HL_GZERO_W-1:0] gzero_line = level_const_reg[LEVEL_W-1-:`HL_GZERO_W];
+
+        always @(*) begin
+          level_const_next = {line_out[LINE_W-1-:`HL_GZERO_W], line_yr, pj, line_rest};
+        end
+      end else begin : g_flags_off
+        always @(*) begin
+          level_const_next = {line_yr, pj, line_rest};
+        end
+      end
+
+      always @(posedge clk) begin
+        level_const_reg <= level_const_next;
+      end
+
+      wire unused_pj_sum = ^{pj_sum[PJ_RND-1:0], pj_sum[PJ_PROD_W-1:PJ_RND+CW]};
+
+      wire [2*YW-1:0] yr;
+      wire [s*2*CW-1:0] lcoef;
+      wire [GW-1:0] g;
+      wire [(s+1)*MODW-1:0] mods;
+      wire [KW-1:0] lksel;
+      wire active;
+      wire [`HL_GEO_W-1:0] lnss;
+
+      assign {yr, lcoef, g, mods, lksel, active, lnss} = level_const_reg[LEVEL_W-EXTRA_W-1:0];
 
       wire valid_in;
       wire valid_out;
@@ -364,18 +405,23 @@ module hl_kbest #(
   endgenerate
 
   // ROOT LIST
-  // Entries at or above K are dropped here and again at every level.
+  // Entries at or above K are dropped here and again at every level, and
+  // the metric of a child is its partial metric limited to 2^22 - 1.
   wire [KW-1:0] root_ksel = g_level[1].lksel;
+  reg  [PW-1:0] root_one;
 
   always @(*) begin
     root_live_next   = root_live_reg;
     root_metric_next = root_metric_reg;
     root_path_next   = root_path_reg;
+    root_one         = {PW{1'b0}};
     if (vld[ROOT_OUT]) begin
       for (e = 0; e < K_MAX; e = e + 1) begin
         root_live_next[e] = root_live[e] && (e >> 2) <= root_ksel;
-        root_metric_next[e*MW+:MW] = root_live_next[e]
-            ? {{(MW - `HL_PART_W) {1'b0}}, root_part[e*`HL_PART_W+:`HL_PART_W]} : {MW{1'b0}};
+        root_one = root_part[e*PW+:PW];
+        if (!root_live_next[e]) root_metric_next[e*MW+:MW] = {MW{1'b0}};
+        else if (|root_one[PW-1:MW]) root_metric_next[e*MW+:MW] = MET_MAX;
+        else root_metric_next[e*MW+:MW] = root_one[MW-1:0];
         root_path_next[e*SW+:SW] = root_live_next[e] ? root_sym[e*SW+:SW] : {SW{1'b0}};
       end
     end
@@ -480,7 +526,7 @@ module hl_kbest #(
       .d_i({
         vec_ctx_i,
         vec_rgrp_i[`HL_RGRP_SIGMA_LSB+:`HL_SIGMA_W],
-        vec_rgrp_i[`HL_RGRP_ISIG2_LSB+:`HL_ISIG2_W],
+        vec_rgrp_i[`HL_RGRP_NINV_LSB+:`HL_NINV_W],
         vec_rgrp_i[`HL_RGRP_PERM_LSB+:`HL_PERM_W]
       }),
       .q_o(side_mid)
@@ -490,7 +536,7 @@ module hl_kbest #(
 
   generate
     if (MAX_STREAMS > 2) begin : g_gzero_level
-      assign gzero_mid = g_level[2].cline[const_width(2)-1-:`HL_GZERO_W];
+      assign gzero_mid = g_level[2].g_flags_on.gzero_line;
     end else begin : g_gzero_line
       hl_lin_rdelay #(
           .WIDTH(`HL_GZERO_W),
@@ -511,7 +557,7 @@ module hl_kbest #(
       .clk  (clk),
       .rst_n(rst_n),
       .d_i  ({side_mid, gzero_mid}),
-      .q_o  ({list_ctx_o, list_sigma_o, list_isig2_o, list_perm_o, list_gzero_o})
+      .q_o  ({list_ctx_o, list_sigma_o, list_ninv_o, list_perm_o, list_gzero_o})
   );
 
 endmodule

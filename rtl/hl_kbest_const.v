@@ -8,14 +8,13 @@ module hl_kbest_const (
     input  wire [    `HL_KSEL_W-1:0] ksel_i,
     input  wire [     `HL_GEO_W-1:0] nss_m1_i,
     input  wire [    `HL_PERM_W-1:0] perm_i,
-    input  wire [     4*`HL_R_W-1:0] rdiag_i,
+    input  wire [ 4*`HL_RDIAG_W-1:0] rdiag_i,
     input  wire [6*2*`HL_ROFF_W-1:0] roff_i,
     input  wire [      `HL_YR_W-1:0] yr_i,
-    output wire [     4*`HL_G_W-1:0] g_o,       // slot j at 17j, Q5.12
+    output wire [     4*`HL_G_W-1:0] g_o,       // slot j at 29j, Q15.14
     output wire [   4*`HL_MOD_W-1:0] mod_o,     // slot j at 3j
-    output wire [   4*2*`HL_Y_W-1:0] yr_o,      // slot j at 40j, real part low
-    output wire [6*2*`HL_ROFF_W-1:0] coef_o,    // pair (j, k), k < j, at 38(j(j-1)/2 + k)
-    output wire [     2*`HL_B_W-1:0] root_b_o,  // rnd(yr, 4) of slot 0
+    output wire [  4*2*`HL_YN_W-1:0] yr_o,      // slot j at 48j, real part low
+    output wire [6*2*`HL_ROFF_W-1:0] roff_o,    // pair (j, k), k < j, at 48(j(j-1)/2 + k)
     output wire                      presel_o,
     output wire [    `HL_KSEL_W-1:0] ksel_o,
     output wire [     `HL_GEO_W-1:0] nss_m1_o
@@ -23,18 +22,17 @@ module hl_kbest_const (
 
   localparam SLOTS = 4;
   localparam PAIRS = 6;
-  localparam RW = `HL_R_W;
+  localparam DW = `HL_RDIAG_W;
   localparam OW = `HL_ROFF_W;
-  localparam YW = `HL_Y_W;
+  localparam YW = `HL_YN_W;
   localparam AW = `HL_A_W;
   localparam GW = `HL_G_W;
-  localparam BW = `HL_B_W;
   localparam MODW = `HL_MOD_W;
   localparam GEO_W = `HL_GEO_W;
   localparam FLAGS_W = `HL_KSEL_W + 1;  // presel and ksel
   localparam PAIR_W = $clog2(PAIRS);
-  localparam GP_W = RW + AW;
-  localparam CP_W = OW + AW + 1;
+  localparam GP_W = DW + AW;
+  localparam RND = 10;  // rdiag A in Q.24 to g in Q15.14
 
   integer                  j;
   integer                  k;
@@ -47,8 +45,8 @@ module hl_kbest_const (
   reg     [    PAIR_W-1:0] pair_index     [0:PAIRS-1];
   reg     [SLOTS*MODW-1:0] mod_c1_next;
   reg     [SLOTS*MODW-1:0] mod_c1_reg;
-  reg     [  SLOTS*RW-1:0] rdiag_c1_next;
-  reg     [  SLOTS*RW-1:0] rdiag_c1_reg;
+  reg     [  SLOTS*DW-1:0] rdiag_c1_next;
+  reg     [  SLOTS*DW-1:0] rdiag_c1_reg;
   reg     [SLOTS*2*YW-1:0] yr_c1_next;
   reg     [SLOTS*2*YW-1:0] yr_c1_reg;
   reg     [PAIRS*2*OW-1:0] roff_c1_next;
@@ -81,7 +79,7 @@ module hl_kbest_const (
     for (j = 0; j < SLOTS; j = j + 1) begin
       stream[j] = nss_m1_i - j[1:0];
       mod_c1_next[MODW*j+:MODW] = mods_i[perm_i[2*stream[j]+:2]*`HL_MOD_W+:`HL_MOD_W];
-      rdiag_c1_next[j*RW+:RW] = rdiag_i[stream[j]*RW+:RW];
+      rdiag_c1_next[j*DW+:DW] = rdiag_i[stream[j]*DW+:DW];
       yr_c1_next[j*2*YW+:2*YW] = yr_i[stream[j]*2*YW+:2*YW];
     end
     p = 0;
@@ -136,107 +134,82 @@ module hl_kbest_const (
   endgenerate
 
   // PRODUCTS
-  reg        [  SLOTS*GP_W-1:0] gprod_c2_next;
-  reg        [  SLOTS*GP_W-1:0] gprod_c2_reg;
-  reg        [PAIRS*2*CP_W-1:0] cprod_c2_next;
-  reg        [PAIRS*2*CP_W-1:0] cprod_c2_reg;
-  reg        [  SLOTS*MODW-1:0] mod_c2_next;
-  reg        [  SLOTS*MODW-1:0] mod_c2_reg;
-  reg        [  SLOTS*2*YW-1:0] yr_c2_next;
-  reg        [  SLOTS*2*YW-1:0] yr_c2_reg;
-  reg        [     FLAGS_W-1:0] flags_c2_next;
-  reg        [     FLAGS_W-1:0] flags_c2_reg;
-  reg        [       GEO_W-1:0] nss_c2_next;
-  reg        [       GEO_W-1:0] nss_c2_reg;
-  reg signed [        CP_W-1:0] scale_signed;
+  reg [SLOTS*GP_W-1:0] gprod_c2_next;
+  reg [SLOTS*GP_W-1:0] gprod_c2_reg;
+  reg [SLOTS*MODW-1:0] mod_c2_next;
+  reg [SLOTS*MODW-1:0] mod_c2_reg;
+  reg [SLOTS*2*YW-1:0] yr_c2_next;
+  reg [SLOTS*2*YW-1:0] yr_c2_reg;
+  reg [PAIRS*2*OW-1:0] roff_c2_next;
+  reg [PAIRS*2*OW-1:0] roff_c2_reg;
+  reg [   FLAGS_W-1:0] flags_c2_next;
+  reg [   FLAGS_W-1:0] flags_c2_reg;
+  reg [     GEO_W-1:0] nss_c2_next;
+  reg [     GEO_W-1:0] nss_c2_reg;
 
   always @(*) begin
     for (j = 0; j < SLOTS; j = j + 1) begin
-      gprod_c2_next[j*GP_W+:GP_W] = rdiag_c1_reg[j*RW+:RW] * a_slot[j*AW+:AW];
-    end
-    p = 0;
-    for (j = 1; j < SLOTS; j = j + 1) begin
-      for (k = 0; k < j; k = k + 1) begin
-        scale_signed = {{(CP_W - AW) {1'b0}}, a_slot[k*AW+:AW]};
-        cprod_c2_next[2*p*CP_W+:CP_W] = $signed(roff_c1_reg[2*p*OW+:OW]) * scale_signed;
-        cprod_c2_next[(2*p+1)*CP_W+:CP_W] = $signed(roff_c1_reg[(2*p+1)*OW+:OW]) * scale_signed;
-        p = p + 1;
-      end
+      gprod_c2_next[j*GP_W+:GP_W] = rdiag_c1_reg[j*DW+:DW] * a_slot[j*AW+:AW];
     end
     mod_c2_next = mod_c1_reg;
     yr_c2_next = yr_c1_reg;
+    roff_c2_next = roff_c1_reg;
     flags_c2_next = {presel_c1_reg, ksel_c1_reg};
     nss_c2_next = nss_c1_reg;
   end
 
   always @(posedge clk) begin
     gprod_c2_reg <= gprod_c2_next;
-    cprod_c2_reg <= cprod_c2_next;
     mod_c2_reg   <= mod_c2_next;
     yr_c2_reg    <= yr_c2_next;
+    roff_c2_reg  <= roff_c2_next;
     flags_c2_reg <= flags_c2_next;
     nss_c2_reg   <= nss_c2_next;
   end
 
   // ROUNDING
-  // The products are within range by construction: rdiag below 2^19 times A
-  // at most 2^16 gives g below 2^16, and |roff| A / 2^16 stays below 2^18.
+  // rdiag below 2^23 times A at most 2^16 keeps g below 2^29.
   reg [SLOTS*GW-1:0] g_c3_next;
   reg [SLOTS*GW-1:0] g_c3_reg;
-  reg [PAIRS*2*OW-1:0] coef_c3_next;
-  reg [PAIRS*2*OW-1:0] coef_c3_reg;
   reg [SLOTS*MODW-1:0] mod_c3_next;
   reg [SLOTS*MODW-1:0] mod_c3_reg;
   reg [SLOTS*2*YW-1:0] yr_c3_next;
   reg [SLOTS*2*YW-1:0] yr_c3_reg;
-  reg [2*BW-1:0] root_b_c3_next;
-  reg [2*BW-1:0] root_b_c3_reg;
+  reg [PAIRS*2*OW-1:0] roff_c3_next;
+  reg [PAIRS*2*OW-1:0] roff_c3_reg;
   reg [FLAGS_W-1:0] flags_c3_next;
   reg [FLAGS_W-1:0] flags_c3_reg;
   reg [GEO_W-1:0] nss_c3_next;
   reg [GEO_W-1:0] nss_c3_reg;
   reg [GP_W-1:0] gsum;
-  reg [CP_W-1:0] csum;
-  reg [YW:0] ypart;
 
   always @(*) begin
     for (j = 0; j < SLOTS; j = j + 1) begin
-      gsum = gprod_c2_reg[j*GP_W+:GP_W] + (1 << 19);
-      g_c3_next[j*GW+:GW] = gsum[20+:GW];
-    end
-    for (p = 0; p < 2 * PAIRS; p = p + 1) begin
-      csum = cprod_c2_reg[p*CP_W+:CP_W] + (1 << 15);
-      coef_c3_next[p*OW+:OW] = csum[16+:OW];
-    end
-    for (p = 0; p < 2; p = p + 1) begin
-      ypart = {yr_c2_reg[p*YW+YW-1], yr_c2_reg[p*YW+:YW]} + 21'd8;
-      root_b_c3_next[p*BW+:BW] = {{3{ypart[YW]}}, ypart[YW:4]};
+      gsum = gprod_c2_reg[j*GP_W+:GP_W] + ({{(GP_W - 1) {1'b0}}, 1'b1} << (RND - 1));
+      g_c3_next[j*GW+:GW] = gsum[RND+:GW];
     end
     mod_c3_next = mod_c2_reg;
     yr_c3_next = yr_c2_reg;
+    roff_c3_next = roff_c2_reg;
     flags_c3_next = flags_c2_reg;
     nss_c3_next = nss_c2_reg;
   end
 
   always @(posedge clk) begin
-    g_c3_reg      <= g_c3_next;
-    coef_c3_reg   <= coef_c3_next;
-    mod_c3_reg    <= mod_c3_next;
-    yr_c3_reg     <= yr_c3_next;
-    root_b_c3_reg <= root_b_c3_next;
-    flags_c3_reg  <= flags_c3_next;
-    nss_c3_reg    <= nss_c3_next;
+    g_c3_reg     <= g_c3_next;
+    mod_c3_reg   <= mod_c3_next;
+    yr_c3_reg    <= yr_c3_next;
+    roff_c3_reg  <= roff_c3_next;
+    flags_c3_reg <= flags_c3_next;
+    nss_c3_reg   <= nss_c3_next;
   end
 
-  wire unused_gsum = ^gsum[19:0];
-  wire unused_csum = ^{csum[15:0], csum[CP_W-1:CP_W-2]};
-  wire unused_ypart = ^ypart[3:0];
+  wire unused_gsum = ^{gsum[RND-1:0], gsum[GP_W-1:RND+GW]};
 
   assign g_o = g_c3_reg;
   assign mod_o = mod_c3_reg;
   assign yr_o = yr_c3_reg;
-  assign coef_o = coef_c3_reg;
-  assign root_b_o = root_b_c3_reg;
+  assign roff_o = roff_c3_reg;
   assign presel_o = flags_c3_reg[`HL_KSEL_W];
   assign ksel_o = flags_c3_reg[`HL_KSEL_W-1:0];
   assign nss_m1_o = nss_c3_reg;

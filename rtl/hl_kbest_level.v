@@ -10,8 +10,8 @@ module hl_kbest_level #(
     input wire clk,
     input wire rst_n,
     input wire valid_i,  // one cycle before the parents
-    input wire [2*`HL_Y_W-1:0] yr_i,  // level constants, with valid_i
-    input wire [SLOT*2*`HL_ROFF_W-1:0] coef_i,
+    input wire [2*`HL_YN_W-1:0] yr_i,  // level constants, with valid_i
+    input wire [SLOT*2*`HL_PJ_W-1:0] coef_i,
     input wire [`HL_G_W-1:0] g_i,
     input wire [(SLOT+1)*`HL_MOD_W-1:0] mod_i,
     input wire [`HL_KSEL_W-1:0] ksel_i,
@@ -30,10 +30,10 @@ module hl_kbest_level #(
   localparam C = `HL_CHILDREN;
   localparam MW = `HL_MET_W;
   localparam SW = `HL_SYM_W;
-  localparam RW = `HL_ROFF_W;
-  localparam YW = `HL_Y_W;
+  localparam RW = `HL_PJ_W;
+  localparam YW = `HL_YN_W;
   localparam PIW = $clog2(K_MAX);
-  localparam EW = MW + PIW + 2 + SW;
+  localparam EW = MW + 1 + PIW + 2 + SW;
   localparam IN_W = SLOT * SW;
   localparam OUT_SYMS = LAST ? 4 : SLOT + 1;
   localparam OUT_W = OUT_SYMS * SW;
@@ -271,7 +271,7 @@ module hl_kbest_level #(
   reg [K_MAX*MW-1:0] metric_next;
   reg [K_MAX*OUT_W-1:0] path_reg;
   reg [K_MAX*OUT_W-1:0] path_next;
-  reg [MW-1:0] entry_metric;
+  reg [MW:0] entry_metric;
   reg [PIW-1:0] entry_parent;
   reg [SW-1:0] entry_sym;
   reg [IN_W-1:0] entry_above;
@@ -285,7 +285,7 @@ module hl_kbest_level #(
     metric_next = metric_reg;
     path_next   = path_reg;
     for (e = 0; e < K_MAX; e = e + 1) begin
-      entry_metric = merged[e*EW+PIW+2+SW+:MW];
+      entry_metric = merged[e*EW+PIW+2+SW+:MW+1];
       entry_parent = merged[e*EW+2+SW+:PIW];
       entry_sym = merged[e*EW+:SW];
       entry_above = {IN_W{1'b0}};
@@ -309,10 +309,10 @@ module hl_kbest_level #(
       end else begin
         entry_path = entry_slots[0+:OUT_W];
       end
-      entry_live = (entry_metric != {MW{1'b1}}) && ((e >> 2) <= ksel_gather);
+      entry_live = !entry_metric[MW] && ((e >> 2) <= ksel_gather);
       if (vld[GATHER_AT+1]) begin
         live_next[e] = entry_live;
-        metric_next[e*MW+:MW] = entry_live ? entry_metric : {MW{1'b0}};
+        metric_next[e*MW+:MW] = entry_live ? entry_metric[MW-1:0] : {MW{1'b0}};
         path_next[e*OUT_W+:OUT_W] = entry_live ? entry_path : {OUT_W{1'b0}};
       end
     end

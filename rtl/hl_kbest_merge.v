@@ -13,21 +13,24 @@ module hl_kbest_merge #(
     input wire [(K_MAX/2)*`HL_CHILDREN-1:0] child_live_i,
     input wire [(K_MAX/2)*`HL_CHILDREN*`HL_PART_W-1:0] child_part_i,
     input wire [(K_MAX/2)*`HL_CHILDREN*`HL_SYM_W-1:0] child_sym_i,
-    output wire [K_MAX*(`HL_MET_W+$clog2(
+    output wire [K_MAX*(`HL_MET_W+1+$clog2(
 K_MAX
-)+2+`HL_SYM_W)-1:0] list_o  // {metric, parent, rank, symbol}
+)+2+`HL_SYM_W)-1:0] list_o  // {dead, metric, parent, rank, symbol}
 );
 
   localparam H = K_MAX / 2;
   localparam C = `HL_CHILDREN;
   localparam MW = `HL_MET_W;
+  localparam PW = `HL_PART_W;
+  localparam NW = MW + 1;  // metric of the network, top bit set for a dead entry
   localparam PIW = $clog2(K_MAX);
-  localparam KEY_W = MW + PIW + 2;
+  localparam KEY_W = NW + PIW + 2;
   localparam EW = KEY_W + `HL_SYM_W;
   localparam HP = 1 << $clog2(H);
   localparam KP = 1 << $clog2(K_MAX);
   localparam HALF_LEVELS = $clog2(HP);
-  localparam [MW-1:0] NONE = {MW{1'b1}};
+  localparam [NW-1:0] NONE = {NW{1'b1}};
+  localparam [MW-1:0] MET_MAX = {MW{1'b1}};
 
   // TREE SHAPE
   function integer group_len;
@@ -72,7 +75,9 @@ K_MAX
 
   // ACCUMULATED METRICS
   // A level above nss passes each parent on as its child 0 with a zero partial
-  // metric, so the list goes through in order and with the same delay.
+  // metric, so the list goes through in order and with the same delay. Sums
+  // are limited before the network, so that limited children order by
+  // parent and rank.
   wire [HP*C*EW-1:0] leaf;
 
   generate
@@ -80,9 +85,10 @@ K_MAX
       for (c = 0; c < C; c = c + 1) begin : g_child
         if (p < H) begin : g_used
           wire live = parent_live_i[p] & (active_i ? child_live_i[p*C+c] : (c == 0));
-          wire [MW-1:0] part = active_i ? {{(MW - `HL_PART_W) {1'b0}},
-              child_part_i[(p*C+c)*`HL_PART_W+:`HL_PART_W]} : {MW{1'b0}};
-          wire [MW-1:0] metric = live ? parent_metric_i[p*MW+:MW] + part : NONE;
+          wire [PW-1:0] part = active_i ? child_part_i[(p*C+c)*PW+:PW] : {PW{1'b0}};
+          wire [PW:0] sum = {{(PW + 1 - MW) {1'b0}}, parent_metric_i[p*MW+:MW]} + {1'b0, part};
+          wire [MW-1:0] limited = (|sum[PW:MW]) ? MET_MAX : sum[MW-1:0];
+          wire [NW-1:0] metric = live ? {1'b0, limited} : NONE;
           wire [PIW-1:0] parent = first_i ? p[PIW-1:0] : p[PIW-1:0] + H[PIW-1:0];
           wire [`HL_SYM_W-1:0] sym = active_i ? child_sym_i[(p*C+c)*`HL_SYM_W+:`HL_SYM_W]
               : {`HL_SYM_W{1'b0}};

@@ -1,27 +1,28 @@
-// Residual of one parent, b = sat(rnd(yr - sum of pj * s, 4), 20), two cycles.
+// Residual of one parent, b = sat(rnd((yr << 6) - sum of pj * s, 6), 24), two cycles.
 `include "hl_defs.vh"
 
 module hl_kbest_resid #(
     parameter SLOT = 1
 ) (
-    input  wire                         clk,
-    input  wire [   SLOT*`HL_SYM_W-1:0] path_i,  // symbols of slots 0 to SLOT - 1
-    input  wire [  SLOT*`HL_HALF_W-1:0] half_i,  // half PAM size per slot
-    input  wire [             SLOT-1:0] bpsk_i,
-    input  wire [SLOT*2*`HL_ROFF_W-1:0] coef_i,  // pj of the slots above, real part low
-    input  wire [        2*`HL_Y_W-1:0] yr_i,
-    output wire [          `HL_B_W-1:0] b_re_o,
-    output wire [          `HL_B_W-1:0] b_im_o
+    input  wire                       clk,
+    input  wire [ SLOT*`HL_SYM_W-1:0] path_i,  // symbols of slots 0 to SLOT - 1
+    input  wire [SLOT*`HL_HALF_W-1:0] half_i,  // half PAM size per slot
+    input  wire [           SLOT-1:0] bpsk_i,
+    input  wire [SLOT*2*`HL_PJ_W-1:0] coef_i,  // pj of the slots above, real part low
+    input  wire [     2*`HL_YN_W-1:0] yr_i,
+    output wire [        `HL_B_W-1:0] b_re_o,
+    output wire [        `HL_B_W-1:0] b_im_o
 );
 
-  localparam RW = `HL_ROFF_W;
-  localparam YW = `HL_Y_W;
-  localparam LW = 7;
-  localparam PW = RW + LW;
-  localparam SW = PW + 4;
+  localparam CW = `HL_PJ_W;
+  localparam YW = `HL_YN_W;
+  localparam LW = 7;  // signed level, |L| at most 63
+  localparam PW = CW + LW;
+  localparam RND = 6;  // Q.14 sum to the Q16.8 residual
+  localparam SW = PW + 3;  // yr and up to six products
   localparam BW = `HL_B_W;
-  localparam signed [SW-5:0] B_MAX = (1 <<< (BW - 1)) - 1;
-  localparam signed [SW-5:0] B_MIN = -B_MAX;
+  localparam signed [SW-RND-1:0] B_MAX = (1 <<< (BW - 1)) - 1;
+  localparam signed [SW-RND-1:0] B_MIN = -B_MAX;
 
   integer                    k;
 
@@ -41,10 +42,10 @@ module hl_kbest_resid #(
       offset_im = path_i[k*`HL_SYM_W+`HL_LVL_W+:`HL_LVL_W] - half_i[k*`HL_HALF_W+:`HL_HALF_W];
       level_re = {offset_re, 1'b1};
       level_im = bpsk_i[k] ? {LW{1'b0}} : {offset_im, 1'b1};
-      prod_c1_next[(4*k)*PW+:PW] = $signed(coef_i[2*k*RW+:RW]) * level_re;
-      prod_c1_next[(4*k+1)*PW+:PW] = $signed(coef_i[(2*k+1)*RW+:RW]) * level_im;
-      prod_c1_next[(4*k+2)*PW+:PW] = $signed(coef_i[2*k*RW+:RW]) * level_im;
-      prod_c1_next[(4*k+3)*PW+:PW] = $signed(coef_i[(2*k+1)*RW+:RW]) * level_re;
+      prod_c1_next[(4*k)*PW+:PW] = $signed(coef_i[2*k*CW+:CW]) * level_re;
+      prod_c1_next[(4*k+1)*PW+:PW] = $signed(coef_i[(2*k+1)*CW+:CW]) * level_im;
+      prod_c1_next[(4*k+2)*PW+:PW] = $signed(coef_i[2*k*CW+:CW]) * level_im;
+      prod_c1_next[(4*k+3)*PW+:PW] = $signed(coef_i[(2*k+1)*CW+:CW]) * level_re;
     end
     yr_c1_next = yr_i;
   end
@@ -55,7 +56,7 @@ module hl_kbest_resid #(
   end
 
   // ROUNDED SUMS AND SATURATION
-  localparam signed [SW-1:0] ROUND = 8;
+  localparam signed [SW-1:0] ROUND = 1 <<< (RND - 1);
 
   function automatic signed [SW-1:0] widen;
     input [PW-1:0] value;
@@ -64,8 +65,15 @@ module hl_kbest_resid #(
     end
   endfunction
 
+  function automatic signed [SW-1:0] scale_up;
+    input [YW-1:0] value;
+    begin
+      scale_up = {{(SW - YW - RND) {value[YW-1]}}, value, {RND{1'b0}}};
+    end
+  endfunction
+
   function automatic [BW-1:0] clamp;
-    input signed [SW-5:0] shifted;
+    input signed [SW-RND-1:0] shifted;
     begin
       if (shifted > B_MAX) begin
         clamp = B_MAX[BW-1:0];
@@ -85,14 +93,14 @@ module hl_kbest_resid #(
   reg        [BW-1:0] b_im_c2_reg;
 
   always @(*) begin
-    sum_re = {{(SW - YW) {yr_c1_reg[YW-1]}}, yr_c1_reg[0+:YW]} + ROUND;
-    sum_im = {{(SW - YW) {yr_c1_reg[2*YW-1]}}, yr_c1_reg[YW+:YW]} + ROUND;
+    sum_re = scale_up(yr_c1_reg[0+:YW]) + ROUND;
+    sum_im = scale_up(yr_c1_reg[YW+:YW]) + ROUND;
     for (k = 0; k < SLOT; k = k + 1) begin
       sum_re = sum_re - widen(prod_c1_reg[(4*k)*PW+:PW]) + widen(prod_c1_reg[(4*k+1)*PW+:PW]);
       sum_im = sum_im - widen(prod_c1_reg[(4*k+2)*PW+:PW]) - widen(prod_c1_reg[(4*k+3)*PW+:PW]);
     end
-    b_re_c2_next = clamp(sum_re[SW-1:4]);
-    b_im_c2_next = clamp(sum_im[SW-1:4]);
+    b_re_c2_next = clamp(sum_re[SW-1:RND]);
+    b_im_c2_next = clamp(sum_im[SW-1:RND]);
   end
 
   always @(posedge clk) begin
@@ -100,7 +108,7 @@ module hl_kbest_resid #(
     b_im_c2_reg <= b_im_c2_next;
   end
 
-  wire unused_sum = ^{sum_re[3:0], sum_im[3:0]};
+  wire unused_sum = ^{sum_re[RND-1:0], sum_im[RND-1:0]};
 
   assign b_re_o = b_re_c2_reg;
   assign b_im_o = b_im_c2_reg;

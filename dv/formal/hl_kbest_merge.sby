@@ -13,7 +13,7 @@ prove: smtbmc bitwuzla
 cover: smtbmc yices
 
 [script]
-# prove: k-induction over full 26-bit metrics. A list of level b depends on
+# prove: k-induction over full 22-bit metrics. A list of level b depends on
 # the inputs of the last eleven cycles, so depth 12 closes the induction.
 # The step lemmas of each merge (children sorted, half lists, cross merge)
 # let the solver take one network stage at a time.

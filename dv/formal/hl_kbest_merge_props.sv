@@ -29,17 +29,12 @@ module hl_kbest_merge_props #(
   localparam MW = `HL_MET_W;
   localparam PW = `HL_PART_W;
   localparam SW = `HL_SYM_W;
+  localparam NW = MW + 1;
   localparam PIW = $clog2(K_MAX);
-  localparam EW = MW + PIW + 2 + SW;
-  localparam [MW-1:0] NONE = {MW{1'b1}};
+  localparam EW = NW + PIW + 2 + SW;
 
-  // Partial metrics are at most 2^23. Level a stands for slot 2, whose
-  // parents carry two partial metrics, so the list of level b stays below
-  // 2^25 and a live metric never reaches NONE.
-  localparam [MW-1:0] PART_MAX = 26'd1 << 23;
-  localparam [MW-1:0] A_PARENT_MAX = 26'd2 << 23;
-  localparam [MW-1:0] A_LIST_MAX = 26'd3 << 23;
-  localparam [MW-1:0] B_LIST_MAX = 26'd4 << 23;
+  // Parent metrics and partial metrics take any value of their widths, so
+  // sums reach the limit of 2^22 - 1 and limited children tie on metric.
 
   genvar p;
   genvar c;
@@ -64,9 +59,8 @@ module hl_kbest_merge_props #(
   );
 
   hl_kbest_merge_check #(
-      .K_MAX   (K_MAX),
-      .LATENCY (LATENCY),
-      .LIST_MAX(A_LIST_MAX)
+      .K_MAX  (K_MAX),
+      .LATENCY(LATENCY)
   ) u_a_check (
       .clk            (clk),
       .first_i        (first_i),
@@ -84,7 +78,7 @@ module hl_kbest_merge_props #(
   );
 
   // GATHER
-  // Live is a metric other than NONE, and a dead entry leaves with metric 0.
+  // Live is a clear top bit, and a dead entry leaves with metric 0.
   reg  [K_MAX*MW-1:0] gather_metric = {K_MAX * MW{1'b0}};
   reg  [   K_MAX-1:0] gather_live = {K_MAX{1'b0}};
   reg                 b_first = 1'b0;
@@ -96,9 +90,8 @@ module hl_kbest_merge_props #(
     b_second <= b_first;
     if (a_done) begin
       for (e = 0; e < K_MAX; e = e + 1) begin
-        gather_live[e] <= a_list[e*EW+EW-1-:MW] != NONE;
-        gather_metric[e*MW+:MW] <= (a_list[e*EW+EW-1-:MW] != NONE) ? a_list[e*EW+EW-1-:MW]
-            : {MW{1'b0}};
+        gather_live[e] <= !a_list[e*EW+EW-1];
+        gather_metric[e*MW+:MW] <= !a_list[e*EW+EW-1] ? a_list[e*EW+EW-2-:MW] : {MW{1'b0}};
       end
     end
   end
@@ -126,9 +119,8 @@ module hl_kbest_merge_props #(
   );
 
   hl_kbest_merge_check #(
-      .K_MAX   (K_MAX),
-      .LATENCY (LATENCY),
-      .LIST_MAX(B_LIST_MAX)
+      .K_MAX  (K_MAX),
+      .LATENCY(LATENCY)
   ) u_b_check (
       .clk            (clk),
       .first_i        (b_first),
@@ -162,16 +154,9 @@ module hl_kbest_merge_props #(
 
   generate
     for (p = 0; p < H; p = p + 1) begin : g_parent
-      assume property (@(posedge clk)
-          !(a_vector && a_parent_live_i[p] && a_parent_metric_i[p*MW+:MW] > A_PARENT_MAX));
-
       // hl_enum: live children first, in ascending order of partial metric
       for (c = 0; c < C; c = c + 1) begin : g_child
         localparam J = p * C + c;
-        assume property (@(posedge clk)
-            !(a_vector && a_child_live_i[J] && a_child_part_i[J*PW+:PW] > PART_MAX[PW-1:0]));
-        assume property (@(posedge clk)
-            !(b_vector && b_child_live_i[J] && b_child_part_i[J*PW+:PW] > PART_MAX[PW-1:0]));
         if (c > 0) begin : g_order
           assume property (@(posedge clk)
               !(a_vector && a_child_live_i[J] &&
@@ -197,8 +182,8 @@ module hl_kbest_merge_props #(
 
   generate
     for (p = 0; p < K_MAX; p = p + 1) begin : g_entry
-      assign a_live[p] = a_list[p*EW+EW-1-:MW] != NONE;
-      assign b_live[p] = b_list[p*EW+EW-1-:MW] != NONE;
+      assign a_live[p] = !a_list[p*EW+EW-1];
+      assign b_live[p] = !b_list[p*EW+EW-1];
       assign b_upper[p] = b_list[p*EW+2+SW+PIW-1];
     end
   endgenerate
@@ -206,17 +191,18 @@ module hl_kbest_merge_props #(
   cp_a_short : cover property (@(posedge clk) a_done && a_live[0] && !a_live[K_MAX-1]);
   cp_b_full : cover property (@(posedge clk) b_done && &b_live && |b_upper && !(&b_upper));
   cp_b_tie : cover property (@(posedge clk)
-      b_done && b_live[1] && b_list[0+EW-1-:MW] == b_list[EW+EW-1-:MW]);
+      b_done && b_live[1] && b_list[0+EW-1-:NW] == b_list[EW+EW-1-:NW]);
+  cp_b_limit : cover property (@(posedge clk)
+      b_done && b_live[1] && b_list[EW+EW-2-:MW] == {MW{1'b1}} && !(&b_upper));
   cp_b_back_to_back : cover property (@(posedge clk) b_done && b_done_q[1] && &b_live);
 
 endmodule
 
 // K smallest children of one merge, checked against the inputs of its
-// vector. A list entry is live when its metric is not NONE.
+// vector. A list entry is live when the top bit of its metric is clear.
 module hl_kbest_merge_check #(
     parameter K_MAX = 4,
-    parameter LATENCY = 10,
-    parameter [`HL_MET_W-1:0] LIST_MAX = 0
+    parameter LATENCY = 10
 ) (
     input wire                                         clk,
     input wire                                         first_i,
@@ -226,10 +212,10 @@ module hl_kbest_merge_check #(
     input wire [            (K_MAX/2)*`HL_CHILDREN-1:0] child_live_i,
     input wire [(K_MAX/2)*`HL_CHILDREN*`HL_PART_W-1:0] child_part_i,
     input wire [ (K_MAX/2)*`HL_CHILDREN*`HL_SYM_W-1:0] child_sym_i,
-    input wire [(1<<$clog2(K_MAX))*(`HL_MET_W+$clog2(K_MAX)+2+`HL_SYM_W)-1:0] half_list_i,
-    input wire [(1<<$clog2(K_MAX))*(`HL_MET_W+$clog2(K_MAX)+2+`HL_SYM_W)-1:0] hold_i,
-    input wire [(1<<$clog2(K_MAX))*(`HL_MET_W+$clog2(K_MAX)+2+`HL_SYM_W)-1:0] cross_list_i,
-    input wire [K_MAX*(`HL_MET_W+$clog2(K_MAX)+2+`HL_SYM_W)-1:0] list_i,
+    input wire [(1<<$clog2(K_MAX))*(`HL_MET_W+1+$clog2(K_MAX)+2+`HL_SYM_W)-1:0] half_list_i,
+    input wire [(1<<$clog2(K_MAX))*(`HL_MET_W+1+$clog2(K_MAX)+2+`HL_SYM_W)-1:0] hold_i,
+    input wire [(1<<$clog2(K_MAX))*(`HL_MET_W+1+$clog2(K_MAX)+2+`HL_SYM_W)-1:0] cross_list_i,
+    input wire [K_MAX*(`HL_MET_W+1+$clog2(K_MAX)+2+`HL_SYM_W)-1:0] list_i,
     output wire                                        done_o
 );
 
@@ -239,10 +225,22 @@ module hl_kbest_merge_check #(
   localparam MW = `HL_MET_W;
   localparam PW = `HL_PART_W;
   localparam SW = `HL_SYM_W;
+  localparam NW = MW + 1;
   localparam PIW = $clog2(K_MAX);
-  localparam KEY_W = MW + PIW + 2;
+  localparam KEY_W = NW + PIW + 2;
   localparam EW = KEY_W + SW;
-  localparam [MW-1:0] NONE = {MW{1'b1}};
+  localparam [NW-1:0] NONE = {NW{1'b1}};
+
+  // Sum of a parent metric and a partial metric, limited to 2^22 - 1
+  function automatic [MW-1:0] limit_sum;
+    input [MW-1:0] metric;
+    input [PW-1:0] part;
+    reg [PW:0] sum;
+    begin
+      sum = {{(PW + 1 - MW) {1'b0}}, metric} + {1'b0, part};
+      limit_sum = (|sum[PW:MW]) ? {MW{1'b1}} : sum[MW-1:0];
+    end
+  endfunction
 
   genvar j;
   genvar e;
@@ -293,8 +291,8 @@ module hl_kbest_merge_check #(
       localparam R = j % C;
       if (P < H) begin : g_used
         wire live = parent_live_i[P] && (active_i ? child_live_i[j] : (R == 0));
-        wire [MW-1:0] metric = live ? parent_metric_i[P*MW+:MW]
-            + (active_i ? {{(MW - PW) {1'b0}}, child_part_i[j*PW+:PW]} : {MW{1'b0}}) : NONE;
+        wire [NW-1:0] metric = live ? {1'b0, limit_sum(parent_metric_i[P*MW+:MW],
+            active_i ? child_part_i[j*PW+:PW] : {PW{1'b0}})} : NONE;
         wire [PIW-1:0] parent = first_i ? P[PIW-1:0] : P[PIW-1:0] + H[PIW-1:0];
         wire [SW-1:0] sym = active_i ? child_sym_i[j*SW+:SW] : {SW{1'b0}};
         assign leaf[j*EW+:EW] = {metric, parent, R[1:0], sym};
@@ -375,8 +373,8 @@ module hl_kbest_merge_check #(
   generate
     for (j = 0; j < H * C; j = j + 1) begin : g_half
       assign half_live[j] = parent_live_i[j/C] && (active_i ? child_live_i[j] : (j % C == 0));
-      assign half_metric[j*MW+:MW] = parent_metric_i[(j/C)*MW+:MW]
-          + (active_i ? {{(MW - PW) {1'b0}}, child_part_i[j*PW+:PW]} : {MW{1'b0}});
+      assign half_metric[j*MW+:MW] = limit_sum(parent_metric_i[(j/C)*MW+:MW],
+          active_i ? child_part_i[j*PW+:PW] : {PW{1'b0}});
       assign half_sym[j*SW+:SW] = active_i ? child_sym_i[j*SW+:SW] : {SW{1'b0}};
     end
   endgenerate
@@ -423,11 +421,11 @@ module hl_kbest_merge_check #(
 
   generate
     for (e = 0; e < K_MAX; e = e + 1) begin : g_entry
-      wire [MW-1:0] metric = list_i[e*EW+EW-1-:MW];
+      wire [MW-1:0] metric = list_i[e*EW+EW-2-:MW];
       wire [SW-1:0] sym = list_i[e*EW+:SW];
       wire [PIW+1:0] at = list_i[e*EW+SW+:PIW+2];
 
-      assign live[e] = metric != NONE;
+      assign live[e] = !list_i[e*EW+EW-1];
       assign key[e*KEY_W+:KEY_W] = list_i[e*EW+SW+:KEY_W];
       assign index[e*(PIW+2)+:PIW+2] = at;
 
@@ -445,9 +443,6 @@ module hl_kbest_merge_check #(
 
       ap_member : assert property (@(posedge clk) !(done_o && live[e] && !member));
 
-      // The list stays within the metric range of the next level.
-      ap_range : assert property (@(posedge clk) !(done_o && live[e] && metric > LIST_MAX));
-
       // Live entries come first, in strictly ascending order of the key.
       if (e > 0) begin : g_order
         ap_order : assert property (@(posedge clk)
@@ -457,7 +452,7 @@ module hl_kbest_merge_check #(
 
     // A live child missing from the list comes after a full list.
     for (j = 0; j < N; j = j + 1) begin : g_child
-      wire [KEY_W-1:0] child_key = {ref_metric[j*MW+:MW], j[PIW+1:0]};
+      wire [KEY_W-1:0] child_key = {1'b0, ref_metric[j*MW+:MW], j[PIW+1:0]};
       reg listed;
       integer k;
 

@@ -15,10 +15,10 @@ module hl_kbest_merge_sva #(
     input logic [                       (K_MAX/2)*`HL_CHILDREN-1:0] child_live_i,
     input logic [            (K_MAX/2)*`HL_CHILDREN*`HL_PART_W-1:0] child_part_i,
     input logic [             (K_MAX/2)*`HL_CHILDREN*`HL_SYM_W-1:0] child_sym_i,
-    input logic [(1<<$clog2(K_MAX))*(`HL_MET_W+$clog2(K_MAX)+2+`HL_SYM_W)-1:0] half_list,
-    input logic [(1<<$clog2(K_MAX))*(`HL_MET_W+$clog2(K_MAX)+2+`HL_SYM_W)-1:0] hold_reg,
-    input logic [(1<<$clog2(K_MAX))*(`HL_MET_W+$clog2(K_MAX)+2+`HL_SYM_W)-1:0] cross_list,
-    input logic [K_MAX*(`HL_MET_W+$clog2(K_MAX)+2+`HL_SYM_W)-1:0] list_o
+    input logic [(1<<$clog2(K_MAX))*(`HL_MET_W+1+$clog2(K_MAX)+2+`HL_SYM_W)-1:0] half_list,
+    input logic [(1<<$clog2(K_MAX))*(`HL_MET_W+1+$clog2(K_MAX)+2+`HL_SYM_W)-1:0] hold_reg,
+    input logic [(1<<$clog2(K_MAX))*(`HL_MET_W+1+$clog2(K_MAX)+2+`HL_SYM_W)-1:0] cross_list,
+    input logic [K_MAX*(`HL_MET_W+1+$clog2(K_MAX)+2+`HL_SYM_W)-1:0] list_o
 );
 
   localparam int H = K_MAX / 2;
@@ -27,10 +27,17 @@ module hl_kbest_merge_sva #(
   localparam int MW = `HL_MET_W;
   localparam int PW = `HL_PART_W;
   localparam int SW = `HL_SYM_W;
+  localparam int NW = MW + 1;
   localparam int PIW = $clog2(K_MAX);
-  localparam int KEY_W = MW + PIW + 2;
+  localparam int KEY_W = NW + PIW + 2;
   localparam int EW = KEY_W + SW;
-  localparam logic [MW-1:0] NONE = '1;
+  localparam logic [NW-1:0] NONE = '1;
+
+  // Sum of a parent metric and a partial metric, limited to 2^22 - 1
+  function automatic logic [MW-1:0] limit_sum(logic [MW-1:0] metric, logic [PW-1:0] part);
+    logic [PW:0] sum = (PW + 1)'(metric) + (PW + 1)'(part);
+    return (|sum[PW:MW]) ? '1 : sum[MW-1:0];
+  endfunction
 
   // CHILDREN OF THE PRESENT HALF
   logic [H*C-1:0] half_live;
@@ -40,8 +47,8 @@ module hl_kbest_merge_sva #(
   always_comb begin
     for (int j = 0; j < H * C; j++) begin
       half_live[j] = parent_live_i[j/C] && (active_i ? child_live_i[j] : (j % C == 0));
-      half_metric[j*MW+:MW] = parent_metric_i[(j/C)*MW+:MW]
-          + (active_i ? MW'(child_part_i[j*PW+:PW]) : '0);
+      half_metric[j*MW+:MW] = limit_sum(parent_metric_i[(j/C)*MW+:MW],
+          active_i ? child_part_i[j*PW+:PW] : '0);
       half_sym[j*SW+:SW] = active_i ? child_sym_i[j*SW+:SW] : '0;
     end
   end
@@ -91,8 +98,8 @@ module hl_kbest_merge_sva #(
       p = j / C;
       if (p < H) begin
         live = parent_live_i[p] && (active_i ? child_live_i[j] : (j % C == 0));
-        metric = parent_metric_i[p*MW+:MW] + (active_i ? MW'(child_part_i[j*PW+:PW]) : '0);
-        leaf[j*EW+:EW] = {live ? metric : NONE, first_i ? PIW'(p) : PIW'(p + H), 2'(j % C),
+        metric = limit_sum(parent_metric_i[p*MW+:MW], active_i ? child_part_i[j*PW+:PW] : '0);
+        leaf[j*EW+:EW] = {live ? {1'b0, metric} : NONE, first_i ? PIW'(p) : PIW'(p + H), 2'(j % C),
                           active_i ? child_sym_i[j*SW+:SW] : SW'(0)};
       end else begin
         leaf[j*EW+:EW] = {NONE, {PIW{1'b1}}, 2'(j % C), SW'(0)};
@@ -238,13 +245,13 @@ module hl_kbest_merge_sva #(
 
   always_comb begin
     for (int e = 0; e < K_MAX; e++) begin
-      live[e] = list_o[e*EW+EW-1-:MW] != NONE;
+      live[e] = !list_o[e*EW+EW-1];
       key[e*KEY_W+:KEY_W] = list_o[e*EW+SW+:KEY_W];
       index[e*(PIW+2)+:PIW+2] = list_o[e*EW+SW+:PIW+2];
       member[e] = 1'b0;
       for (int j = 0; j < N; j++) begin
         if (index[e*(PIW+2)+:PIW+2] == (PIW + 2)'(j) && ref_live[j]
-            && ref_metric[j*MW+:MW] == list_o[e*EW+EW-1-:MW]
+            && ref_metric[j*MW+:MW] == list_o[e*EW+EW-2-:MW]
             && ref_sym[j*SW+:SW] == list_o[e*EW+:SW]) begin
           member[e] = 1'b1;
         end
@@ -272,7 +279,7 @@ module hl_kbest_merge_sva #(
       for (int e = 0; e < K_MAX; e++) begin
         if (live[e] && index[e*(PIW+2)+:PIW+2] == (PIW + 2)'(j)) missed[j] = 1'b0;
       end
-      if (live[K_MAX-1] && {ref_metric[j*MW+:MW], (PIW + 2)'(j)} > key[(K_MAX-1)*KEY_W+:KEY_W])
+      if (live[K_MAX-1] && {1'b0, ref_metric[j*MW+:MW], (PIW + 2)'(j)} > key[(K_MAX-1)*KEY_W+:KEY_W])
         missed[j] = 1'b0;
     end
   end

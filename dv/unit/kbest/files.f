@@ -18,6 +18,7 @@ rtl/hl_enum_child.v
 rtl/hl_kbest_level.v
 rtl/hl_kbest.v
 dv/checkers/hl_kbest_checker.sv
+dv/formal/hl_kbest_merge_sva.sv
 dv/unit/common/tb_unit_end.sv
 dv/unit/kbest/tb_kbest_lane.sv
 dv/unit/kbest/tb_kbest.sv

@@ -66,6 +66,7 @@ module tb_kbest;
   );
 
   bind hl_kbest hl_kbest_checker #(.K_MAX(K_MAX)) u_kbest_checker (.*);
+  bind hl_kbest_merge hl_kbest_merge_sva #(.K_MAX(K_MAX), .LATENCY(LATENCY)) u_kbest_merge_sva (.*);
 
   tb_unit_watchdog #(.LIMIT(Watchdog)) u_watchdog (.clk(clk));
 

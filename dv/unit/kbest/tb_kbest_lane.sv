@@ -15,8 +15,12 @@ module tb_kbest_lane
 );
 
   localparam int Latency = `HL_T_LIST - `HL_T_VEC;
-  localparam int YtAt = `HL_T_YT_SIGN - `HL_T_VEC;
   localparam int KselMax = K_MAX / 4 - 1;
+  localparam int Styles = 7;
+  localparam longint YMax = (longint'(1) << (`HL_YN_W - 1)) - 1;
+  localparam longint RdiagMax = (longint'(1) << `HL_RDIAG_W) - 1;
+  localparam longint MetMax = (longint'(1) << `HL_MET_W) - 1;
+  localparam longint BMax = (longint'(1) << (`HL_B_W - 1)) - 1;
 
   // DUT
   logic                         rst_n = 1'b0;
@@ -24,16 +28,15 @@ module tb_kbest_lane
   logic [        `HL_CTX_W-1:0] vec_ctx = '0;
   logic [         `HL_YR_W-1:0] vec_yr = '0;
   logic [       `HL_RGRP_W-1:0] vec_rgrp = '0;
-  logic [                  7:0] yt_sign = '0;
   wire                          list_valid;
   wire  [        `HL_CTX_W-1:0] list_ctx;
   wire  [            K_MAX-1:0] list_live;
   wire  [  K_MAX*`HL_MET_W-1:0] list_metric;
   wire  [ K_MAX*`HL_PATH_W-1:0] list_path;
   wire  [      `HL_SIGMA_W-1:0] list_sigma;
-  wire  [      `HL_ISIG2_W-1:0] list_isig2;
+  wire  [       `HL_NINV_W-1:0] list_ninv;
   wire  [       `HL_PERM_W-1:0] list_perm;
-  wire  [                  3:0] list_gzero;
+  wire  [      `HL_GZERO_W-1:0] list_gzero;
 
   hl_kbest #(
       .K_MAX      (K_MAX),
@@ -45,14 +48,13 @@ module tb_kbest_lane
       .vec_ctx_i    (vec_ctx),
       .vec_yr_i     (vec_yr),
       .vec_rgrp_i   (vec_rgrp),
-      .yt_sign_i    (yt_sign),
       .list_valid_o (list_valid),
       .list_ctx_o   (list_ctx),
       .list_live_o  (list_live),
       .list_metric_o(list_metric),
       .list_path_o  (list_path),
       .list_sigma_o (list_sigma),
-      .list_isig2_o (list_isig2),
+      .list_ninv_o  (list_ninv),
       .list_perm_o  (list_perm),
       .list_gzero_o (list_gzero)
   );
@@ -61,14 +63,24 @@ module tb_kbest_lane
   localparam int unsigned RngSalt = 7;
 `include "tb_rng.svh"
 
+  function automatic longint wide_rnd();
+    return longint'({rnd(), rnd()}) & 64'h7FFF_FFFF_FFFF_FFFF;
+  endfunction
+
   // Signed value of up to 2^(w-1) - 1 in magnitude, spread over magnitudes.
   function automatic longint spread(int w);
     longint mag;
     int bits;
     bits = 1 + below(w - 1);
-    mag = longint'(rnd()) & ((longint'(1) << bits) - 1);
+    mag = wide_rnd() & ((longint'(1) << bits) - 1);
     if (mag > (longint'(1) << (w - 1)) - 1) mag = (longint'(1) << (w - 1)) - 1;
     return below(2) ? -mag : mag;
+  endfunction
+
+  function automatic longint clip(longint v, longint limit);
+    if (v > limit) return limit;
+    if (v < -limit) return -limit;
+    return v;
   endfunction
 
   // STIMULUS
@@ -76,7 +88,6 @@ module tb_kbest_lane
     logic [`HL_CTX_W-1:0]  ctx;
     logic [`HL_YR_W-1:0]   yr;
     logic [`HL_RGRP_W-1:0] rgrp;
-    logic [7:0]            yt_sign;
     bit                    tree;
   } vector_t;
 
@@ -88,17 +99,22 @@ module tb_kbest_lane
     logic [K_MAX*`HL_MET_W-1:0] metric;
     logic [K_MAX*`HL_PATH_W-1:0] path;
     logic [`HL_SIGMA_W-1:0]    sigma;
-    logic [`HL_ISIG2_W-1:0]    isig2;
+    logic [`HL_NINV_W-1:0]     ninv;
     logic [`HL_PERM_W-1:0]     perm;
-    logic [3:0]                gzero;
+    logic [`HL_GZERO_W-1:0]    gzero;
   } expect_t;
 
+  // Styles: 0 random fields, 1 high orders, 2 BPSK and QPSK, 3 zero
+  // channel and vector, 4 a lattice point seen through R with noise of a few
+  // units, 5 the same at the largest rdiag and roff, 6 extreme fields that
+  // saturate residuals and limit metrics.
   function automatic vector_t make_vector(int style);
     vector_t v;
-    int nss, perm[4], ksel, det;
+    int nss, perm[4], ksel, det, code[4], pam[4];
     bit [11:0] mods;
-    longint value;
+    longint value, rdiag[4], roff_re[4][4], roff_im[4][4], y_re[4], y_im[4], s_re[4], s_im[4];
     logic [`HL_RGRP_W+31:0] wide;
+    int n;
 
     wide = '0;
     for (int k = 0; k < `HL_RGRP_W; k += 32) wide[k+:32] = rnd();
@@ -109,7 +125,7 @@ module tb_kbest_lane
     ksel = below(KselMax + 1);
     det = below(10) == 0 ? below(2) : 2;
     for (int s = 0; s < 4; s++) mods[3*s+:3] = 3'(below(7));
-    if (style == 1) for (int s = 0; s < 4; s++) mods[3*s+:3] = 3'(below(2) ? 6 : 2);
+    if (style == 1) for (int s = 0; s < 4; s++) mods[3*s+:3] = 3'(below(2) ? 6 : 2 + below(4));
     if (style == 2) for (int s = 0; s < 4; s++) mods[3*s+:3] = 3'(below(2));
 
     v.ctx[`HL_CTX_NSS_LSB+:2] = 2'(nss - 1);
@@ -129,25 +145,92 @@ module tb_kbest_lane
       perm[j] = t;
     end
     for (int i = 0; i < 4; i++) v.rgrp[`HL_RGRP_PERM_LSB+2*i+:2] = 2'(perm[i]);
-
     for (int i = 0; i < 4; i++) begin
-      value = (longint'(rnd()) & 20'h7FFFF);
-      if (style != 3) value = value >> below(8);
-      v.rgrp[`HL_RGRP_RDIAG_LSB+20*i+:20] = 20'(value);
+      code[i] = int'(mods[3*perm[i]+:3]);
+      pam[i] = pam_size(code[i]);
     end
-    for (int n = 0; n < 12; n++) begin
-      value = (style == 3) ? 0 : spread(`HL_ROFF_W);
-      v.rgrp[`HL_RGRP_ROFF_LSB+`HL_ROFF_W*n+:`HL_ROFF_W] = `HL_ROFF_W'(value);
+
+    // CHANNEL
+    for (int i = 0; i < 4; i++) begin
+      case (style)
+        3: rdiag[i] = 0;
+        5, 6: rdiag[i] = below(2) ? RdiagMax : RdiagMax - below(1 << 16);
+        4: rdiag[i] = (wide_rnd() & 22'h3F_FFFF) >> below(12);
+        default: rdiag[i] = (wide_rnd() & RdiagMax) >> below(10);
+      endcase
+      for (int j = 0; j < 4; j++) begin
+        case (style)
+          3: value = 0;
+          5, 6: value = below(2) ? YMax : -YMax;
+          4: value = spread(`HL_ROFF_W - 1) >>> below(6);
+          default: value = spread(`HL_ROFF_W);
+        endcase
+        roff_re[i][j] = value;
+        case (style)
+          3: value = 0;
+          5, 6: value = below(2) ? YMax : -YMax;
+          4: value = spread(`HL_ROFF_W - 1) >>> below(6);
+          default: value = spread(`HL_ROFF_W);
+        endcase
+        roff_im[i][j] = value;
+      end
     end
-    for (int n = 0; n < 8; n++) begin
-      value = (style == 3) ? 0 : spread(20);
-      v.yr[20*n+:20] = 20'(value);
+
+    // RECEIVED VECTOR
+    // A point s of every stream, y = R A s in Q16.8 plus noise, where rdiag
+    // and roff are Q15.8 and Q16.8 and A is Q1.16.
+    for (int i = 0; i < 4; i++) begin
+      s_re[i] = 2 * below(pam[i]) - pam[i] + 1;
+      s_im[i] = (code[i] == 0) ? 0 : 2 * below(pam[i]) - pam[i] + 1;
     end
-    v.yt_sign = 8'(rnd());
+    for (int i = 0; i < 4; i++) begin
+      longint acc_re, acc_im;
+      acc_re = rdiag[i] * const_a(code[i]) * s_re[i];
+      acc_im = rdiag[i] * const_a(code[i]) * s_im[i];
+      for (int j = i + 1; j < nss; j++) begin
+        acc_re += const_a(code[j]) * (roff_re[i][j] * s_re[j] - roff_im[i][j] * s_im[j]);
+        acc_im += const_a(code[j]) * (roff_re[i][j] * s_im[j] + roff_im[i][j] * s_re[j]);
+      end
+      case (style)
+        3: begin
+          y_re[i] = 0;
+          y_im[i] = 0;
+        end
+        4, 5: begin
+          y_re[i] = clip((acc_re >>> 16) + spread(11 + below(4)), YMax);
+          y_im[i] = clip((acc_im >>> 16) + spread(11 + below(4)), YMax);
+        end
+        6: begin
+          y_re[i] = below(2) ? YMax : -YMax;
+          y_im[i] = below(3) == 0 ? 0 : (below(2) ? YMax : -YMax);
+        end
+        default: begin
+          y_re[i] = clip(spread(`HL_YN_W), YMax);
+          y_im[i] = clip(spread(`HL_YN_W), YMax);
+        end
+      endcase
+    end
+
+    for (int i = 0; i < 4; i++) v.rgrp[`HL_RGRP_RDIAG_LSB+`HL_RDIAG_W*i+:`HL_RDIAG_W] = `HL_RDIAG_W'(rdiag[i]);
+    n = 0;
+    for (int i = 0; i < 4; i++)
+      for (int j = i + 1; j < 4; j++) begin
+        v.rgrp[`HL_RGRP_ROFF_LSB+2*`HL_ROFF_W*n+:`HL_ROFF_W] = `HL_ROFF_W'(roff_re[i][j]);
+        v.rgrp[`HL_RGRP_ROFF_LSB+2*`HL_ROFF_W*n+`HL_ROFF_W+:`HL_ROFF_W] = `HL_ROFF_W'(roff_im[i][j]);
+        n++;
+      end
+    for (int i = 0; i < 4; i++) begin
+      v.yr[2*`HL_YN_W*i+:`HL_YN_W] = `HL_YN_W'(y_re[i]);
+      v.yr[2*`HL_YN_W*i+`HL_YN_W+:`HL_YN_W] = `HL_YN_W'(y_im[i]);
+    end
     return v;
   endfunction
 
   // EXPECTED LIST
+  bit covered_code[7];
+  int limited_lists = 0;
+  int near_lists = 0;  // best metric below 64 noise variances
+
   function automatic expect_t reference(vector_t v, int index);
     expect_t x;
     hl_record rec = new();
@@ -164,10 +247,10 @@ module tb_kbest_lane
     mods = v.ctx[`HL_CTX_MW_LSB+`HL_MW_MOD_LSB+:12];
     rec.unpack('0, v.rgrp);
     for (int i = 0; i < 4; i++) begin
-      yr_re[i] = longint'($signed(v.yr[40*i+:20]));
-      yr_im[i] = longint'($signed(v.yr[40*i+20+:20]));
+      yr_re[i] = longint'($signed(v.yr[2*`HL_YN_W*i+:`HL_YN_W]));
+      yr_im[i] = longint'($signed(v.yr[2*`HL_YN_W*i+`HL_YN_W+:`HL_YN_W]));
     end
-    tree_list(rec, yr_re, yr_im, nss, mods, k, presel, v.yt_sign, metric, path_i, path_q);
+    tree_list(rec, yr_re, yr_im, nss, mods, k, presel, metric, path_i, path_q);
 
     x.index = index;
     x.ctx = v.ctx;
@@ -182,37 +265,51 @@ module tb_kbest_lane
         x.path[e*`HL_PATH_W+`HL_SYM_W*i+`HL_LVL_W+:`HL_LVL_W] = `HL_LVL_W'(path_q[e][i]);
       end
     end
+    if (metric.size() > 0 && metric[metric.size()-1] == MetMax) limited_lists++;
+    if (metric.size() > 0 && metric[0] < (longint'(64) << 8)) near_lists++;
 
     x.gzero = '0;
     for (int i = 0; i < nss; i++) begin
       code = int'(mods[3*rec.perm[i]+:3]);
-      x.gzero[i] = hl_model_pkg::rnd(mul(rec.rdiag[i], const_a(code)), 20) == 0;
+      x.gzero[i] = tree_half_spacing(rec.rdiag[i], code) == 0;
+      covered_code[code] = 1'b1;
     end
     x.sigma = v.rgrp[`HL_RGRP_SIGMA_LSB+:`HL_SIGMA_W];
-    x.isig2 = v.rgrp[`HL_RGRP_ISIG2_LSB+:`HL_ISIG2_W];
+    x.ninv = v.rgrp[`HL_RGRP_NINV_LSB+:`HL_NINV_W];
     x.perm = v.rgrp[`HL_RGRP_PERM_LSB+:`HL_PERM_W];
     return x;
   endfunction
 
+  // RESIDUALS AT THE LIMIT
+  // Every residual of a level that reaches the limit of its format, seen
+  // in the unit. An exact sum of the limit is as rare as it is harmless.
+  int resid_limited = 0;
+
+  for (genvar s = 1; s < MAX_STREAMS; s++) begin : g_resid_slot
+    for (genvar p = 0; p < K_MAX / 2; p++) begin : g_resid_parent
+      wire [`HL_B_W-1:0] b_re = u_dut.g_level[s].u_level.g_parent[p].b_re;
+      wire [`HL_B_W-1:0] b_im = u_dut.g_level[s].u_level.g_parent[p].b_im;
+
+      always @(posedge clk) begin
+        if ((longint'($signed(b_re)) == BMax || longint'($signed(b_re)) == -BMax ||
+             longint'($signed(b_im)) == BMax || longint'($signed(b_im)) == -BMax) && rst_n)
+          resid_limited++;
+      end
+    end
+  end
+
   // DRIVER
-  // Signs are random in every cycle and carry the vector's values only in
-  // the cycles where the unit has to take them.
   longint cycle = 0;
   expect_t pending[$];
-  logic [7:0] yt_at[longint];
   int sent = 0;
   int tree_sent = 0;
   int lists = 0;
-  int presel_lists = 0;
   int full_lists = 0;
   bit covered[4][4][2];  // nss, K, preselection of tree vectors
+  bit covered_style[Styles];
   int error_sent = 0;
 
   always @(posedge clk) cycle <= cycle + 1;
-
-  always @(negedge clk) begin
-    yt_sign <= yt_at.exists(cycle) ? yt_at[cycle] : 8'(rnd());
-  end
 
   initial begin
     vector_t v;
@@ -227,8 +324,8 @@ module tb_kbest_lane
     rst_n <= 1'b1;
     repeat (2) @(negedge clk);
     for (int n = 0; n < VECTORS; n++) begin
-      style = below(8);
-      if (style > 3) style = 0;
+      style = below(Styles + 3);
+      if (style >= Styles) style = (style == Styles) ? 0 : 4;
       v = make_vector(style);
       vec_valid <= 1'b1;
       vec_ctx <= v.ctx;
@@ -239,12 +336,11 @@ module tb_kbest_lane
         x.sent = cycle;
         pending.push_back(x);
         tree_sent++;
-        if (v.ctx[`HL_CTX_MW_LSB+`HL_MW_PRESEL_BIT]) presel_lists++;
+        covered_style[style] = 1'b1;
         covered[v.ctx[`HL_CTX_NSS_LSB+:2]][v.ctx[`HL_CTX_MW_LSB+`HL_MW_KSEL_LSB+:2]]
                [v.ctx[`HL_CTX_MW_LSB+`HL_MW_PRESEL_BIT]] = 1'b1;
       end
       if (v.ctx[`HL_CTX_ERR_BIT]) error_sent++;
-      yt_at[cycle+YtAt] = v.yt_sign;
       sent++;
       @(negedge clk);
       vec_valid <= 1'b0;
@@ -269,10 +365,24 @@ module tb_kbest_lane
             $display("ERROR K_MAX=%0d MAX_STREAMS=%0d no tree vector with nss %0d, K %0d, preselection %0d", K_MAX, MAX_STREAMS, nss + 1,
                      4 * (ksel + 1), presel);
           end
-    if (error_sent == 0 || sent == tree_sent || full_lists == 0) begin
+    foreach (covered_code[c])
+      if (!covered_code[c]) begin
+        errors++;
+        $display("ERROR K_MAX=%0d MAX_STREAMS=%0d no tree vector with modulation %0d", K_MAX, MAX_STREAMS, c);
+      end
+    foreach (covered_style[c])
+      if (!covered_style[c]) begin
+        errors++;
+        $display("ERROR K_MAX=%0d MAX_STREAMS=%0d no tree vector of style %0d", K_MAX, MAX_STREAMS, c);
+      end
+    if (error_sent == 0 || sent == tree_sent || full_lists == 0 || limited_lists == 0 ||
+        near_lists == 0 || (MAX_STREAMS > 1 && resid_limited == 0)) begin
       errors++;
-      $display("ERROR K_MAX=%0d MAX_STREAMS=%0d error, non-tree or full-list vectors missing", K_MAX, MAX_STREAMS);
+      $display("ERROR K_MAX=%0d MAX_STREAMS=%0d error, non-tree, full-list, near, limited-metric or limited-residual vectors missing",
+               K_MAX, MAX_STREAMS);
     end
+    $display("FIGURE kbest K_MAX=%0d MAX_STREAMS=%0d lists near the point %0d, with a limited metric %0d, limited residuals %0d",
+             K_MAX, MAX_STREAMS, near_lists, limited_lists, resid_limited);
     done = 1'b1;
   end
 
@@ -292,8 +402,8 @@ module tb_kbest_lane
         latency = int'(cycle - x.sent);
         if (cycle - x.sent != Latency) fail($sformatf("vector %0d latency %0d", x.index, cycle - x.sent));
         if (list_ctx !== x.ctx) fail($sformatf("vector %0d context", x.index));
-        if (list_sigma !== x.sigma || list_isig2 !== x.isig2 || list_perm !== x.perm)
-          fail($sformatf("vector %0d sigma, isig2 or perm", x.index));
+        if (list_sigma !== x.sigma || list_ninv !== x.ninv || list_perm !== x.perm)
+          fail($sformatf("vector %0d sigma, ninv or perm", x.index));
         if (list_gzero !== x.gzero)
           fail($sformatf("vector %0d gzero %b expected %b", x.index, list_gzero, x.gzero));
         if (list_live !== x.live)
