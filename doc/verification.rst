@@ -53,10 +53,18 @@ Top-level testbench
   ``tlast``) and register read with the model, and status and counters at the
   idle end of the test. An unexpected or missing beat fails.
 * a bank transition check. Each change of a bank state or set id in BANK must
-  follow from a claim, a set end, a swap, a drain, a ``discard`` beat, a rule-3
-  wait or a reset in the cycle before. A writing bank may turn ready in any
-  cycle after its ``tlast`` and a draining bank free in any cycle after its
-  last vector, as the specification gives no cycle.
+  follow from a claim, a swap, a ``discard`` beat, a rule-3 wait or a reset in
+  the cycle before. A bank turns ready after the ``tlast`` of its set, and free
+  after its last vector leaves, exactly at the distance of the specification's
+  bank timing table, whose figures are constants in ``hl_tb_pkg``. A reading
+  bank that a swap leaves with every vector sent is free in the next cycle.
+  Every BANK read must return the states of its access phase. While the bus is
+  idle the environment reads BANK in the cycle a bank turns ready or the one
+  before, and in every other cycle while a draining bank has one vector left.
+  The tests with ``_meets_`` in their name and ``claim_after_free``, which
+  place their own accesses at planned cycles, do without these reads. The first ``s_csi`` beat of a set must be held while no
+  bank is free, and one that waited must pass in the cycle a bank turns free
+  unless the tone spacing holds it.
 * an admission predictor of ``s_rx_tready`` in every cycle from the
   specification's flow-control rules (reset, the two-cycle slot, the
   outstanding count, the class gap, the bank rules and ``SWAP_WAIT``).

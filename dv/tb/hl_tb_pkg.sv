@@ -5,6 +5,12 @@ package hl_tb_pkg;
   import hl_model_pkg::*;
   import hl_check_pkg::*;
 
+  // BANK TIMING
+  // Cycles from a handshake to the first cycle in which the bank shows its new state
+  localparam int BANK_READY_WRITTEN   = 382;  // s_csi tlast beat that writes a record
+  localparam int BANK_READY_UNWRITTEN = 381;  // s_csi tlast beat that writes none
+  localparam int BANK_FREE_DRAINED    = 1;    // m_llr beat of the last vector of a draining bank
+
   // CONSTELLATIONS
   function automatic int pam_size(int modulation);
     case (modulation)
@@ -439,11 +445,30 @@ package hl_tb_pkg;
     string            bank_why[2];      // event behind the allowed states
     bit [15:0]        bank_prev;        // BANK in the cycle before
     int               bank_open = -1;   // bank of the set being framed on s_csi
-    bit               bank_closed[2];   // tlast of the bank's set accepted
+    longint           bank_due[2] = '{-1, -1};  // first cycle ready or free, -1 while not known
+    string            bank_due_why[2];  // event behind bank_due
+    bit               bank_due_written[2];  // the tlast behind bank_due wrote a record
+    bit               bank_changed;     // BANK differs from the cycle before
     int               bank_pending[2];  // vectors admitted against the bank and not yet sent
     int               vec_bank[$];      // bank of every vector in flight, -1 for none
     longint           bank_changes[8];  // changes seen, by the state entered
     longint           bank_cycles;
+    longint           bank_timed[3];    // changes at a figure: ready with a record, ready without, free
+
+    // BANK reads
+    bit               bank_reads = 1;   // place BANK reads at bank changes while APB is idle
+    int               bank_read_phase;  // 0 idle, 1 setup, 2 access of a placed read
+    longint           bank_read_cycle = -10;  // access phase of the last BANK read
+    longint           bank_reads_checked;
+    longint           bank_reads_placed;
+    longint           bank_reads_at;      // reads in the first cycle of a new state
+    longint           bank_reads_before;  // reads in the last cycle of an old state
+
+    // s_csi first beats
+    bit               csi_held;              // a first beat was held in the cycle before, no bank free
+    longint           csi_tone_start = -10;  // last accepted beat that started a tone
+    longint           csi_tone_end = -10;    // last accepted beat that completed a tone or carried tlast
+    longint           csi_free_checks;
 
     // irq check
     int               irq_quiet = 32;         // idle cycles after which STATUS of the model is exact
@@ -603,16 +628,45 @@ package hl_tb_pkg;
       return s;
     endfunction
 
+    // FRAMING OF THE PRESENTED S_CSI BEAT
+    // From the framing state of the model before the beat: first of its set, starts a tone,
+    // completes a tone and, with tlast, writes a record.
+    function void csi_framing(output bit first, output bit starts, output bit completes, output bit writes);
+      bit [`HL_CSI_TUSER_W-1:0] u;
+      int                       tone;
+      int                       nss;
+      int                       cols;
+      bit                       geom;
+      u     = csi_vif.tuser;
+      tone  = int'(u[`HL_CSI_TONE_LSB+:`HL_TONE_W]);
+      first = !model.in_set;
+      if (first) begin
+        nss  = int'(u[`HL_CSI_NSS_LSB+:2]) + 1;
+        geom = nss > max_streams || int'(u[`HL_CSI_NRX_LSB+:2]) + 1 > max_rx;
+        cols = 0;
+      end else begin
+        nss  = model.set_nss;
+        geom = model.set_geom;
+        cols = (model.tone_cols > 0 && tone != model.tone_index) ? 0 : model.tone_cols;
+      end
+      starts    = cols == 0;
+      completes = cols + 1 == nss;
+      writes    = completes && tone < bank_tones && !geom;
+    endfunction
+
     // BANK TRANSITIONS
-    // The bank states and set ids of each cycle must be among those that the states and events of
-    // the cycle before allow. A claim, a swap, a discard and a reset act in the next cycle. A
-    // writing bank may turn ready in any cycle after the tlast of its set was accepted, and a
-    // draining bank free in any cycle after the last vector admitted against it was sent, because
-    // the specification gives neither cycle. A reading bank whose vectors have all been sent may go
-    // straight to free at a swap. Called before the model takes the transfers.
+    // The bank states and set ids of each cycle must be the ones that the states and events of the
+    // cycle before give. A claim, a swap, a discard and a reset act in the next cycle. A writing
+    // bank turns ready a fixed number of cycles after the tlast of its set, and a draining bank free
+    // a fixed number after its last vector left (BANK TIMING). A reading bank whose vectors have all
+    // left is free from the cycle after a swap. Called before the model takes the transfers.
     function void bank_step(bit rst_n, bit [15:0] breg, bit csi_x, bit rx_x, bit llr_x);
       bit [`HL_CSI_TUSER_W-1:0] cu;
       bit                       csi_first;
+      bit                       first_beat;
+      bit                       starts;
+      bit                       completes;
+      bit                       writes;
       bit                       discard;
       int                       claim;
       int                       swap;
@@ -621,25 +675,35 @@ package hl_tb_pkg;
       int                       id;
       int                       age;
       int                       st;
+      int                       old;
       int                       sid;
       bit                       rule3_free[2];
+      bit                       due_now;
 
       // states against those allowed
       for (int b = 0; b < 2; b++) begin
         st  = bank_state_of(breg, b);
         sid = bank_set_of(breg, b);
+        old = bank_state_of(bank_prev, b);
         if (bank_known) begin
           if (!bank_next[b][st] || sid != bank_next_id[b])
             fail($sformatf("BANK cycle %0d: bank %0d %s with set %0d, allowed %s with set %0d (%s)", cycle, b,
                            state_name(st), sid, state_list(bank_next[b]), bank_next_id[b], bank_why[b]));
-          if (st != bank_state_of(bank_prev, b)) bank_changes[st]++;
+          if (st != old) begin
+            bank_changes[st]++;
+            if (old == `HL_BANK_WRITING && st == `HL_BANK_READY) bank_timed[bank_due_written[b] ? 0 : 1]++;
+            if (old inside {`HL_BANK_READING, `HL_BANK_DRAINING} && st == `HL_BANK_FREE) bank_timed[2]++;
+          end
         end
       end
+      bank_changed = bank_known && breg != bank_prev;
       if (bank_known) bank_cycles++;
+      if (bank_changed && bank_read_cycle == cycle - 1) bank_reads_before++;
 
       // events of this cycle
-      cu         = csi_vif.tuser;
-      csi_first  = csi_vif.tvalid && !model.in_set;
+      cu = csi_vif.tuser;
+      csi_framing(first_beat, starts, completes, writes);
+      csi_first  = csi_vif.tvalid && first_beat;
       discard    = csi_first && cu[`HL_CSI_DISCARD_BIT];
       claim      = -1;
       swap       = -1;
@@ -659,11 +723,11 @@ package hl_tb_pkg;
           end
       end
 
-      // vectors in flight by bank, sets open by bank
+      // vectors in flight by bank, set ends by bank
       if (!rst_n) begin
         vec_bank.delete();
         bank_pending = '{0, 0};
-        bank_closed  = '{0, 0};
+        bank_due     = '{-1, -1};
         bank_open    = -1;
       end else begin
         if (llr_x && vec_bank.size() > 0) begin
@@ -675,11 +739,16 @@ package hl_tb_pkg;
           if (rule <= 2) bank_pending[bank]++;
         end
         if (claim >= 0) begin
-          bank_open          = claim;
-          bank_closed[claim] = 0;
+          bank_open       = claim;
+          bank_due[claim] = -1;
         end
         if (csi_x && csi_vif.tlast) begin
-          if (bank_open >= 0) bank_closed[bank_open] = 1;
+          if (bank_open >= 0) begin
+            bank_due[bank_open]         = cycle + (writes ? BANK_READY_WRITTEN : BANK_READY_UNWRITTEN);
+            bank_due_written[bank_open] = writes;
+            bank_due_why[bank_open]     = $sformatf("tlast %s in cycle %0d", writes ? "with a record" : "without a record",
+                                                    cycle);
+          end
           bank_open = -1;
         end
       end
@@ -704,13 +773,15 @@ package hl_tb_pkg;
               bank_why[b]  = $sformatf("free without a claim in cycle %0d", cycle);
             end
             `HL_BANK_WRITING: begin
-              bank_next[b] = (8'd1 << `HL_BANK_WRITING) | (bank_closed[b] ? 8'd1 << `HL_BANK_READY : 8'd0);
-              bank_why[b]  = bank_closed[b] ? "writing, tlast of its set accepted" :
-                                              $sformatf("writing, tlast of its set not accepted by cycle %0d", cycle);
+              due_now      = bank_due[b] >= 0 && cycle + 1 >= bank_due[b];
+              bank_next[b] = 8'd1 << (due_now ? `HL_BANK_READY : `HL_BANK_WRITING);
+              bank_why[b]  = bank_due[b] >= 0 ? $sformatf("%s, ready from cycle %0d", bank_due_why[b], bank_due[b]) :
+                                                $sformatf("writing, tlast of its set not accepted by cycle %0d", cycle);
             end
             `HL_BANK_READY:
             if (swap == b) begin
               bank_next[b] = 8'd1 << `HL_BANK_READING;
+              bank_due[b]  = -1;
               bank_why[b]  = $sformatf("rule-2 swap admitted in cycle %0d", cycle);
             end else if (discard || rule3_free[b]) begin
               bank_next[b] = 8'd1 << `HL_BANK_FREE;
@@ -719,10 +790,14 @@ package hl_tb_pkg;
               bank_next[b] = 8'd1 << `HL_BANK_READY;
               bank_why[b]  = $sformatf("ready, no swap or discard in cycle %0d", cycle);
             end
-            // With every vector against it sent, the drain is complete at the swap itself.
             `HL_BANK_READING:
             if (swap >= 0 && swap != b) begin
-              bank_next[b] = (8'd1 << `HL_BANK_DRAINING) | (bank_pending[b] == 0 ? 8'd1 << `HL_BANK_FREE : 8'd0);
+              if (bank_pending[b] == 0) begin
+                bank_due[b]     = cycle + BANK_FREE_DRAINED;
+                bank_due_why[b] = $sformatf("swap in cycle %0d with every vector sent", cycle);
+              end
+              due_now      = bank_due[b] >= 0 && cycle + 1 >= bank_due[b];
+              bank_next[b] = 8'd1 << (due_now ? `HL_BANK_FREE : `HL_BANK_DRAINING);
               bank_why[b]  = $sformatf("swap to the other bank in cycle %0d, %0d of its vectors unsent", cycle,
                                        bank_pending[b]);
             end else begin
@@ -730,8 +805,14 @@ package hl_tb_pkg;
               bank_why[b]  = $sformatf("reading, no swap to the other bank in cycle %0d", cycle);
             end
             `HL_BANK_DRAINING: begin
-              bank_next[b] = (8'd1 << `HL_BANK_DRAINING) | (bank_pending[b] == 0 ? 8'd1 << `HL_BANK_FREE : 8'd0);
-              bank_why[b]  = bank_pending[b] == 0 ? "draining, its vectors sent" :
+              if (bank_due[b] < 0 && bank_pending[b] == 0) begin
+                bank_due[b]     = cycle + BANK_FREE_DRAINED;
+                bank_due_why[b] = $sformatf("last vector sent in cycle %0d", cycle);
+              end
+              due_now      = bank_due[b] >= 0 && cycle + 1 >= bank_due[b];
+              bank_next[b] = 8'd1 << (due_now ? `HL_BANK_FREE : `HL_BANK_DRAINING);
+              bank_why[b]  = bank_due[b] >= 0 ? $sformatf("draining, %s, free from cycle %0d", bank_due_why[b],
+                                                          bank_due[b]) :
                              $sformatf("draining, %0d of its vectors unsent after cycle %0d", bank_pending[b], cycle);
             end
             // an illegal code has been reported, so anything may follow it
@@ -743,6 +824,64 @@ package hl_tb_pkg;
       end
       bank_known = 1;
       bank_prev  = breg;
+    endfunction
+
+    // S_CSI FIRST BEATS
+    // A first beat of a set is held while no bank is free at the start of the cycle. One held in the
+    // cycle before is accepted in the cycle a bank turns free, unless the tone spacing holds it.
+    function void csi_step(bit rst_ok, bit [15:0] breg, bit csi_x);
+      bit first;
+      bit starts;
+      bit completes;
+      bit writes;
+      bit free;
+      bit spaced;
+      if (!rst_ok) begin
+        csi_held = 0;
+        return;
+      end
+      csi_framing(first, starts, completes, writes);
+      free = bank_state_of(breg, 0) == `HL_BANK_FREE || bank_state_of(breg, 1) == `HL_BANK_FREE;
+      if (csi_vif.tvalid && first) begin
+        spaced = cycle >= csi_tone_start + 4 && (!(completes || csi_vif.tlast) || cycle >= csi_tone_end + 4);
+        if (!free && csi_vif.tready)
+          fail($sformatf("CSI cycle %0d: first beat of a set accepted with no bank free, BANK %04x", cycle, breg));
+        if (free && csi_held && spaced) begin
+          csi_free_checks++;
+          if (!csi_vif.tready)
+            fail($sformatf("CSI cycle %0d: first beat of a set held although a bank turned free, BANK %04x", cycle,
+                           breg));
+        end
+      end
+      csi_held = csi_vif.tvalid && first && !free;
+      if (csi_x && starts) csi_tone_start = cycle;
+      if (csi_x && (completes || csi_vif.tlast)) csi_tone_end = cycle;
+    endfunction
+
+    // BANK READS
+    // A BANK read returns the bank states of its access phase, reserved bits zero.
+    function void bank_read(bit [15:0] breg);
+      bank_reads_checked++;
+      if (apb_vif.pslverr !== 1'b0 || apb_vif.prdata !== {16'd0, breg})
+        fail($sformatf("BANK cycle %0d: read %08x with PSLVERR %b, banks %04x in this cycle", cycle, apb_vif.prdata,
+                       apb_vif.pslverr, breg));
+      if (bank_changed) bank_reads_at++;
+      bank_read_cycle = cycle;
+    endfunction
+
+    // Reads go to the cycle in which a writing bank turns ready or the one before, by the parity of
+    // that cycle, and to every other cycle while a draining bank has one vector left to send.
+    function bit bank_read_wanted();
+      bit [15:0] breg;
+      if (!bank_reads || !(sys_vif.rst_n && prev_rst_n)) return 0;
+      breg = bank_reg();
+      for (int b = 0; b < 2; b++) begin
+        if (bank_state_of(breg, b) == `HL_BANK_WRITING && bank_due[b] >= 0 &&
+            cycle + 1 == bank_due[b] - bank_due[b] % 2)
+          return 1;
+        if (bank_state_of(breg, b) == `HL_BANK_DRAINING && bank_pending[b] <= 1) return 1;
+      end
+      return 0;
     endfunction
 
     // PER-CYCLE STEP, CALLED AT THE FALLING EDGE
@@ -784,6 +923,13 @@ package hl_tb_pkg;
       end
 
       bank_step(rst_n, breg, csi_x, rx_x, llr_x);
+      csi_step(rst_ok, breg, csi_x);
+      if (apb_x != null && !apb_x.write && apb_x.addr == `HL_REG_BANK) bank_read(breg);
+      if (bank_read_phase == 2 && apb_vif.pready) begin
+        bank_read(breg);
+        bank_reads_placed++;
+        bank_read_phase = 0;
+      end
 
       // admission
       wait_applies = 0;
@@ -1049,8 +1195,14 @@ package hl_tb_pkg;
       rx_vif.tuser  = rx_cur != null ? rx_cur.user : $urandom;
       rx_vif.tlast  = rx_cur != null ? rx_cur.last : $urandom;
 
+      // A placed BANK read starts only on an idle bus. A reset drops it, so that an access held
+      // through the reset completes in the first cycle that allows it.
+      if (!sys_vif.rst_n) bank_read_phase = 0;
+      else if (bank_read_phase == 1) bank_read_phase = 2;
+      else if (bank_read_phase == 0 && apb_cur == null && apb_q.size() == 0 && bank_read_wanted())
+        bank_read_phase = 1;
       if (apb_cur != null && apb_phase == 1) apb_phase = 2;
-      else if (apb_cur == null && apb_q.size() > 0) begin
+      else if (apb_cur == null && apb_q.size() > 0 && bank_read_phase == 0) begin
         apb_cur   = apb_q.pop_front();
         apb_phase = 1;
       end
@@ -1061,6 +1213,13 @@ package hl_tb_pkg;
       apb_vif.pwdata  = apb_cur != null ? apb_cur.wdata : $urandom;
       apb_vif.pstrb   = (apb_cur != null && apb_cur.write) ? apb_cur.strb : 4'h0;
       apb_vif.pprot   = apb_cur != null ? apb_cur.prot : 3'($urandom);
+      if (bank_read_phase != 0) begin
+        apb_vif.psel    = 1'b1;
+        apb_vif.penable = bank_read_phase == 2;
+        apb_vif.paddr   = `HL_REG_BANK;
+        apb_vif.pwdata  = '0;
+        apb_vif.pprot   = '0;
+      end
 
       if (burst_left > 0) burst_left--;
       else if (burst_per_mille > 0 && int'($urandom % 1000) < burst_per_mille)
@@ -1244,6 +1403,10 @@ package hl_tb_pkg;
       $display("INFO bank states checked in %0d cycles, entered: writing %0d, ready %0d, reading %0d, draining %0d, free %0d",
                bank_cycles, bank_changes[`HL_BANK_WRITING], bank_changes[`HL_BANK_READY],
                bank_changes[`HL_BANK_READING], bank_changes[`HL_BANK_DRAINING], bank_changes[`HL_BANK_FREE]);
+      $display("INFO bank timing: ready %0d times after a tlast with a record and %0d without, free %0d times after the last vector",
+               bank_timed[0], bank_timed[1], bank_timed[2]);
+      $display("INFO BANK reads %0d (%0d placed), %0d in the first cycle of a change and %0d in the cycle before; s_csi first beats taken as a bank turned free %0d",
+               bank_reads_checked, bank_reads_placed, bank_reads_at, bank_reads_before, csi_free_checks);
       $display("INFO irq checked in %0d cycles, high in %0d, %0d falls; compared with the model STATUS in %0d idle cycles, high in %0d",
                irq_checks, irq_highs, irq_falls, irq_idle_checks, irq_idle_highs);
       finish_now();

@@ -5,6 +5,10 @@ class hl_meet_tests;
   // DISPATCH
   static task run(hl_tests t, string name, output bit found);
     found = 1;
+    // accesses go to planned cycles, where a BANK read of the environment must not delay them
+    if (name inside {"commit_meets_sop", "status_meets_event", "claim_after_free", "completion_meets_swap",
+                     "drain_meets_claim"})
+      t.env.bank_reads = 0;
     case (name)
       "commit_meets_sop":   commit_meets_sop(t);
       "status_meets_event": status_meets_event(t);

@@ -388,6 +388,8 @@ class hl_stress_tests;
     int            met_register[3];
     addrs     = '{`HL_REG_MODE, `HL_REG_MODULATION, `HL_REG_LLR};
     t.gap_pct = 0;
+    // the writes go to set offsets from the sop, where a BANK read of the environment must not delay them
+    t.env.bank_reads = 0;
     m     = hl_mode::make(`HL_DET_MMSE, 2, 2, 2, 2);
     s     = hl_gen::make_set(1, t.max_streams, t.max_rx, t.tone_range(0, 8), 0, 25.0);
     t.load(s);
