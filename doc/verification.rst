@@ -101,7 +101,7 @@ We use three builds: the full size (four streams, four receive chains,
 reduced layout build (two streams, two receive chains, ``K_MAX`` 4, 256-tone
 banks). The size arguments on a line of ``dv/tests.txt`` choose the build, and
 a test run on a build of another size fails. ``malformed_csi``, ``unwritten``
-and the ``_256`` lines run on the 256-tone build, and the 54 lines with
+and the ``_256`` lines run on the 256-tone build, and the 55 lines with
 ``_small`` in their name on the reduced build. Every line of ``dv/tests.txt``
 appears once below, and a suffix ``_b`` to ``_d`` names a further seed.
 
@@ -264,6 +264,9 @@ appears once below, and a suffix ``_b`` to ``_d`` names a further seed.
    * - ``stress``, ``stress_small``, ``stress_small_b``
      - Long random traffic with every legal mode, refused writes, unused sets,
        discards, framing errors, unwritten tones and stall profiles.
+   * - ``icarus_mixed_small``
+     - ``random_mixed`` with three sets, recorded at the ports and replayed on
+       the RTL under Icarus Verilog (see Gate-level checks).
 
 Accuracy and LLR scale
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -507,6 +510,15 @@ a failed build or run, or less than ``GLS_MEMORY`` (7 GB) free fails it.
 
 Both pass on the netlist of the current RTL (1,897 cycles and 136 beats
 compared, 138 bits known), as two make calls and in one ``make gls`` call.
+
+The same replay runs on the RTL in ``make test``, so that Icarus and Verilator
+are compared on one top-level test. The recorder is bound in every top-level
+build and writes only when a line asks with ``+RECORD``. The post step of
+``icarus_mixed_small``, ``dv/gls/replay_rtl.py``, builds ``tb_gls_replay.v``
+with the files of ``rtl/hl_mimo_sim.f`` at the sizes of the line and replays
+the record, where an X on a compared output is a mismatch. It stops after
+600 s. On the current RTL the replay does not start: Icarus loops in
+``u_kbest.u_const`` at the first rising edge, at both sizes.
 Timing, the full-size and layout netlists,
 the unit checkers, more than one short test, X on the inputs, internal nets in
 the replay and a reset in mid-traffic are left out.

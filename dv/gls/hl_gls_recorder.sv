@@ -41,9 +41,16 @@ module hl_gls_recorder (
   integer vectors_kbest = 0;
   string  path;
 
+  // +RECORD=<file>, or +RECORD alone for record.txt in the folder of +BUILD. Without either the
+  // recorder writes nothing, so every top-level build can carry it.
   initial begin
-    if ($value$plusargs("RECORD=%s", path)) file = $fopen(path, "w");
-    if (file == 0) $fatal(1, "hl_gls_recorder: no +RECORD file");
+    path = "";
+    if (!$value$plusargs("RECORD=%s", path) && $test$plusargs("RECORD") && $value$plusargs("BUILD=%s", path))
+      path = {path, "/record.txt"};
+    if (path != "") begin
+      file = $fopen(path, "w");
+      if (file == 0) $fatal(1, "hl_gls_recorder: cannot open %s", path);
+    end
   end
 
   // PORTS
@@ -51,17 +58,19 @@ module hl_gls_recorder (
   // edge, so the ports are recorded at the falling edge, where they hold the
   // values the next rising edge samples.
   always @(negedge clk) begin
-    $fwrite(file, "c %h %h\n",
-            {rst_n, s_csi_tvalid, s_csi_tdata, s_csi_tuser, s_csi_tlast, s_rx_tvalid, s_rx_tdata, s_rx_tuser,
-             s_rx_tlast, m_llr_tready, s_apb_psel, s_apb_penable, s_apb_pwrite, s_apb_paddr, s_apb_pwdata,
-             s_apb_pstrb, s_apb_pprot},
-            {s_csi_tready, s_rx_tready, m_llr_tvalid, m_llr_tdata, m_llr_tuser, m_llr_tlast, s_apb_prdata,
-             s_apb_pready, s_apb_pslverr, irq});
-    cycles = cycles + 1;
+    if (file != 0) begin
+      $fwrite(file, "c %h %h\n",
+              {rst_n, s_csi_tvalid, s_csi_tdata, s_csi_tuser, s_csi_tlast, s_rx_tvalid, s_rx_tdata, s_rx_tuser,
+               s_rx_tlast, m_llr_tready, s_apb_psel, s_apb_penable, s_apb_pwrite, s_apb_paddr, s_apb_pwdata,
+               s_apb_pstrb, s_apb_pprot},
+              {s_csi_tready, s_rx_tready, m_llr_tvalid, m_llr_tdata, m_llr_tuser, m_llr_tlast, s_apb_prdata,
+               s_apb_pready, s_apb_pslverr, irq});
+      cycles = cycles + 1;
+    end
   end
 
   // DETECTOR CLASSES
-  // Counted as dv/gls/hl_mimo.v counts them on the netlist.
+  // Counted as tb_gls_replay.v counts them in the replay.
   always @(posedge clk) begin
     if (rst_n && llr_valid && !llr_ctx[`HL_CTX_ERR_BIT]) begin
       case (llr_ctx[`HL_CTX_MW_LSB+`HL_MW_DET_LSB+:`HL_DET_W])
@@ -74,10 +83,12 @@ module hl_gls_recorder (
   end
 
   final begin
-    $fwrite(file, "end %0d %0d %0d %0d\n", cycles, vectors_mmse, vectors_sic, vectors_kbest);
-    $fclose(file);
-    $display("INFO record %0d cycles, vectors mmse %0d mmse-sic %0d kbest %0d", cycles, vectors_mmse, vectors_sic,
-             vectors_kbest);
+    if (file != 0) begin
+      $fwrite(file, "end %0d %0d %0d %0d\n", cycles, vectors_mmse, vectors_sic, vectors_kbest);
+      $fclose(file);
+      $display("INFO record %0d cycles, vectors mmse %0d mmse-sic %0d kbest %0d", cycles, vectors_mmse, vectors_sic,
+               vectors_kbest);
+    end
   end
 
 endmodule

@@ -93,24 +93,4 @@ module hl_mimo #(
 
   `include "hl_gls_probes.vh"
 
-  // DETECTOR CLASSES
-  // Vectors that leave hl_llr, by the detector of their packet, so that the
-  // runner can tell which classes a test has put through the netlist.
-  integer vectors_mmse  = 0;
-  integer vectors_sic   = 0;
-  integer vectors_kbest = 0;
-
-  always @(posedge clk) begin
-    if (rst_n && llr_valid && !llr_ctx[`HL_CTX_ERR_BIT]) begin
-      case (llr_ctx[`HL_CTX_MW_LSB+`HL_MW_DET_LSB+:`HL_DET_W])
-        `HL_DET_MMSE:  vectors_mmse = vectors_mmse + 1;
-        `HL_DET_SIC:   vectors_sic = vectors_sic + 1;
-        `HL_DET_KBEST: vectors_kbest = vectors_kbest + 1;
-        default: ;
-      endcase
-    end
-  end
-
-  final $display("INFO vectors mmse %0d mmse-sic %0d kbest %0d", vectors_mmse, vectors_sic, vectors_kbest);
-
 endmodule

@@ -17,8 +17,6 @@ CELL_FILES = ("*RVT*.v", "empty.v")
 # The macro models and their RAM body, as the simulation file list of the RTL names them
 MACRO_DIR = "rtl/sim/"
 
-RECORDER = os.path.join(GLS, "hl_gls_recorder.sv")
-
 
 def log_run(cmd, log, timeout, cwd=ROOT):
     with open(log, "a") as out:
@@ -289,14 +287,12 @@ def record_top(work, sizes, jobs, memory_gb):
         return []
     mdir = os.path.join(work, "record")
     os.makedirs(mdir, exist_ok=True)
-    flist = os.path.join(mdir, "files.f")
-    with open(flist, "w") as out:
-        out.write("-f dv/tb/files.f\n%s\n" % RECORDER)
     if os.path.exists(os.path.join(mdir, "sim")):
         os.remove(os.path.join(mdir, "sim"))
     defines = ["-DHL_TB_%s=%d" % (k, v) for k, v in sorted(sizes.items())]
     start = time.time()
-    built, log = run_tests.build(run_tests.top_build_name(sizes), flist, "tb_hl_mimo", jobs, defines, mdir=mdir)
+    built, log = run_tests.build(run_tests.top_build_name(sizes), "dv/tb/files.f", "tb_hl_mimo", jobs, defines,
+                                 mdir=mdir)
     if not built:
         fail("record build, see %s" % os.path.relpath(log, ROOT))
         return []
@@ -358,33 +354,34 @@ def replay_top(work, files, records, memory_gb):
     for name, record in records:
         if memory_short("Icarus replay", memory_gb):
             return False
-        log = os.path.join(work, "run", name, "replay.log")
-        open(log, "w").close()
-        start = time.time()
-        code = log_run(["vvp", "-n", image, "+RECORD=" + record], log, 4 * 3600)
-        text, results, where = run_log(log)
-        if code != 0:
-            ok = fail("%s replay exit code %d, see %s" % (name, code, where))
-        elif results != ["PASS"]:
-            for line in re.findall(r"^(?:ERROR|INFO (?:record|vectors)) .*$", text, re.M):
-                print("       " + line)
-            ok = fail("%s replay %s, see %s" % (name, results[0] if results else "no RESULT line", where))
-        else:
-            info = re.search(r"^INFO (record .*)$", text, re.M)
-            classes = re.search(r"^INFO (vectors .*)$", text, re.M)
-            print("PASS   %s replay %.0f s, %s, %s" % (name, time.time() - start, info.group(1), classes.group(1)))
+        ok = replay(name, image, record, os.path.join(work, "run", name, "replay.log")) and ok
     return ok
+
+
+def replay(name, image, record, log, timeout=4 * 3600):
+    """Runs one record on an Icarus image of tb_gls_replay; whether every output matched."""
+    open(log, "w").close()
+    start = time.time()
+    code = log_run(["vvp", "-n", image, "+RECORD=" + record], log, timeout)
+    text, results, where = run_log(log)
+    if "\nTIMEOUT after " in text:
+        return fail("%s replay not done in %d s, see %s" % (name, timeout, where))
+    if code != 0:
+        return fail("%s replay exit code %d, see %s" % (name, code, where))
+    if results != ["PASS"]:
+        for line in re.findall(r"^(?:ERROR|INFO (?:record|vectors)) .*$", text, re.M):
+            print("       " + line)
+        return fail("%s replay %s, see %s" % (name, results[0] if results else "no RESULT line", where))
+    info = re.search(r"^INFO (record .*)$", text, re.M)
+    classes = re.search(r"^INFO (vectors .*)$", text, re.M)
+    print("PASS   %s replay %.0f s, %s, %s" % (name, time.time() - start, info.group(1), classes.group(1)))
+    return True
 
 
 # ICARUS BUILD
 def build_icarus(work, files, top):
     """The netlist with its combinational cells inlined, built with the testbench top; the image or None."""
     idir = os.path.join(work, "icarus")
-    log = os.path.join(idir, "build_%s.log" % top)
-    open(log, "w").close()
-    image = os.path.join(idir, "%s.vvp" % top)
-    if os.path.exists(image):
-        os.remove(image)
     start = time.time()
     cells = cell_models([f for f in files if f.endswith(".v") and "_RVT_" in os.path.basename(f)])
     if not cells:
@@ -400,8 +397,18 @@ def build_icarus(work, files, top):
     print("INLINED %d cell instances in %.0f s, cells kept as modules: %s"
           % (inlined, time.time() - start, " ".join(left) or "none"))
     sys.stdout.flush()
-    cmd = ["iverilog", "-g2012", "-Irtl/include", "-I" + idir, "-I" + work, "-s", top, "-o", image,
-           os.path.join(GLS, top + ".v")] + [flat if f == netlist else f for f in files]
+    return compile_icarus(idir, top, [flat if f == netlist else f for f in files], ["-I" + idir, "-I" + work])
+
+
+def compile_icarus(idir, top, files, options):
+    """Testbench top of dv/gls/ with files; the image or None."""
+    log = os.path.join(idir, "build_%s.log" % top)
+    open(log, "w").close()
+    image = os.path.join(idir, "%s.vvp" % top)
+    if os.path.exists(image):
+        os.remove(image)
+    cmd = ["iverilog", "-g2012", "-Irtl/include"] + options + ["-s", top, "-o", image,
+                                                               os.path.join(GLS, top + ".v")] + files
     start = time.time()
     code = log_run(cmd, log, 3600)
     if code != 0 or not os.path.exists(image):
@@ -410,6 +417,27 @@ def build_icarus(work, files, top):
     print("BUILT  icarus %s %.0f s" % (top, time.time() - start))
     sys.stdout.flush()
     return image
+
+
+# RTL UNDER ICARUS
+# Post step of a top-level test line with +RECORD: the record that the test wrote under Verilator is
+# replayed on the RTL of rtl/hl_mimo_sim.f, built under Icarus at the sizes of the line. The replay
+# stops after RTL_TIMEOUT seconds, within the limit that the test runner gives a post step.
+RTL_TIMEOUT = 600
+
+
+def replay_rtl(rundir, args):
+    record = os.path.join(rundir, "record.txt")
+    if not os.path.exists(record):
+        return fail("no record %s, the test line needs +RECORD" % record)
+    idir = os.path.join(rundir, "icarus")
+    os.makedirs(idir, exist_ok=True)
+    lines = run_tests.filelist_lines("rtl/hl_mimo_sim.f")
+    options = ["-I" + l[len("+incdir+"):] for l in lines if l.startswith("+incdir+")]
+    options += ["-Ptb_gls_replay.%s=%d" % size for size in sorted(run_tests.top_sizes(args).items())]
+    image = compile_icarus(idir, "tb_gls_replay", [l for l in lines if l.endswith(".v")], options)
+    return bool(image) and replay(os.path.basename(rundir), image, record, os.path.join(idir, "replay.log"),
+                                  RTL_TIMEOUT)
 
 
 # RESET FROM X

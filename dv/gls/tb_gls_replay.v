@@ -1,7 +1,12 @@
 `timescale 1ns / 1ps
 `include "hl_defs.vh"
 
-module tb_gls_replay;
+module tb_gls_replay #(
+    parameter K_MAX       = 16,
+    parameter MAX_STREAMS = 4,
+    parameter MAX_RX      = 4,
+    parameter BANK_TONES  = 2048
+);
 
   localparam IN_W  = 3 + 2 * `HL_AXIS_DATA_W + `HL_CSI_TUSER_W + 3 + `HL_RX_TUSER_W + 4 + `HL_APB_ADDR_W +
                      `HL_APB_DATA_W + 4 + 3;
@@ -41,7 +46,12 @@ module tb_gls_replay;
   initial clk = 1'b0;
   always #5 clk = ~clk;
 
-  hl_mimo dut (
+  hl_mimo #(
+      .K_MAX      (K_MAX),
+      .MAX_STREAMS(MAX_STREAMS),
+      .MAX_RX     (MAX_RX),
+      .BANK_TONES (BANK_TONES)
+  ) dut (
       .clk          (clk),
       .rst_n        (rst_n),
       .s_csi_tvalid (s_csi_tvalid),
@@ -71,6 +81,24 @@ module tb_gls_replay;
       .s_apb_pslverr(s_apb_pslverr),
       .irq          (irq)
   );
+
+  // DETECTOR CLASSES
+  // Vectors that leave hl_llr, by the detector of their packet, as the recorder counts them. The
+  // netlist wrapper of dv/gls/hl_mimo.v probes the same two nets as the RTL has them.
+  integer vectors_mmse = 0;
+  integer vectors_sic = 0;
+  integer vectors_kbest = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && dut.llr_valid && !dut.llr_ctx[`HL_CTX_ERR_BIT]) begin
+      case (dut.llr_ctx[`HL_CTX_MW_LSB+`HL_MW_DET_LSB+:`HL_DET_W])
+        `HL_DET_MMSE:  vectors_mmse = vectors_mmse + 1;
+        `HL_DET_SIC:   vectors_sic = vectors_sic + 1;
+        `HL_DET_KBEST: vectors_kbest = vectors_kbest + 1;
+        default: ;
+      endcase
+    end
+  end
 
   // RECORD
   integer           file;
@@ -194,8 +222,7 @@ module tb_gls_replay;
     end
 
     $display("INFO record %0d cycles replayed, %0d compared after reset, %0d m_llr beats", cycle, compared, beats);
-    $display("INFO vectors mmse %0d mmse-sic %0d kbest %0d", dut.vectors_mmse, dut.vectors_sic,
-             dut.vectors_kbest);
+    $display("INFO vectors mmse %0d mmse-sic %0d kbest %0d", vectors_mmse, vectors_sic, vectors_kbest);
     if (errors != 0) $display("RESULT: FAIL %0s differs from the record in cycle %0d", bad_port, cycle);
     else if (end_cycles < 0) $display("RESULT: FAIL record ends after %0d cycles without its end line", cycle);
     else if (end_cycles != cycle) $display("RESULT: FAIL record has %0d cycles, end line says %0d", cycle, end_cycles);
@@ -203,9 +230,9 @@ module tb_gls_replay;
     else if (end_mmse == 0 || end_sic == 0 || end_kbest == 0)
       $display("RESULT: FAIL record lacks a detector (mmse %0d mmse-sic %0d kbest %0d)", end_mmse, end_sic,
                end_kbest);
-    else if (dut.vectors_mmse != end_mmse || dut.vectors_sic != end_sic || dut.vectors_kbest != end_kbest)
-      $display("RESULT: FAIL netlist vectors mmse %0d mmse-sic %0d kbest %0d, record %0d %0d %0d", dut.vectors_mmse,
-               dut.vectors_sic, dut.vectors_kbest, end_mmse, end_sic, end_kbest);
+    else if (vectors_mmse != end_mmse || vectors_sic != end_sic || vectors_kbest != end_kbest)
+      $display("RESULT: FAIL replay vectors mmse %0d mmse-sic %0d kbest %0d, record %0d %0d %0d", vectors_mmse,
+               vectors_sic, vectors_kbest, end_mmse, end_sic, end_kbest);
     else $display("RESULT: PASS");
     $finish;
   end

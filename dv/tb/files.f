@@ -19,4 +19,5 @@ dv/formal/hl_ctl_sva.sv
 dv/formal/hl_kbest_merge_sva.sv
 dv/checkers/hl_bind_top.sv
 dv/checkers/hl_bind.sv
+dv/gls/hl_gls_recorder.sv
 dv/tb/tb_hl_mimo.sv
