@@ -62,9 +62,10 @@ Top-level testbench
   idle the environment reads BANK in the cycle a bank turns ready or the one
   before, and in every other cycle while a draining bank has one vector left.
   The tests with ``_meets_`` in their name and ``claim_after_free``, which
-  place their own accesses at planned cycles, do without these reads. The first ``s_csi`` beat of a set must be held while no
-  bank is free, and one that waited must pass in the cycle a bank turns free
-  unless the tone spacing holds it.
+  place their own accesses at planned cycles, do without these reads. The
+  first ``s_csi`` beat of a set must be held while no bank is free, and one
+  that waited must pass in the cycle a bank turns free unless the tone spacing
+  holds it.
 * an admission predictor of ``s_rx_tready`` in every cycle from the
   specification's flow-control rules (reset, the two-cycle slot, the
   outstanding count, the class gap, the bank rules and ``SWAP_WAIT``).
@@ -510,6 +511,9 @@ a failed build or run, or less than ``GLS_MEMORY`` (7 GB) free fails it.
 
 Both pass on the netlist of the current RTL (1,897 cycles and 136 beats
 compared, 138 bits known), as two make calls and in one ``make gls`` call.
+Timing, the full-size and layout netlists,
+the unit checkers, more than one short test, X on the inputs, internal nets in
+the replay and a reset in mid-traffic are left out.
 
 The same replay runs on the RTL in ``make test``, so that Icarus and Verilator
 are compared on one top-level test. The recorder is bound in every top-level
@@ -517,8 +521,5 @@ build and writes only when a line asks with ``+RECORD``. The post step of
 ``icarus_mixed_small``, ``dv/gls/replay_rtl.py``, builds ``tb_gls_replay.v``
 with the files of ``rtl/hl_mimo_sim.f`` at the sizes of the line and replays
 the record, where an X on a compared output is a mismatch. It stops after
-600 s. On the current RTL the replay does not start: Icarus loops in
-``u_kbest.u_const`` at the first rising edge, at both sizes.
-Timing, the full-size and layout netlists,
-the unit checkers, more than one short test, X on the inputs, internal nets in
-the replay and a reset in mid-traffic are left out.
+600 s. On the current RTL the replay does not get past the first rising edge,
+where Icarus loops in ``u_kbest.u_const`` at both sizes.

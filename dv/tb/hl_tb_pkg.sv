@@ -746,8 +746,8 @@ package hl_tb_pkg;
           if (bank_open >= 0) begin
             bank_due[bank_open]         = cycle + (writes ? BANK_READY_WRITTEN : BANK_READY_UNWRITTEN);
             bank_due_written[bank_open] = writes;
-            bank_due_why[bank_open]     = $sformatf("tlast %s in cycle %0d", writes ? "with a record" : "without a record",
-                                                    cycle);
+            if (writes) bank_due_why[bank_open] = $sformatf("tlast with a record in cycle %0d", cycle);
+            else bank_due_why[bank_open] = $sformatf("tlast without a record in cycle %0d", cycle);
           end
           bank_open = -1;
         end
