@@ -229,14 +229,11 @@
 `define HL_YR_W 192  // 4 x 2 fields of HL_YN_W; a linear vector sign-extends its yr
 `define HL_EST_U_W 144
 `define HL_EST_GL_W 128  // 4 x HL_GL_W
-`define HL_YT_SIGN_W 8  // yt signs, real and imaginary part of each stream
 
 // RECEIVE PIPE TIMING
-// Cycles after the s_rx handshake: hl_rot hands the vector on, hl_lin gives the
-// yt signs and its estimates, and both classes write hl_out in the cycle before
-// their beat is due.
+// Cycles after the s_rx handshake: hl_rot hands the vector on, hl_lin gives its
+// estimates, and both classes write hl_out in the cycle before their beat is due.
 `define HL_T_VEC 9
-`define HL_T_YT_SIGN 14
 `define HL_T_EST 27
 `define HL_T_WR_LIN 43
 `define HL_T_LIST 112
