@@ -11,7 +11,7 @@ and one synchronous reset.
 
    s_csi -> hl_csi -> hl_qrd -> hl_tbuf (bank 0 | bank 1)
                                     |  Q group at admission, R group later
-   s_rx  -> hl_rot (admission, y' = Q^H y) -> hl_lin (MMSE, MMSE-SIC, yt signs)
+   s_rx  -> hl_rot (admission, y' = Q^H y) -> hl_lin (MMSE, MMSE-SIC)          
                                     |                  |
                                     +--> hl_kbest (hl_enum per parent, merge)
                                                        |
@@ -24,9 +24,12 @@ Channel path
 ``hl_csi`` frames channel sets and tones, claims a bank at the first beat of
 a set and holds ``s_csi_tready`` low while no bank is free. It normalizes each
 tone to a shared exponent and takes the square root of the scaled noise
-variance with a digit-recurrence unit (``hl_isqrt``). A tone leaves at most
-once every four cycles, and ``tlast`` closes the set also when its beat is
-dropped.
+variance with a digit-recurrence unit (``hl_isqrt``). The radicand is
+shifted left by two bits per step of the noise shift n, which comes from the
+leading one of the mantissa and the shift amount in the exponent stage, so one
+root gives both the noise-unit sigma sn and sigma = sn >> n. A tone leaves at
+most once every four cycles, and ``tlast`` closes the set also when its beat is
+dropped. The noise shift and sn ride beside sigma through the QR core.
 
 ``hl_qrd`` is two pipelines. ``hl_qrd_core`` runs the four column steps of the
 sorted CORDIC QR, one pipeline section (``hl_qrd_step``) per step. Each step
@@ -46,12 +49,19 @@ output. The core has a fixed latency of 328 cycles and the back end 37
 (``unit_qrd_core`` and ``unit_qrd_post`` in ``make test``).
 
 ``hl_qrd_post`` forms the record values that the receive path needs without a
-divider: 1/r_ii, the normalized R, S = sigma R^-1, the SINR and unbias factors
-of both linear detectors and 1/sigma^2. Every reciprocal comes from
+divider: 1/r_ii, the normalized R, the R values of the tree search scaled by
+2^n, the scaled S = sn R^-1, the SINR and unbias factors of both linear
+detectors and the noise factor ninv. The scaled S keeps the SINR precise at
+high signal-to-noise ratios, where S itself would be a few codes. The
+reciprocals of the two SINRs take the scaled error variance shifted left by
+24 - 2n, so that they are fixed reciprocals of a 58-bit power of two. Every
+reciprocal comes from
 ``hl_recip``: a seed interpolated from a 64-entry table, one Newton step and a
 remainder correction that makes the result exact, in ten pipeline stages
 (``unit_recip``). Above 25 quotient bits (``rinv`` has 28) the correction may
-add up to three. The rounded ``qh`` and ``roff`` of a tone wait for the record
+add up to three, and above 28 (the SINR reciprocals have 34) the remainder is
+divided once more by the seed, which leaves at most one to add. The three
+small arrays of the back end sit behind ``hl_ram_1r1w`` in flops. The rounded ``qh`` and ``roff`` of a tone wait for the record
 in a register file. Their word, address and write enable are registered in the
 glue before it, so every pin of its macros comes straight from a flop. The
 write lands in cycle 1 of the tone and the read is in cycle 36, so the stage
@@ -85,7 +95,11 @@ An admitted vector requests its Q group in the handshake cycle and gets it
 two cycles later, while its samples wait in a register stage. It is then
 normalized and rotated by eight complex multipliers of three real products
 each over its two cycles, and requests its R group so that the record
-arrives together with y'. The vector leaves ``hl_rot`` at cycle 9.
+arrives together with y'. The rounding of y' is where the two classes part.
+A linear vector keeps y' in Q4.16, and a tree vector takes it in noise units,
+rounded 24 - n bits down from the exact sum and saturated to 24 bits, so the
+noise shift costs a shifter in the saturation stage and no cycle. The
+vector leaves ``hl_rot`` at cycle 9.
 
 ``hl_lin`` scales y' by 1/r_ii into a 33-bit yt that cannot overflow and
 runs the back-substitution from the last sorted stream, one pipeline section
@@ -107,17 +121,27 @@ levels is needed.
 ``hl_kbest`` searches the sorted streams from the last one down, one
 pipeline slot per stream. Slot j takes stream ``nss - 1 - j`` and slots at
 or above ``nss`` pass the list on with the same delay, so only slot 0 needs
-the root logic and every stream count has the same latency. A constant unit
-forms g and the products of ``roff`` with the constellation scale once per
-vector, and they wait for their level in RAM delay lines. The root slot
+the root logic and every stream count has the same latency. The search runs
+in noise units, where one unit of y' and of the R values is 2^-n of full
+scale, between half a sigma and one sigma, so every field that decides a
+candidate has a fixed precision against the noise and a range set by the
+largest supported signal-to-noise ratio (60 dB per receive chain on channels
+of condition number up to 100, ``doc/kbest_study.rst``). A constant unit forms
+g once per vector from ``rdiag`` and the constellation constant at 24
+fractional bits. ``roff`` waits for its level in RAM delay lines, and each
+slot forms its pj in the cycle before its level. The root slot
 feeds the one root parent to an ``hl_enum`` with ``K_MAX`` children. Every
 later slot holds ``K_MAX/2`` enumerators with four children each and handles
 half of the parents in each cycle of the vector slot. A parent's residual
 needs the points of its path, which are gathered by parent index after each
 merge, so the merge itself carries only the metric, parent index, child rank
 and point. The merge is a pipelined bitonic network on the key (metric,
-parent index, child rank) with two compare stages per cycle. The root takes
-20 cycles after the yt signs of the root stream arrive, and each later slot
+parent index, child rank) with two compare stages per cycle. Metrics are
+limited to 2^22 - 1 before the network, and an empty entry carries a flag of
+its own, so a limited metric never looks like an empty entry. The
+preselection signs are those of the root residual, which is y' of the root
+stream. The root takes 20 cycles after the root residual is ready, and each
+later slot
 25 cycles (residual 2, enumeration 12, merge 10, gather 1).
 
 ``hl_enum`` slices the residual of one parent by sign decisions against the
@@ -209,11 +233,11 @@ Memories
      - size
      - macro on ASAP7
    * - channel banks, Q group
-     - 2 x 2,048 x 580 bits
+     - 2 x 2,048 x 584 bits
      - 15 ``fakeram7_2048x39`` per bank
    * - channel banks, R group
-     - 2 x 2,048 x 1,182 bits
-     - 31 ``fakeram7_2048x39`` per bank
+     - 2 x 2,048 x 1,319 bits
+     - 34 ``fakeram7_2048x39`` per bank
    * - written maps
      - 2 x 2,048 bits
      - flops
