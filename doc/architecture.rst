@@ -249,7 +249,7 @@ Memories
      - 31 ``fakeregfile_64x64``
    * - QR back end record wait
      - register file delay line
-     - 13 ``fakeregfile_64x64``
+     - 14 ``fakeregfile_64x64``
    * - linear detector delay lines
      - register file delay lines
      - 5 ``fakeregfile_64x64``
