@@ -47,6 +47,7 @@ module hl_kbest #(
   localparam CW = `HL_PJ_W;
   localparam YW = `HL_YN_W;
   localparam GW = `HL_G_W;
+  localparam ATW = `HL_AT_W;
   localparam MODW = `HL_MOD_W;
   localparam KW = `HL_KSEL_W;
   localparam SIDE_W = `HL_CTX_W + `HL_SIGMA_W + `HL_NINV_W + `HL_PERM_W;
@@ -203,12 +204,12 @@ module hl_kbest #(
 
   // LEVELS
   // Each slot keeps its constants in a delay line until two cycles before
-  // its level starts, and forms its pj = rnd(roff A, 10) in the last cycle,
+  // its level starts, and forms its pj = rnd(roff AT, 18) in the last cycle,
   // which keeps the narrower roff in the line. Slot 2 also carries the
   // zero-spacing flags to the side path. A build with fewer streams has
   // levels up to slot MAX_STREAMS - 1 only.
-  localparam PJ_PROD_W = OW + `HL_A_W + 1;
-  localparam PJ_RND = 10;  // roff A in Q.24 to pj in Q16.14
+  localparam PJ_PROD_W = OW + ATW + 1;
+  localparam PJ_RND = 18;  // roff AT in Q.32 to pj in Q16.14
 
   reg [K_MAX-1:0] root_live_reg;
   reg [K_MAX-1:0] root_live_next;
@@ -290,7 +291,7 @@ module hl_kbest #(
       wire [2*YW-1:0] line_yr;
       wire [s*2*OW-1:0] line_roff;
       wire [LINE_W-EXTRA_W-2*YW-s*2*OW-1:0] line_rest;
-      wire [s*`HL_A_W-1:0] a_above;
+      wire [s*ATW-1:0] at_above;
       reg [s*2*CW-1:0] pj;
       reg signed [PJ_PROD_W-1:0] pj_sum;
       integer n;
@@ -300,30 +301,15 @@ module hl_kbest #(
       assign {line_yr, line_roff, line_rest} = line_out[LINE_W-EXTRA_W-1:0];
 
       for (i = 0; i < s; i = i + 1) begin : g_scale
-        wire [`HL_INVA_W-2:0] ia_unused;
-        wire [`HL_A2M_W-1:0] a2m_unused;
-        wire [`HL_A2E_W-1:0] a2e_unused;
-        wire [`HL_HALF_W-1:0] half_unused;
-        wire bpsk_unused;
-
-        hl_lin_const #(
-            .HALF_W(`HL_HALF_W)
-        ) u_const (
-            .mod_i (line_rest[KW+1+`HL_GEO_W+i*MODW+:MODW]),
-            .a_o   (a_above[i*`HL_A_W+:`HL_A_W]),
-            .ia_o  (ia_unused),
-            .a2m_o (a2m_unused),
-            .a2e_o (a2e_unused),
-            .half_o(half_unused),
-            .bpsk_o(bpsk_unused)
+        hl_kbest_at u_at (
+            .mod_i(line_rest[KW+1+`HL_GEO_W+i*MODW+:MODW]),
+            .at_o (at_above[i*ATW+:ATW])
         );
-
-        wire unused_const = ^{ia_unused, a2m_unused, a2e_unused, half_unused, bpsk_unused};
       end
 
       always @(*) begin
         for (n = 0; n < 2 * s; n = n + 1) begin
-          pj_sum = $signed(line_roff[n*OW+:OW]) * $signed({1'b0, a_above[(n/2)*`HL_A_W+:`HL_A_W]}) +
+          pj_sum = $signed(line_roff[n*OW+:OW]) * $signed({1'b0, at_above[(n/2)*ATW+:ATW]}) +
               $signed({{(PJ_PROD_W - PJ_RND) {1'b0}}, 1'b1, {(PJ_RND - 1) {1'b0}}});
           pj[n*CW+:CW] = pj_sum[PJ_RND+:CW];
         end

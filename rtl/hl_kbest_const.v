@@ -25,14 +25,14 @@ module hl_kbest_const (
   localparam DW = `HL_RDIAG_W;
   localparam OW = `HL_ROFF_W;
   localparam YW = `HL_YN_W;
-  localparam AW = `HL_A_W;
+  localparam AW = `HL_AT_W;
   localparam GW = `HL_G_W;
   localparam MODW = `HL_MOD_W;
   localparam GEO_W = `HL_GEO_W;
   localparam FLAGS_W = `HL_KSEL_W + 1;  // presel and ksel
   localparam PAIR_W = $clog2(PAIRS);
   localparam GP_W = DW + AW;
-  localparam RND = 10;  // rdiag A in Q.24 to g in Q15.14
+  localparam RND = 18;  // rdiag AT in Q.32 to g in Q15.14
 
   integer                  j;
   integer                  k;
@@ -111,25 +111,10 @@ module hl_kbest_const (
 
   generate
     for (s = 0; s < SLOTS; s = s + 1) begin : g_const
-      wire [`HL_INVA_W-2:0] ia_unused;
-      wire [`HL_A2M_W-1:0] a2m_unused;
-      wire [`HL_A2E_W-1:0] a2e_unused;
-      wire [`HL_HALF_W-1:0] half_unused;
-      wire bpsk_unused;
-
-      hl_lin_const #(
-          .HALF_W(`HL_HALF_W)
-      ) u_const (
-          .mod_i (mod_c1_reg[MODW*s+:MODW]),
-          .a_o   (a_slot[s*AW+:AW]),
-          .ia_o  (ia_unused),
-          .a2m_o (a2m_unused),
-          .a2e_o (a2e_unused),
-          .half_o(half_unused),
-          .bpsk_o(bpsk_unused)
+      hl_kbest_at u_at (
+          .mod_i(mod_c1_reg[MODW*s+:MODW]),
+          .at_o (a_slot[s*AW+:AW])
       );
-
-      wire unused_const = ^{ia_unused, a2m_unused, a2e_unused, half_unused, bpsk_unused};
     end
   endgenerate
 
@@ -168,7 +153,7 @@ module hl_kbest_const (
   end
 
   // ROUNDING
-  // rdiag below 2^23 times A at most 2^16 keeps g below 2^29.
+  // rdiag below 2^23 times AT at most 2^24 keeps g below 2^29.
   reg [SLOTS*GW-1:0] g_c3_next;
   reg [SLOTS*GW-1:0] g_c3_reg;
   reg [SLOTS*MODW-1:0] mod_c3_next;

@@ -16,6 +16,7 @@ rtl/hl_enum_sort.v
 rtl/hl_enum_window.v
 rtl/hl_isqrt.v
 rtl/hl_kbest.v
+rtl/hl_kbest_at.v
 rtl/hl_kbest_const.v
 rtl/hl_kbest_level.v
 rtl/hl_kbest_merge.v

@@ -252,6 +252,7 @@
 `define HL_MET_W 22  // accumulated metric, Q14.8, limited to 2^22 - 1
 `define HL_PART_W 23  // partial metric, Q15.8
 `define HL_B_W 24  // residual, Q16.8
+`define HL_AT_W 25  // constellation constant of the tree search, Q1.24
 `define HL_G_W 29  // half point spacing, Q15.14
 `define HL_PJ_W 30  // off-diagonal constant pj, Q16.14
 `define HL_DQ_W 15  // rounded and limited distance, Q7.8

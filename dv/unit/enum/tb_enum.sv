@@ -107,21 +107,9 @@ module tb_enum;
     return (code == 0) ? 2 : (1 << code);
   endfunction
 
-  function automatic longint scale_a(int code);
-    case (code)
-      0: return 65536;
-      1: return 46341;
-      2: return 20724;
-      3: return 10112;
-      4: return 5026;
-      5: return 2510;
-      default: return 1254;
-    endcase
-  endfunction
-
   // Largest g of a modulation, from the largest rdiag
   function automatic longint g_max(int code);
-    return (RdiagMax * scale_a(code) + 512) >>> 10;
+    return hl_model_pkg::tree_half_spacing(RdiagMax, code);
   endfunction
 
   function automatic longint distance(longint bp, longint gg, longint lv);

@@ -10,6 +10,7 @@ rtl/hl_lin_delay.v
 rtl/hl_lin_rdelay.v
 rtl/hl_lin_const.v
 -f dv/unit/enum/enum_rtl.f
+rtl/hl_kbest_at.v
 rtl/hl_kbest_const.v
 rtl/hl_kbest_resid.v
 rtl/hl_kbest_mlevel.v

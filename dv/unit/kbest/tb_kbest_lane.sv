@@ -178,18 +178,18 @@ module tb_kbest_lane
 
     // RECEIVED VECTOR
     // A point s of every stream, y = R A s in Q16.8 plus noise, where rdiag
-    // and roff are Q15.8 and Q16.8 and A is Q1.16.
+    // and roff are Q15.8 and Q16.8 and AT is Q1.24.
     for (int i = 0; i < 4; i++) begin
       s_re[i] = 2 * below(pam[i]) - pam[i] + 1;
       s_im[i] = (code[i] == 0) ? 0 : 2 * below(pam[i]) - pam[i] + 1;
     end
     for (int i = 0; i < 4; i++) begin
       longint acc_re, acc_im;
-      acc_re = rdiag[i] * const_a(code[i]) * s_re[i];
-      acc_im = rdiag[i] * const_a(code[i]) * s_im[i];
+      acc_re = rdiag[i] * const_at(code[i]) * s_re[i];
+      acc_im = rdiag[i] * const_at(code[i]) * s_im[i];
       for (int j = i + 1; j < nss; j++) begin
-        acc_re += const_a(code[j]) * (roff_re[i][j] * s_re[j] - roff_im[i][j] * s_im[j]);
-        acc_im += const_a(code[j]) * (roff_re[i][j] * s_im[j] + roff_im[i][j] * s_re[j]);
+        acc_re += const_at(code[j]) * (roff_re[i][j] * s_re[j] - roff_im[i][j] * s_im[j]);
+        acc_im += const_at(code[j]) * (roff_re[i][j] * s_im[j] + roff_im[i][j] * s_re[j]);
       end
       case (style)
         3: begin
@@ -197,8 +197,8 @@ module tb_kbest_lane
           y_im[i] = 0;
         end
         4, 5: begin
-          y_re[i] = clip((acc_re >>> 16) + spread(11 + below(4)), YMax);
-          y_im[i] = clip((acc_im >>> 16) + spread(11 + below(4)), YMax);
+          y_re[i] = clip((acc_re >>> 24) + spread(11 + below(4)), YMax);
+          y_im[i] = clip((acc_im >>> 24) + spread(11 + below(4)), YMax);
         end
         6: begin
           y_re[i] = below(2) ? YMax : -YMax;
