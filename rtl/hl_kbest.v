@@ -54,6 +54,7 @@ module hl_kbest #(
   localparam [MW-1:0] MET_MAX = {MW{1'b1}};
 
   integer e;
+  integer entry;
   genvar s;
   genvar i;
 
@@ -402,13 +403,13 @@ module hl_kbest #(
     root_path_next   = root_path_reg;
     root_one         = {PW{1'b0}};
     if (vld[ROOT_OUT]) begin
-      for (e = 0; e < K_MAX; e = e + 1) begin
-        root_live_next[e] = root_live[e] && (e >> 2) <= root_ksel;
-        root_one = root_part[e*PW+:PW];
-        if (!root_live_next[e]) root_metric_next[e*MW+:MW] = {MW{1'b0}};
-        else if (|root_one[PW-1:MW]) root_metric_next[e*MW+:MW] = MET_MAX;
-        else root_metric_next[e*MW+:MW] = root_one[MW-1:0];
-        root_path_next[e*SW+:SW] = root_live_next[e] ? root_sym[e*SW+:SW] : {SW{1'b0}};
+      for (entry = 0; entry < K_MAX; entry = entry + 1) begin
+        root_live_next[entry] = root_live[entry] && (entry >> 2) <= root_ksel;
+        root_one = root_part[entry*PW+:PW];
+        if (!root_live_next[entry]) root_metric_next[entry*MW+:MW] = {MW{1'b0}};
+        else if (|root_one[PW-1:MW]) root_metric_next[entry*MW+:MW] = MET_MAX;
+        else root_metric_next[entry*MW+:MW] = root_one[MW-1:0];
+        root_path_next[entry*SW+:SW] = root_live_next[entry] ? root_sym[entry*SW+:SW] : {SW{1'b0}};
       end
     end
   end
@@ -458,12 +459,13 @@ module hl_kbest #(
       reg [K_MAX*`HL_PATH_W-1:0] path_out;
       reg [MISSING_LAT-1:0] wait_valid_reg;
       reg [MISSING_LAT-1:0] wait_valid_next;
+      integer wait_entry;
 
       always @(*) begin
-        for (e = 0; e < K_MAX; e = e + 1) begin
-          wait_in[e*BUILT_W+:BUILT_W] = last_path[e*`HL_PATH_W+:BUILT_W];
-          path_out[e*`HL_PATH_W+:`HL_PATH_W] = {`HL_PATH_W{1'b0}};
-          path_out[e*`HL_PATH_W+:BUILT_W] = wait_out[e*BUILT_W+:BUILT_W];
+        for (wait_entry = 0; wait_entry < K_MAX; wait_entry = wait_entry + 1) begin
+          wait_in[wait_entry*BUILT_W+:BUILT_W] = last_path[wait_entry*`HL_PATH_W+:BUILT_W];
+          path_out[wait_entry*`HL_PATH_W+:`HL_PATH_W] = {`HL_PATH_W{1'b0}};
+          path_out[wait_entry*`HL_PATH_W+:BUILT_W] = wait_out[wait_entry*BUILT_W+:BUILT_W];
         end
         wait_in[K_MAX*BUILT_W+:K_MAX*(1+MW)] = {
           g_level[LAST_SLOT].list_live, g_level[LAST_SLOT].list_metric

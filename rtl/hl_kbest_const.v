@@ -37,6 +37,8 @@ module hl_kbest_const (
   integer                  j;
   integer                  k;
   integer                  p;
+  integer                  prod_slot;
+  integer                  round_slot;
 
   // SLOT ORDER
   // Slot j holds sorted stream nss - 1 - j. Slots at or above nss wrap around
@@ -133,8 +135,8 @@ module hl_kbest_const (
   reg [     GEO_W-1:0] nss_c2_reg;
 
   always @(*) begin
-    for (j = 0; j < SLOTS; j = j + 1) begin
-      gprod_c2_next[j*GP_W+:GP_W] = rdiag_c1_reg[j*DW+:DW] * a_slot[j*AW+:AW];
+    for (prod_slot = 0; prod_slot < SLOTS; prod_slot = prod_slot + 1) begin
+      gprod_c2_next[prod_slot*GP_W+:GP_W] = rdiag_c1_reg[prod_slot*DW+:DW] * a_slot[prod_slot*AW+:AW];
     end
     mod_c2_next = mod_c1_reg;
     yr_c2_next = yr_c1_reg;
@@ -169,9 +171,9 @@ module hl_kbest_const (
   reg [GP_W-1:0] gsum;
 
   always @(*) begin
-    for (j = 0; j < SLOTS; j = j + 1) begin
-      gsum = gprod_c2_reg[j*GP_W+:GP_W] + ({{(GP_W - 1) {1'b0}}, 1'b1} << (RND - 1));
-      g_c3_next[j*GW+:GW] = gsum[RND+:GW];
+    for (round_slot = 0; round_slot < SLOTS; round_slot = round_slot + 1) begin
+      gsum = gprod_c2_reg[round_slot*GP_W+:GP_W] + ({{(GP_W - 1) {1'b0}}, 1'b1} << (RND - 1));
+      g_c3_next[round_slot*GW+:GW] = gsum[RND+:GW];
     end
     mod_c3_next = mod_c2_reg;
     yr_c3_next = yr_c2_reg;
