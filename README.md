@@ -232,27 +232,6 @@ Every synthesis and layout figure is in `doc/physical.rst`.
   the coupling bound the block's R differs from the R of `numpy.linalg.qr`
   by up to 1.08e-3, above the 2^-11 limit of that forward check. Q R with
   the block's own factors stays within 2.87e-5 in every row.
-- LLRs of 4096-QAM come out low above about 42 dB, because the SINR field of
-  the specification caps there. On channels of condition number 10 and 100
-  MMSE caps only on the strong streams (0.90 at 48 dB and 0.12 at 60 dB at
-  condition 10, 0.95 to 1.03 at 60 dB at condition 100), and two seeds and
-  both sizes agree (`top_sinr_cap*`).
-- On 4096-QAM channels of condition number 10 and 100, K-best LLRs come out
-  at -0.01 to 0.59 of float K-best max-log at 40 to 44 dB, with wrong signs
-  where float K-best has none, while MMSE stays within 0.994 to 1.036 and
-  every beat equals `hl_model` (`top_sinr_cap_cond*`, eight lines listed in
-  `dv/known_failures.txt`). Two formats of the specification cause it. The
-  LLR gain `gt = usat(rnd(isig2 * SCALE, 4), 24)` saturates once SCALE over
-  the normalized noise variance reaches 2^16, below the isig2 cap for every
-  SCALE above 1, so the test's lanes "below the cap", chosen by isig2 alone,
-  run at the gain cap. The half spacing g is rounded to Q5.12 before it is
-  multiplied by the level, so a stream whose g is below about 32 codes can
-  decide an outer 4096-QAM point on the wrong level. At condition 100 the
-  Q.16 partial metric, pj and the bias constant c add to the loss. A 28-bit
-  gt and a Q5.16 g (4 more bits in the enumerator's spacing and distance
-  paths) would cover condition 10; condition 100 needs about 8 more bits in
-  g, the metrics, pj and c. Neither change is made and its area is not
-  estimated.
 - The duplicates tool still reports repeated code, because what is left
   pairs by shape (port lists, test set-up blocks, STA loops in two tools,
   the Q and R read-request registers of `hl_tbuf`, the global power
@@ -269,29 +248,17 @@ Every synthesis and layout figure is in `doc/physical.rst`.
 - The bank drain and output order proofs are bounded (depths 60 and 53,
   where a wrap of the output buffer needs 174), because deeper runs and pdr
   did not finish and the induction invariants are not written.
-- The merge proof assumes the child order and metric ranges of the
-  enumerator and models the gather, so the KSEL cut, the path gather and
+- The merge proof assumes the child order of the enumerator and models the
+  gather, so the KSEL cut, the path gather and
   `K_MAX` 8 and 16 are checked in simulation only.
 - The gate-level checks run with zero delays on the reduced synthesis
   netlist and one short test, so they check function and reset and not
   timing or the layout netlists.
-- The testbench does not check the bank timing of the interface
-  specification. It accepts a bank turning ready in any cycle after its
-  set's `tlast`, so a bank that turns ready before its last record is
-  written shows only when a vector reads that record. No bound is checked on
-  how long a bank stays writing or draining, beyond the cycle watchdog and
-  the end-of-test BANK compare.
 - The eqy proofs of the two waived planted faults cover the parameter sets
   that the three builds of `syn/elab.tcl` give the instances, so another
   `K_MAX` (8) or stream count is not proved.
-- In `hl_qrd_step` the gather lanes past the live width are set to zero in
-  an `always @(*)` block that reads no signal, so an event-driven simulator
-  such as Icarus Verilog leaves them X in RTL simulation. Synthesis and
-  Verilator give zero, and the lanes are not used downstream.
 - About 100 port and signal widths are still written as numbers (for example
-  `yt_sign [7:0]` and the pointers of `hl_qrd_post`), and `hl_qrd_post`
-  keeps three small flop arrays (16 and 8 entries) inline rather than behind
-  a RAM wrapper.
+  the pointers of `hl_qrd_post`).
 - Seventeen test programs of `dv/tests.txt` run on the full-size builds
   only, among them `regs`, `throughput_tree`, `mode_swap_b2b`,
   `mode_swap_tree`, `sop_truncated`, `wait_long`, `cover_banks`, `no_counter`
