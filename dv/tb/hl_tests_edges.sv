@@ -10,19 +10,23 @@ class hl_edge_tests;
     EDGE_ON_LEVEL,      // exactly on an inner level
     EDGE_OUTERMOST,     // exactly on the outermost level
     EDGE_BEYOND,        // beyond the outermost level
-    EDGE_FAR,           // beyond the distance cap (2^15)
+    EDGE_FAR,           // beyond the distance cap (128 noise units)
     EDGE_CAP_SOME,      // the cap reached by some but not every level of the child window
     EDGE_CAP_ALL,       // every level of the child window capped
     EDGE_G_ZERO,        // zero point spacing
+    EDGE_TERM_TIE,      // two levels next in rank with one partial term and different distances
     EDGE_CLASSES
   } edge_class_e;
 
   static string class_names[EDGE_CLASSES] = '{"midpoint", "on level", "outermost", "beyond", "far", "cap some",
-                                              "cap all", "g zero"};
+                                              "cap all", "g zero", "term tie"};
 
   // counts by modulation code and class, over the whole test
   static longint counts[7][EDGE_CLASSES];
   static longint aimed[2];  // directed residuals asked for and met exactly
+  static longint fine[2];  // the same for records where one code of y moves yr by one code at most
+  static longint aligned[2];  // streams of tuned tones, and those whose g is a multiple of 64
+  static longint limited;  // vectors with a final metric at the limit
   static longint vectors;
 
   // DISPATCH
@@ -43,6 +47,8 @@ class hl_edge_tests;
     bit [511:0]            h_norm;
     bit [3:0]              exp_value;
     bit [16:0]             sigma;
+    bit [16:0]             sn;
+    bit [3:0]              nshift;
     bit                    clamp;
     bit [`HL_QGRP_W-1:0]   q;
     bit [`HL_RGRP_W-1:0]   r;
@@ -53,11 +59,61 @@ class hl_edge_tests;
         h_raw[(4*c+lane)*32+:16]    = 16'(s.h[tone].hr[lane][c]);
         h_raw[(4*c+lane)*32+16+:16] = 16'(s.h[tone].hi[lane][c]);
       end
-    t.env.model.tone_normalize(h_raw, s.code[tone], s.nss, s.nrx, h_norm, exp_value, sigma, clamp);
-    t.env.model.qr_record(h_norm, sigma, exp_value, s.nss, clamp, q, r);
+    t.env.model.tone_normalize(h_raw, s.code[tone], s.nss, s.nrx, h_norm, exp_value, sigma, clamp, nshift, sn);
+    t.env.model.qr_record(h_norm, sigma, nshift, sn, exp_value, s.nss, clamp, q, r);
     rec = new();
     rec.unpack(q, r);
     return rec;
+  endfunction
+
+  // SPACING ALIGNMENT
+  // An exact tie at a level needs (bp << 6) = g L with L odd, so g must be a multiple of 64, which
+  // only BPSK gives by itself. Column perm[l] of the tone is scaled at random, one sorted stream after
+  // another, until g[l] is a multiple of 64 with the pivot order and the streams before l kept, which
+  // do not depend on that column. A stream that needs more tries is left as it is.
+  static function bit aligned_at(record_t rec, int code[4], int l);
+    longint g;
+    g = spacing(rec, code, l);
+    return g != 0 && g % 64 == 0;
+  endfunction
+
+  static function void align_spacing(hl_tests t, hl_channel_set s, int tone, int code);
+    record_t        rec;
+    record_t        trial_rec;
+    hl_tone_channel base;
+    hl_tone_channel trial;
+    int             codes[4];
+    int             col;
+    real            spread;
+    real            factor;
+    bit             keep;
+    codes = '{code, code, code, code};
+    rec   = record_of(t, s, tone);
+    for (int l = 0; l < s.nss; l++) begin
+      for (int n = 0; n < 200 && !aligned_at(rec, codes, l); n++) begin
+        base   = s.h[tone];
+        col    = rec.perm[l];
+        spread = 200.0 / real'(rec.rdiag[l] + 1);
+        if (spread > 0.25) spread = 0.25;
+        factor = 1.0 + spread * (2.0 * real'($urandom) / 4294967296.0 - 1.0);
+        trial  = new;
+        trial.hr = base.hr;
+        trial.hi = base.hi;
+        for (int r = 0; r < 4; r++) begin
+          trial.hr[r][col] = clip_sample(real'(base.hr[r][col]) * factor);
+          trial.hi[r][col] = clip_sample(real'(base.hi[r][col]) * factor);
+        end
+        s.h[tone] = trial;
+        trial_rec = record_of(t, s, tone);
+        keep      = aligned_at(trial_rec, codes, l);
+        for (int j = 0; j < s.nss; j++) if (trial_rec.perm[j] != rec.perm[j]) keep = 0;
+        for (int j = 0; j < l; j++) if (aligned_at(trial_rec, codes, j) != aligned_at(rec, codes, j)) keep = 0;
+        if (keep) rec = trial_rec;
+        else s.h[tone] = base;
+      end
+      aligned[0]++;
+      if (aligned_at(rec, codes, l)) aligned[1]++;
+    end
   endfunction
 
   // sorted-level modulation codes of a mode
@@ -65,15 +121,16 @@ class hl_edge_tests;
     for (int l = 0; l < 4; l++) code[l] = m.modulation[rec.perm[l]];
   endfunction
 
+  // g of sorted stream l in Q15.14
   static function longint spacing(record_t rec, int code[4], int l);
-    return hl_model_pkg::rnd(rec.rdiag[l] * hl_model_pkg::const_a(code[l]), 20);
+    return hl_model_pkg::tree_half_spacing(rec.rdiag[l], code[l]);
   endfunction
 
   static function int level(int m, int pam);
     return 2 * m - pam + 1;
   endfunction
 
-  // Sum over the levels above l of pj[l][j] s_j for the points of a path, in Q.16
+  // Sum over the levels above l of pj[l][j] s_j for the points of a path, exact in Q.14
   static function void path_sum(record_t rec, int code[4], int nss, int path_i[4], int path_q[4], int l,
                                 output longint acc_re, output longint acc_im);
     longint pj_re;
@@ -85,8 +142,8 @@ class hl_edge_tests;
     acc_im = 0;
     for (int j = l + 1; j < nss; j++) begin
       pam   = pam_size(code[j]);
-      pj_re = hl_model_pkg::rnd(rec.roff_re[l][j] * hl_model_pkg::const_a(code[j]), 16);
-      pj_im = hl_model_pkg::rnd(rec.roff_im[l][j] * hl_model_pkg::const_a(code[j]), 16);
+      pj_re = hl_model_pkg::tree_offdiag(rec.roff_re[l][j], code[j]);
+      pj_im = hl_model_pkg::tree_offdiag(rec.roff_im[l][j], code[j]);
       s_re  = level(path_i[j], pam);
       s_im  = (code[j] == 0) ? 0 : level(path_q[j], pam);
       acc_re += pj_re * s_re - pj_im * s_im;
@@ -100,17 +157,14 @@ class hl_edge_tests;
     longint acc_re;
     longint acc_im;
     path_sum(rec, code, nss, path_i, path_q, l, acc_re, acc_im);
-    b_re = hl_model_pkg::sat(hl_model_pkg::rnd(yr_re[l] - acc_re, 4), `HL_B_W);
-    b_im = hl_model_pkg::sat(hl_model_pkg::rnd(yr_im[l] - acc_im, 4), `HL_B_W);
+    b_re = hl_model_pkg::tree_residual(yr_re[l], acc_re);
+    b_im = hl_model_pkg::tree_residual(yr_im[l], acc_im);
   endfunction
 
+  // yr of the tree class in Q16.8
   static function void rotate(record_t rec, bit [127:0] data, int nss, int nrx, output longint yr_re[4],
                               output longint yr_im[4]);
-    longint yt_re[4];
-    longint yt_im[4];
-    bit     sat_in;
-    bit     sat_rot;
-    hl_model_pkg::vector_front(rec, data, nss, nrx, yr_re, yr_im, yt_re, yt_im, sat_in, sat_rot);
+    hl_model_pkg::tree_inputs(rec, data, nss, nrx, yr_re, yr_im);
   endfunction
 
   static function bit [127:0] pack(int y_re[4], int y_im[4], int nrx);
@@ -124,33 +178,53 @@ class hl_edge_tests;
   endfunction
 
   // CLASSIFICATION
-  // One axis of one parent: bp is the residual part, window the number of levels that can give a child.
+  // One axis of one parent: bp is the residual part in Q16.8, g the half spacing in Q15.14 and window
+  // the number of levels that can give a child. The level positions and the midpoints between them
+  // are compared with bp << 6, exactly as the search does, so a tie is an exact tie of distances.
   static function void classify_axis(int code, longint bp, longint g, int pam, int window);
     longint term[64];
     int     rank[64];
+    int     by_rank[64];
+    longint x;
     longint outer;
+    longint cap;
     int     capped;
     int     open;
     if (g == 0) begin
       counts[code][EDGE_G_ZERO]++;
       return;
     end
+    x     = bp <<< 6;
     outer = g * (pam - 1);
-    if (bp == outer || bp == -outer) counts[code][EDGE_OUTERMOST]++;
-    else if (bp > outer || bp < -outer) counts[code][EDGE_BEYOND]++;
-    else if (bp % (2 * g) == 0) counts[code][EDGE_MIDPOINT]++;
-    else if ((bp + g) % (2 * g) == 0) counts[code][EDGE_ON_LEVEL]++;
-    if (bp > hl_model_pkg::pow2(`HL_D_CAP) || bp < -hl_model_pkg::pow2(`HL_D_CAP)) counts[code][EDGE_FAR]++;
+    cap   = hl_model_pkg::pow2(`HL_DQ_W) - 1;
+    if (x == outer || x == -outer) counts[code][EDGE_OUTERMOST]++;
+    else if (x > outer || x < -outer) counts[code][EDGE_BEYOND]++;
+    else if (x % (2 * g) == 0) counts[code][EDGE_MIDPOINT]++;
+    else if ((x + g) % (2 * g) == 0) counts[code][EDGE_ON_LEVEL]++;
+    if (bp >= cap || bp <= -cap) counts[code][EDGE_FAR]++;
     hl_model_pkg::tree_axis(bp, g, pam, term, rank);
+    for (int m = 0; m < pam; m++) by_rank[rank[m]] = m;
+
+    // capped levels of the window
     capped = 0;
     open   = 0;
     for (int m = 0; m < pam; m++)
       if (rank[m] < window) begin
-        if (term[m] == hl_model_pkg::pow2(2 * `HL_D_CAP - 8)) capped++;
+        if (hl_model_pkg::tree_dq(bp, g, level(m, pam)) == cap) capped++;
         else open++;
       end
     if (capped > 0 && open > 0) counts[code][EDGE_CAP_SOME]++;
     if (capped > 0 && open == 0) counts[code][EDGE_CAP_ALL]++;
+
+    // ties of the partial term that only the rank breaks
+    for (int r = 0; r + 1 < window && r + 1 < pam; r++)
+      if (term[by_rank[r]] == term[by_rank[r+1]] &&
+          hl_model_pkg::tree_distance(bp, g, level(by_rank[r], pam)) !=
+          hl_model_pkg::tree_distance(bp, g, level(by_rank[r+1], pam)) &&
+          hl_model_pkg::tree_dq(bp, g, level(by_rank[r], pam)) != cap) begin
+        counts[code][EDGE_TERM_TIE]++;
+        break;
+      end
   endfunction
 
   // Runs the model's search for one vector and classifies the residual of every parent of the final
@@ -158,7 +232,6 @@ class hl_edge_tests;
   static function void classify(record_t rec, bit [127:0] data, int nss, int nrx, hl_mode m);
     longint yr_re[4];
     longint yr_im[4];
-    bit [7:0] yt_sign;
     longint metric[$];
     int     path_i[$][4];
     int     path_q[$][4];
@@ -172,9 +245,13 @@ class hl_edge_tests;
     int     window;
     vectors++;
     level_codes(rec, m, code);
-    hl_model_pkg::tree_inputs(rec, data, nss, nrx, yr_re, yr_im, yt_sign);
-    hl_model_pkg::tree_list(rec, yr_re, yr_im, nss, m.mod_word(), m.k(), m.presel, yt_sign, metric, path_i,
-                            path_q);
+    rotate(rec, data, nss, nrx, yr_re, yr_im);
+    hl_model_pkg::tree_list(rec, yr_re, yr_im, nss, m.mod_word(), m.k(), m.presel, metric, path_i, path_q);
+    foreach (metric[e])
+      if (metric[e] == hl_model_pkg::pow2(`HL_MET_W) - 1) begin
+        limited++;
+        break;
+      end
     foreach (metric[e])
       for (int l = nss - 1; l >= 0; l--) begin
         key = $sformatf("%0d", l);
@@ -209,12 +286,14 @@ class hl_edge_tests;
       foreach (mods[i]) total += counts[mods[i]][any[n]];
       if (total == 0) fail($sformatf("EDGES %s: no parent residual was %s", what, class_names[any[n]]));
     end
-    $display("INFO %s: %0d vectors, %0d of %0d aimed vectors met every residual exactly", what, vectors, aimed[1],
-             aimed[0]);
+    $display("INFO %s: %0d vectors, %0d of %0d aimed vectors met every residual exactly, %0d of %0d at e + n <= 7",
+             what, vectors, aimed[1], aimed[0], fine[1], fine[0]);
+    $display("INFO %s: %0d of %0d tuned streams with g a multiple of 64, %0d vectors with a metric at the limit",
+             what, aligned[1], aligned[0], limited);
   endfunction
 
   // AIMING
-  // yr is linear in y up to rounding: yr[i] = sum over r of qh[i][r] y[r] 2^(exp+1) / 2^16. The
+  // yr is linear in y up to rounding: yr[i] = sum over r of qh[i][r] y[r] 2^(exp+1+n) / 2^24. The
   // minimum-norm y for a wanted yr comes from (M M^H) z = yr, y = M^H z, and a search over the last
   // few codes of y then meets the rounding of the residuals.
   static function bit solve_linear(int n, real a_re[4][4], real a_im[4][4], real v_re[4], real v_im[4],
@@ -293,8 +372,19 @@ class hl_edge_tests;
     return total;
   endfunction
 
+  // One code of y moves yr by up to 2^(e+n-7) codes, so above e + n = 7 an exact aim is luck and is
+  // left out of the share of exact aims that edges_ties requires.
+  static function void count_aim(record_t rec, longint cost);
+    aimed[0]++;
+    if (cost == 0) aimed[1]++;
+    if (rec.exp_value + rec.nshift <= 7) begin
+      fine[0]++;
+      if (cost == 0) fine[1]++;
+    end
+  endfunction
+
   // Received vector whose residual at every level l, for the parent on the path, is want_re[l] +
-  // j want_im[l] in Q8.12. cost is what is left of the distance to the targets.
+  // j want_im[l] in Q16.8. cost is what is left of the distance to the targets.
   static function bit [127:0] aim(record_t rec, int code[4], int nss, int nrx, int path_i[4], int path_q[4],
                                   longint want_re[4], longint want_im[4], output longint cost);
     real    m_re[4][4];
@@ -315,15 +405,15 @@ class hl_edge_tests;
     longint trial;
     bit     better;
 
-    // wanted yr in Q4.16
+    // wanted yr in Q16.8
     for (int l = 0; l < nss; l++) begin
       path_sum(rec, code, nss, path_i, path_q, l, acc_re, acc_im);
-      v_re[l] = real'(16 * want_re[l] + acc_re);
-      v_im[l] = real'(16 * want_im[l] + acc_im);
+      v_re[l] = real'(want_re[l]) + real'(acc_re) / 64.0;
+      v_im[l] = real'(want_im[l]) + real'(acc_im) / 64.0;
     end
 
     // minimum-norm float solution
-    unit = real'(1 << (rec.exp_value + 1)) / 65536.0;
+    unit = real'(longint'(1) << (rec.exp_value + 1 + rec.nshift)) / 16777216.0;
     for (int i = 0; i < nss; i++)
       for (int r = 0; r < nrx; r++) begin
         m_re[i][r] = real'(rec.qh_re[i][r]) * unit;
@@ -382,13 +472,29 @@ class hl_edge_tests;
     return pack(y_re, y_im, nrx);
   endfunction
 
+  // Largest |yr[l]| in Q16.8 that one axis can take with every sample at the limit of yn
+  static function longint rotated_reach(record_t rec, int nrx, int l);
+    real yn_top;
+    real qh_sum;
+    real top;
+    yn_top = real'(hl_model_pkg::min64(hl_model_pkg::pow2(`HL_Y_W - 1) - 1, longint'(32767) << (rec.exp_value + 1)));
+    qh_sum = 0.0;
+    for (int r = 0; r < nrx; r++)
+      qh_sum += $sqrt(real'(rec.qh_re[l][r] * rec.qh_re[l][r] + rec.qh_im[l][r] * rec.qh_im[l][r]));
+    top = yn_top * qh_sum * real'(longint'(1) << rec.nshift) / 16777216.0;
+    if (top > real'(hl_model_pkg::pow2(`HL_YN_W - 1) - 1)) return hl_model_pkg::pow2(`HL_YN_W - 1) - 1;
+    return longint'(top);
+  endfunction
+
   // Far targets along a path, from the root down. The root residual is put up to two spacings outside
   // the outermost level on a random side. Below it, the residual of each axis is put on the side away
-  // from the sum of the path above, where it can pass the distance cap by that sum: inside the band in
-  // which the cap covers only part of the child window, or past it. Every path point is the outermost
-  // level on the side of its residual, so that it is the first child of its parent.
-  static function void plan_far(record_t rec, int code[4], int nss, int root_window, output int path_i[4],
-                                output int path_q[4], output longint want_re[4], output longint want_im[4]);
+  // from the sum of the path above, where that sum helps it pass the distance cap (128 noise units):
+  // inside the band in which the cap covers only part of the child window, or past it. Every path
+  // point is the outermost level on the side of its residual, so that it is the first child of its
+  // parent. Positions are worked out in Q.14, the format of g L, and rounded to Q16.8 at the end.
+  static function void plan_far(record_t rec, int code[4], int nss, int nrx, int root_window,
+                                output int path_i[4], output int path_q[4], output longint want_re[4],
+                                output longint want_im[4]);
     longint acc[2];
     longint want[2];
     longint g;
@@ -398,7 +504,7 @@ class hl_edge_tests;
     int     window;
     int     side;
     int     m[2];
-    cap = hl_model_pkg::pow2(`HL_D_CAP);
+    cap = (hl_model_pkg::pow2(`HL_DQ_W) - 1) <<< 6;
     for (int l = 0; l < 4; l++) begin
       path_i[l]  = 0;
       path_q[l]  = 0;
@@ -412,13 +518,13 @@ class hl_edge_tests;
       if (window > pam) window = pam;
       path_sum(rec, code, nss, path_i, path_q, l, acc[0], acc[1]);
       for (int axis = 0; axis < 2; axis++) begin
-        reach = cap + ((acc[axis] < 0) ? -acc[axis] : acc[axis]) / 16 - 64;
+        reach = (rotated_reach(rec, nrx, l) <<< 6) + ((acc[axis] < 0) ? -acc[axis] : acc[axis]) - 4096;
         side  = (acc[axis] == 0) ? (chance(50) ? 1 : -1) : ((acc[axis] < 0) ? 1 : -1);
         if (l == nss - 1) want[axis] = g * (pam - 1 + urange(0, 4));
         else if (chance(50)) want[axis] = cap + g * (pam - 1) - g * urange(1, 2 * (window - 1));
-        else want[axis] = cap + g * (pam - 1) + urange(0, 4 * g + 64);
+        else want[axis] = cap + g * (pam - 1) + longint'({$urandom, $urandom} % (4 * g + 4097));
         if (want[axis] > reach) want[axis] = reach;
-        want[axis] = want[axis] * side;
+        want[axis] = hl_model_pkg::rnd(want[axis], 6) * side;
         m[axis]    = (side > 0) ? pam - 1 : 0;
       end
       path_i[l]  = m[0];
@@ -539,7 +645,7 @@ class hl_edge_tests;
   // Received vectors aimed so that, for one path of the tree, the residual at every level lies exactly
   // between two levels, on a level, on the outermost level or just outside it. Every modulation on
   // every stream count of the build, K = 4 and K_MAX, preselection on and off, well-conditioned and
-  // near-singular channels, low and high noise.
+  // near-singular channels, low and high noise. The tones are tuned first so that g is a multiple of 64.
   static task edges_ties(hl_tests t);
     hl_channel_set s;
     hl_mode        m;
@@ -576,6 +682,7 @@ class hl_edge_tests;
         id  = id % 15 + 1;
         nrx = urange(nss, t.max_rx);
         s   = edge_set(t, id, nss, nrx, ntones, (c + nss) % 2, 0, 2);
+        foreach (s.tones[i]) align_spacing(t, s, s.tones[i], c);
         recs.delete();
         foreach (s.tones[i]) recs[s.tones[i]] = record_of(t, s, s.tones[i]);
         t.load(s);
@@ -594,12 +701,11 @@ class hl_edge_tests;
                 end else pick_target(pam, path_q[l], virt_im[l]);
               end
               for (int l = 0; l < nss; l++) begin
-                want_re[l] = spacing(recs[s.tones[i]], code, l) * virt_re[l];
-                want_im[l] = spacing(recs[s.tones[i]], code, l) * virt_im[l];
+                want_re[l] = hl_model_pkg::rnd(spacing(recs[s.tones[i]], code, l) * virt_re[l], 6);
+                want_im[l] = hl_model_pkg::rnd(spacing(recs[s.tones[i]], code, l) * virt_im[l], 6);
               end
               data = aim(recs[s.tones[i]], code, nss, nrx, path_i, path_q, want_re, want_im, cost);
-              aimed[0]++;
-              if (cost == 0) aimed[1]++;
+              count_aim(recs[s.tones[i]], cost);
               classify(recs[s.tones[i]], data, nss, nrx, m);
               push(t, s.tones[i], id, sym == 0 && i == 0, k == 0 && sym == 0 && i == 0, i == s.tones.size() - 1, data);
             end
@@ -608,9 +714,11 @@ class hl_edge_tests;
     end
     t.env.wait_rx_sent();
     each = '{EDGE_MIDPOINT, EDGE_ON_LEVEL, EDGE_OUTERMOST, EDGE_BEYOND};
+    any  = '{EDGE_TERM_TIE};
     report("edges_tree_ties", mods, each, any);
-    if (aimed[1] * 4 < aimed[0])
-      fail($sformatf("EDGES only %0d of %0d aimed vectors met every residual exactly", aimed[1], aimed[0]));
+    if (fine[0] == 0 || fine[1] * 4 < fine[0])
+      fail($sformatf("EDGES only %0d of %0d aimed vectors at e + n <= 7 met every residual exactly", fine[1],
+                     fine[0]));
     t.env.finish_test();
   endtask
 
@@ -706,10 +814,9 @@ class hl_edge_tests;
               data = pack(y_re, y_im, nrx);
               if (way >= 4) begin
                 level_codes(recs[s.tones[i]], m, code);
-                plan_far(recs[s.tones[i]], code, nss, m.k(), path_i, path_q, want_re, want_im);
+                plan_far(recs[s.tones[i]], code, nss, nrx, m.k(), path_i, path_q, want_re, want_im);
                 data = aim(recs[s.tones[i]], code, nss, nrx, path_i, path_q, want_re, want_im, cost);
-                aimed[0]++;
-                if (cost == 0) aimed[1]++;
+                count_aim(recs[s.tones[i]], cost);
               end
               classify(recs[s.tones[i]], data, nss, nrx, m);
               push(t, s.tones[i], id, sym == 0 && i == 0, k == 0 && sym == 0 && i == 0, i == s.tones.size() - 1, data);
@@ -721,6 +828,7 @@ class hl_edge_tests;
     each = '{EDGE_BEYOND};
     any  = '{EDGE_FAR, EDGE_CAP_SOME, EDGE_CAP_ALL};
     report("edges_tree_far", mods, each, any);
+    if (limited == 0) fail("EDGES edges_tree_far: no final list held a metric at the limit");
     t.env.finish_test();
   endtask
 
