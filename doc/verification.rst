@@ -53,10 +53,19 @@ Top-level testbench
   ``tlast``) and register read with the model, and status and counters at the
   idle end of the test. An unexpected or missing beat fails.
 * a bank transition check. Each change of a bank state or set id in BANK must
-  follow from a claim, a set end, a swap, a drain, a ``discard`` beat, a rule-3
-  wait or a reset in the cycle before. A writing bank may turn ready in any
-  cycle after its ``tlast`` and a draining bank free in any cycle after its
-  last vector, as the specification gives no cycle.
+  follow from a claim, a swap, a ``discard`` beat, a rule-3 wait or a reset in
+  the cycle before. A bank turns ready after the ``tlast`` of its set, and free
+  after its last vector leaves, exactly at the distance of the specification's
+  bank timing table, whose figures are constants in ``hl_tb_pkg``. A reading
+  bank that a swap leaves with every vector sent is free in the next cycle.
+  Every BANK read must return the states of its access phase. While the bus is
+  idle the environment reads BANK in the cycle a bank turns ready or the one
+  before, and in every other cycle while a draining bank has one vector left.
+  The tests with ``_meets_`` in their name and ``claim_after_free``, which
+  place their own accesses at planned cycles, do without these reads. The
+  first ``s_csi`` beat of a set must be held while no bank is free, and one
+  that waited must pass in the cycle a bank turns free unless the tone spacing
+  holds it.
 * an admission predictor of ``s_rx_tready`` in every cycle from the
   specification's flow-control rules (reset, the two-cycle slot, the
   outstanding count, the class gap, the bank rules and ``SWAP_WAIT``).
@@ -93,7 +102,7 @@ We use three builds: the full size (four streams, four receive chains,
 reduced layout build (two streams, two receive chains, ``K_MAX`` 4, 256-tone
 banks). The size arguments on a line of ``dv/tests.txt`` choose the build, and
 a test run on a build of another size fails. ``malformed_csi``, ``unwritten``
-and the ``_256`` lines run on the 256-tone build, and the 54 lines with
+and the ``_256`` lines run on the 256-tone build, and the 55 lines with
 ``_small`` in their name on the reduced build. Every line of ``dv/tests.txt``
 appears once below, and a suffix ``_b`` to ``_d`` names a further seed.
 
@@ -256,6 +265,9 @@ appears once below, and a suffix ``_b`` to ``_d`` names a further seed.
    * - ``stress``, ``stress_small``, ``stress_small_b``
      - Long random traffic with every legal mode, refused writes, unused sets,
        discards, framing errors, unwritten tones and stall profiles.
+   * - ``icarus_mixed_small``
+     - ``random_mixed`` with three sets, recorded at the ports and replayed on
+       the RTL under Icarus Verilog (see Gate-level checks).
 
 Accuracy and LLR scale
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -502,3 +514,12 @@ compared, 138 bits known), as two make calls and in one ``make gls`` call.
 Timing, the full-size and layout netlists,
 the unit checkers, more than one short test, X on the inputs, internal nets in
 the replay and a reset in mid-traffic are left out.
+
+The same replay runs on the RTL in ``make test``, so that Icarus and Verilator
+are compared on one top-level test. The recorder is bound in every top-level
+build and writes only when a line asks with ``+RECORD``. The post step of
+``icarus_mixed_small``, ``dv/gls/replay_rtl.py``, builds ``tb_gls_replay.v``
+with the files of ``rtl/hl_mimo_sim.f`` at the sizes of the line and replays
+the record, where an X on a compared output is a mismatch. It stops after
+600 s. On the current RTL the replay does not get past the first rising edge,
+where Icarus loops in ``u_kbest.u_const`` at both sizes.

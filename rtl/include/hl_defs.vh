@@ -229,14 +229,11 @@
 `define HL_YR_W 192  // 4 x 2 fields of HL_YN_W; a linear vector sign-extends its yr
 `define HL_EST_U_W 144
 `define HL_EST_GL_W 128  // 4 x HL_GL_W
-`define HL_YT_SIGN_W 8  // yt signs, real and imaginary part of each stream
 
 // RECEIVE PIPE TIMING
-// Cycles after the s_rx handshake: hl_rot hands the vector on, hl_lin gives the
-// yt signs and its estimates, and both classes write hl_out in the cycle before
-// their beat is due.
+// Cycles after the s_rx handshake: hl_rot hands the vector on, hl_lin gives its
+// estimates, and both classes write hl_out in the cycle before their beat is due.
 `define HL_T_VEC 9
-`define HL_T_YT_SIGN 14
 `define HL_T_EST 27
 `define HL_T_WR_LIN 43
 `define HL_T_LIST 112
@@ -252,6 +249,7 @@
 `define HL_MET_W 22  // accumulated metric, Q14.8, limited to 2^22 - 1
 `define HL_PART_W 23  // partial metric, Q15.8
 `define HL_B_W 24  // residual, Q16.8
+`define HL_AT_W 25  // constellation constant of the tree search, Q1.24
 `define HL_G_W 29  // half point spacing, Q15.14
 `define HL_PJ_W 30  // off-diagonal constant pj, Q16.14
 `define HL_DQ_W 15  // rounded and limited distance, Q7.8

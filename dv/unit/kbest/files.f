@@ -10,6 +10,7 @@ rtl/hl_lin_delay.v
 rtl/hl_lin_rdelay.v
 rtl/hl_lin_const.v
 -f dv/unit/enum/enum_rtl.f
+rtl/hl_kbest_at.v
 rtl/hl_kbest_const.v
 rtl/hl_kbest_resid.v
 rtl/hl_kbest_mlevel.v
@@ -18,6 +19,7 @@ rtl/hl_enum_child.v
 rtl/hl_kbest_level.v
 rtl/hl_kbest.v
 dv/checkers/hl_kbest_checker.sv
+dv/formal/hl_kbest_merge_sva.sv
 dv/unit/common/tb_unit_end.sv
 dv/unit/kbest/tb_kbest_lane.sv
 dv/unit/kbest/tb_kbest.sv
