@@ -27,6 +27,7 @@ class hl_edge_tests;
   static longint fine[2];  // the same for records where one code of y moves yr by one code at most
   static longint aligned[2];  // streams of tuned tones, and those whose g is a multiple of 64
   static longint limited;  // vectors with a final metric at the limit
+  static longint saturated;  // vectors whose yn or yr saturated (SAT_ROT)
   static longint vectors;
 
   // DISPATCH
@@ -167,6 +168,17 @@ class hl_edge_tests;
     hl_model_pkg::tree_inputs(rec, data, nss, nrx, yr_re, yr_im);
   endfunction
 
+  static function bit rotation_saturates(record_t rec, bit [127:0] data, int nss, int nrx);
+    longint yr_re[4];
+    longint yr_im[4];
+    longint yt_re[4];
+    longint yt_im[4];
+    bit     sat_in;
+    bit     sat_rot;
+    hl_model_pkg::vector_front(rec, data, nss, nrx, yr_re, yr_im, yt_re, yt_im, sat_in, sat_rot, 1'b1);
+    return sat_rot;
+  endfunction
+
   static function bit [127:0] pack(int y_re[4], int y_im[4], int nrx);
     bit [127:0] data;
     for (int r = 0; r < 4; r++) begin
@@ -246,6 +258,7 @@ class hl_edge_tests;
     vectors++;
     level_codes(rec, m, code);
     rotate(rec, data, nss, nrx, yr_re, yr_im);
+    if (rotation_saturates(rec, data, nss, nrx)) saturated++;
     hl_model_pkg::tree_list(rec, yr_re, yr_im, nss, m.mod_word(), m.k(), m.presel, metric, path_i, path_q);
     foreach (metric[e])
       if (metric[e] == hl_model_pkg::pow2(`HL_MET_W) - 1) begin
@@ -290,6 +303,7 @@ class hl_edge_tests;
              what, vectors, aimed[1], aimed[0], fine[1], fine[0]);
     $display("INFO %s: %0d of %0d tuned streams with g a multiple of 64, %0d vectors with a metric at the limit",
              what, aligned[1], aligned[0], limited);
+    $display("INFO %s: %0d vectors counted in SAT_ROT", what, saturated);
   endfunction
 
   // AIMING
