@@ -11,6 +11,7 @@ from hl_fixed import sorted_qr as sorted_qr_codes  # noqa: E402
 
 PAM = [2, 2, 4, 8, 16, 32, 64]
 CONST_A = [65536, 46341, 20724, 10112, 5026, 2510, 1254]
+CONST_AT = [16777216, 11863283, 5305422, 2588781, 1286754, 642433, 321099]
 CONST_IA = [1024, 1448, 3238, 6636, 13351, 26742, 53503]
 CONST_A2 = [16777216, 8388608, 1677722, 399458, 98690, 24600, 6146]
 GL_W = 32
@@ -206,7 +207,7 @@ def record_fields(g):
 def tree_search(g, nss, modulation, k, presel, yr):
     rdiag, perm, roff, _, _ = record_fields(g)
     code = [(modulation >> (3 * perm[i])) & 7 for i in range(4)]
-    half = [rnd(rdiag[i] * CONST_A[code[i]], 10) for i in range(4)]
+    half = [rnd(rdiag[i] * CONST_AT[code[i]], 18) for i in range(4)]
     root_re, root_im = yr[nss - 1]
 
     def point(i, mi, mq):
@@ -218,7 +219,7 @@ def tree_search(g, nss, modulation, k, presel, yr):
         for parent, (metric, path) in enumerate(found):
             re, im = yr[lvl][0] << 6, yr[lvl][1] << 6
             for j in range(lvl + 1, nss):
-                pr, pi = (rnd(roff[lvl, j][part] * CONST_A[code[j]], 10) for part in range(2))
+                pr, pi = (rnd(roff[lvl, j][part] * CONST_AT[code[j]], 18) for part in range(2))
                 sr, si = point(j, *path[j])
                 re -= pr * sr - pi * si
                 im -= pr * si + pi * sr
@@ -235,7 +236,7 @@ def tree_search(g, nss, modulation, k, presel, yr):
 def list_llrs(g, nss, modulation, scale, clip, found):
     rdiag, perm, _, sn, ninv = record_fields(g)
     code = [(modulation >> (3 * perm[i])) & 7 for i in range(4)]
-    half = [rnd(rdiag[i] * CONST_A[code[i]], 10) for i in range(4)]
+    half = [rnd(rdiag[i] * CONST_AT[code[i]], 18) for i in range(4)]
     bias = [rnd(sn * sn * CONST_A2[code[i]], 32) for i in range(4)]
     corrected = []
     for metric, path in found:
