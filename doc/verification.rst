@@ -16,8 +16,9 @@ error figure is measured. A seeded NumPy model in ``dv/py/`` gives the
 floating-point references. ``hl_float.py`` draws Rayleigh channels and channels
 of a chosen condition number or rank, and holds the float sorted MMSE-extended
 QR, ``numpy.linalg.qr`` of the permuted extended matrix, and exhaustive
-max-log, MMSE, MMSE-SIC and float K-best detection. ``hl_fixed.py`` (an integer
-CORDIC sorted QR) and ``hl_qr_cases.py`` feed the QR and detection unit tests.
+max-log, MMSE, MMSE-SIC and float K-best detection, the last three also with
+a modulation per stream. ``hl_fixed.py`` (an integer CORDIC sorted QR) and
+``hl_qr_cases.py`` feed the QR and detection unit tests.
 The unit references (Python and testbench) were written together with the units
 from the specification. They catch coding slips, and the top-level comparison
 with ``hl_model`` catches a misreading shared with the RTL.
@@ -247,12 +248,22 @@ appears once below, and a suffix ``_b`` to ``_d`` names a further seed.
        ``ber_3x3_64qam_1e-3``
      - BER of K-best against exhaustive max-log, below.
    * - ``sinr_cap``, ``sinr_cap_small``, ``sinr_cap_b``, ``sinr_cap_small_b``
-     - LLR scale of 4096-QAM from 30 to 60 dB on unitary channels, below.
+     - LLRs of 4096-QAM from 30 to 60 dB on unitary channels against float
+       max-log, for MMSE, MMSE-SIC and K-best, below.
    * - ``sinr_cap_cond10``, ``sinr_cap_cond10_b``, ``sinr_cap_cond10_small``,
        ``sinr_cap_cond10_small_b``, ``sinr_cap_cond100``,
        ``sinr_cap_cond100_b``, ``sinr_cap_cond100_small``,
-       ``sinr_cap_cond100_small_b``
-     - The same at condition number 10 and 100. Known failures, below.
+       ``sinr_cap_cond100_small_b``, ``sinr_cap_cond1000``,
+       ``sinr_cap_cond1000_small``
+     - The same at condition number 10, 100 and 1,000.
+   * - ``sinr_cap_mixed``, ``sinr_cap_mixed_small``
+     - The same at condition number 10 with 4096-QAM beside 16-QAM and BPSK.
+   * - ``sinr_cap_nshift``, ``sinr_cap_nshift_small``
+     - Tones whose noise shift is at its cap and tones without noise, every K
+       of the build with preselection off and on, below.
+   * - ``sinr_cap_sweep``, ``sinr_cap_sweep_small``
+     - LLR gain and opposite signs of the three detectors from 20 to 60 dB in
+       4 dB steps at condition number 10, as figures.
    * - ``stress``, ``stress_small``, ``stress_small_b``
      - Long random traffic with every legal mode, refused writes, unused sets,
        discards, framing errors, unwritten tones and stall profiles.
@@ -270,24 +281,52 @@ wrong bit and fails when either K-best BER is above 1.3 times the exhaustive
 one. Other geometries and modulations, K below 16, the 256-tone build, a second
 seed, correlated channels and a coded BER have not run.
 
-The record's SINR field stops at about 42.1 dB and isig2 at 2^24 - 1 in Q16.8,
-and above either cap the LLRs of the detector using it fall below max-log. The
-specification sets no bound on that loss, so ``sinr_cap`` fails only on a model
-mismatch, a lost or error vector, or too few lanes for a figure. On random
-unitary channels with a fixed gain, ``sinr_report.py`` prints per SNR the ratio
-of the block's LLRs to float max-log for MMSE and for K-best at ``K_MAX``,
-beside the ratio that the field caps alone predict.
+The ``sinr_cap`` tests hold each detector to float max-log of the same kind on
+the same quantized channels and received vectors: K-best against float K-best
+at the same K and preselection, MMSE against the unbiased float MMSE estimate
+with its float SINR, and MMSE-SIC against a float MMSE-SIC that cancels in the
+sorted QR order of the specification, last sorted stream first, with sliced
+decisions and the SINR R[i][i]^2 / sigma^2 - 1 that the ``ws`` formula gives
+in float. ``sinr_stim.py`` draws the vectors, the float LLRs and one SCALE per
+detector and point (the largest of 1/16 to 8 that keeps the upper quartile of
+the float LLRs within 64), and ``sinr_report.py`` reads every ``m_llr`` beat
+back. At each point the rule is:
+
+* The gain, the sum of block LLR times the sign of the float LLR over the sum
+  of the float magnitudes, is within 1/16 of 1. It is fitted over the lanes
+  whose float LLR at the packet's SCALE is from 8 to below 127 and whose block
+  LLR does not clip, with at least 50 such lanes.
+* No lane whose float LLR is 1 LSB or more has the opposite sign in the block.
+  Clipped lanes and K-best lanes without a counter-hypothesis count here.
+
+K-best is held to the rule from 40 dB on, and below that the figure is only
+printed, because the float list then holds counter-hypotheses for too few
+bits. MMSE and MMSE-SIC are held to it at every point. The ``+CHECK_BELOW_CAP``
+argument of the older lines no longer changes anything. For K-best the
+report also prints the same figures for float K-best on received vectors moved
+by 10^-3 sigma, which shows how much the list search alone moves signs.
 
 The ``+CONDITION`` lines draw channels of that condition number at the same
 mean power per receive chain, so the SNR of a point is per chain. K-best starts
-at 40 dB there, as the weak streams leave too few lanes at 36 dB. With
-``+CHECK_BELOW_CAP`` each lane whose field holds at least twice the float value
-needs a ratio within 1/16 of 1, the rounding bound of one lane at the floor of
-the figure, and wrong signs against the transmitted bits are printed per point.
-MMSE meets the check on every class. K-best fails it on the conditioned
-channels at both sizes and seeds while every beat equals ``hl_model``, because
-the LLR gain saturates and the Q5.12 half spacing misplaces outer levels of
-weak streams, both as specified (README, known issues).
+at 40 dB there and at 36 dB on unitary channels. With ``+MIXED`` every point
+holds two modulation sets, (4096-QAM, 16-QAM, BPSK, 4096-QAM) and (16-QAM,
+4096-QAM, 4096-QAM, BPSK) at full size and (4096-QAM, 16-QAM) and (BPSK,
+4096-QAM) at two streams, and the gain per modulation is printed beside the
+rule.
+
+With ``+NOISE_CAP`` each channel and received vector goes out as four tones.
+The first has the noise variance of 60 dB and is held to the rule. The others
+have N of 2^9 (noise shift 12, sn at least 2^16), N of 2^7 (sn below 2^16) and
+zero noise, with the channel scaled to tone exponent 1 so that these codes
+exist. Against the first tone every lane of the others must keep its sign, and
+a lane below the clip there must not shrink. A K-best lane that clips there
+because its list held no counter-hypothesis may come down, as a fuller list at
+lower noise can bring one in. Every K of the build runs with preselection off
+and on, beside both linear detectors.
+
+The ``+SWEEP`` lines print one figure per point from 20 to 60 dB, the K-best
+gain followed by the gain and opposite signs of all three detectors. They hold
+the rule as above.
 
 Unit tests
 ----------

@@ -316,3 +316,235 @@ def kbest(y, h, sigma2, mod, k, children=4, preselect=False, clip=8.0):
     with np.errstate(invalid="ignore"):
         llr = np.clip((best_one - best_zero) / sigma2[:, None], -clip, clip)
     return llr, (llr < 0).astype(int)
+
+
+# MIXED MODULATIONS
+# Streams may carry different modulations. LLR lanes are packed as the block packs them: original
+# stream order, I bits then Q bits, most significant first, one I bit for BPSK, unused lanes zero.
+LANES = 48
+
+
+class Axes:
+    """Levels, Gray labels and bit count of the I and Q axis of one modulation, and its A."""
+
+    def __init__(self, mod):
+        self.mod = mod
+        if mod == "bpsk":
+            self.levels = (np.array([-1, 1]), np.array([0]))
+            self.gray = (np.array([0, 1]), np.array([0]))
+            self.bits = (1, 0)
+            self.amp = 1.0
+        else:
+            size = 1 << (MOD_BITS[mod] // 2)
+            levels, gray = pam_levels(size)
+            self.levels = (levels, levels)
+            self.gray = (gray, gray)
+            self.bits = (MOD_BITS[mod] // 2, MOD_BITS[mod] // 2)
+            self.amp = float(np.sqrt(1.5 / (size * size - 1)))
+
+    def label(self, axis, index, bit):
+        """Bit of the Gray label of level index (array) on one axis, most significant first."""
+        return (self.gray[axis][index] >> (self.bits[axis] - 1 - bit)) & 1
+
+
+def lane_map(mods):
+    """(stream, axis, bit) of every used lane, in lane order."""
+    return [(s, axis, b) for s, mod in enumerate(mods) for axis in (0, 1) for b in range(Axes(mod).bits[axis])]
+
+
+def axis_llrs(u, axes, axis):
+    """Max-log distance differences (nearest level with the bit at 1 less nearest at 0) of values in lattice units."""
+    distance = (u[:, None] - axes.levels[axis][None, :]) ** 2
+    out = np.zeros((len(u), axes.bits[axis]))
+    for b in range(axes.bits[axis]):
+        one = axes.label(axis, np.arange(len(axes.levels[axis])), b) == 1
+        out[:, b] = distance[:, one].min(axis=1) - distance[:, ~one].min(axis=1)
+    return out
+
+
+def linear_llrs(y, h, sigma2, mods, sic=False):
+    """Float max-log LLRs (SCALE 1.0) of the unbiased MMSE or sorted MMSE-SIC estimate, and the SINR per stream.
+
+    MMSE-SIC cancels in the sorted QR order of [H; sigma I], last sorted stream first, with sliced
+    decisions, and takes its SINR from sigma^2 / R[i][i]^2 as the error variance.
+    """
+    count, nrx, nss = h.shape
+    sigma2 = np.broadcast_to(np.asarray(sigma2, dtype=float), (count,))
+    axes = [Axes(m) for m in mods]
+    amp = np.array([a.amp for a in axes])
+    if not sic:
+        gram = np.einsum("nri,nrj->nij", h.conj(), h) + sigma2[:, None, None] * np.eye(nss)
+        inverse = np.linalg.inv(gram)
+        x = np.einsum("nij,nrj,nr->ni", inverse, h.conj(), y)
+        error = sigma2[:, None] * np.real(np.einsum("nii->ni", inverse))
+        u = x / (1.0 - error) / amp
+    else:
+        q, r, perm = sorted_qr_batch(h, np.sqrt(sigma2))
+        yr = np.einsum("nri,nr->ni", q[:, :nrx].conj(), y)
+        rows = np.arange(count)
+        sorted_amp = amp[perm]
+        size_i = np.array([len(a.levels[0]) for a in axes])[perm]
+        size_q = np.array([len(a.levels[1]) for a in axes])[perm]
+        decided = np.zeros((count, nss), dtype=complex)
+        u_sorted = np.zeros((count, nss), dtype=complex)
+        error_sorted = np.zeros((count, nss))
+        for level in range(nss - 1, -1, -1):
+            diag = r[:, level, level].real
+            x = (yr[:, level] - np.einsum("nj,nj->n", r[:, level, level + 1:], decided[:, level + 1:])) / diag
+            error_sorted[:, level] = sigma2 / diag ** 2
+            u_sorted[:, level] = x / (1.0 - error_sorted[:, level]) / sorted_amp[:, level]
+            point = (np.clip(2 * np.floor(u_sorted[:, level].real / 2) + 1, 1 - size_i[:, level], size_i[:, level] - 1)
+                     + 1j * np.where(size_q[:, level] > 1, np.clip(2 * np.floor(u_sorted[:, level].imag / 2) + 1,
+                                                                   1 - size_q[:, level], size_q[:, level] - 1), 0))
+            decided[:, level] = sorted_amp[:, level] * point
+        inverse = np.argsort(perm, axis=1)
+        u = u_sorted[rows[:, None], inverse]
+        error = error_sorted[rows[:, None], inverse]
+    sinr = 1.0 / error - 1.0
+    llr = np.zeros((count, LANES))
+    lane = 0
+    for s, a in enumerate(axes):
+        for axis, part in ((0, u[:, s].real), (1, u[:, s].imag)):
+            if a.bits[axis]:
+                llr[:, lane:lane + a.bits[axis]] = axis_llrs(part, a, axis) * (a.amp ** 2 * sinr[:, s])[:, None]
+                lane += a.bits[axis]
+    return llr, sinr
+
+
+# TREE SEARCH ON CANDIDATES
+# Children of a parent are taken from the nearest levels of each axis only, which holds every
+# child the search can keep: the first n children of a rectangle have ranks (i, j) with
+# (i + 1)(j + 1) <= n.
+def axis_ranks(distance):
+    """Rank of every level in ascending order of (distance, level); levels run in ascending order."""
+    order = np.argsort(distance, axis=-1, kind="stable")
+    return order, np.argsort(order, axis=-1, kind="stable")
+
+
+def choose_children(t_i, t_q, order_i, order_q, rank_i, rank_q, rectangles, keep):
+    """First keep children per parent in order of (partial metric, rectangle, I rank, Q rank).
+
+    t_* hold the partial term of every level per parent (count, parents, levels), order_* the
+    levels by rank and rank_* the rank of each level. Each rectangle is a pair of per-vector masks
+    (count, levels) of its allowed I and Q levels. Returns the I and Q level index and the partial
+    metric of each child, (count, parents, keep).
+    """
+    count, parents = t_i.shape[:2]
+    metric, key_rect, key_i, key_q, level_i, level_q = [], [], [], [], [], []
+    for number, (allowed_i, allowed_q) in enumerate(rectangles):
+        picked = []
+        for order, allowed in ((order_i, allowed_i), (order_q, allowed_q)):
+            take = min(keep, int(allowed[0].sum()))
+            ok = np.take_along_axis(np.broadcast_to(allowed[:, None, :], order.shape), order, axis=2)
+            first = np.argsort(~ok, axis=2, kind="stable")[:, :, :take]
+            picked.append(np.take_along_axis(order, first, axis=2))
+        ci, cq = picked
+        ti = np.take_along_axis(t_i, ci, axis=2)
+        tq = np.take_along_axis(t_q, cq, axis=2)
+        shape = (count, parents, ci.shape[2], cq.shape[2])
+        metric.append((ti[:, :, :, None] + tq[:, :, None, :]).reshape(count, parents, -1))
+        key_i.append(np.broadcast_to(np.take_along_axis(rank_i, ci, axis=2)[:, :, :, None], shape).reshape(
+            count, parents, -1))
+        key_q.append(np.broadcast_to(np.take_along_axis(rank_q, cq, axis=2)[:, :, None, :], shape).reshape(
+            count, parents, -1))
+        level_i.append(np.broadcast_to(ci[:, :, :, None], shape).reshape(count, parents, -1))
+        level_q.append(np.broadcast_to(cq[:, :, None, :], shape).reshape(count, parents, -1))
+        key_rect.append(np.full(key_i[-1].shape, number))
+    metric, key_rect, key_i, key_q, level_i, level_q = (np.concatenate(v, axis=2) for v in (
+        metric, key_rect, key_i, key_q, level_i, level_q))
+    first = np.lexsort((key_q, key_i, key_rect, metric), axis=-1)[:, :, :keep]
+    return (np.take_along_axis(level_i, first, axis=2), np.take_along_axis(level_q, first, axis=2),
+            np.take_along_axis(metric, first, axis=2))
+
+
+def root_rectangles(axes, root_value, preselect):
+    """Allowed I and Q levels of each rectangle at the root, from the signs of the root residual."""
+    count = len(root_value)
+    levels_i, levels_q = axes.levels
+    every_i = np.ones((count, len(levels_i)), dtype=bool)
+    every_q = np.ones((count, len(levels_q)), dtype=bool)
+    if not preselect or axes.mod == "bpsk":
+        return [(every_i, every_q)]
+    same_i = (levels_i[None, :] < 0) == (root_value.real < 0)[:, None]
+    same_q = (levels_q[None, :] < 0) == (root_value.imag < 0)[:, None]
+    return [(same_i, every_q), (~same_i, same_q)]
+
+
+def tree_llrs(paths_i, paths_q, metric, axes_sorted, perm, mods):
+    """List max-log differences per lane (min over the bit at 1 less min at 0), inf for an empty set."""
+    count = len(metric)
+    inverse = np.argsort(perm)
+    out = np.zeros((count, LANES))
+    for lane, (s, axis, b) in enumerate(lane_map(mods)):
+        level = inverse[s]
+        index = (paths_i if axis == 0 else paths_q)[:, :, level]
+        bit = axes_sorted[level].label(axis, index, b)
+        with np.errstate(invalid="ignore"):
+            out[:, lane] = (np.where(bit == 1, metric, np.inf).min(axis=1)
+                            - np.where(bit == 0, metric, np.inf).min(axis=1))
+    return out
+
+
+def kbest_llrs(y, h, sigma2, mods, k, preselect=False, children=4, lists=None):
+    """Float K-best list max-log LLRs (SCALE 1.0) per lane; a bit without counter-hypothesis is +-inf."""
+    count, nrx, nss = h.shape
+    sigma2 = np.broadcast_to(np.asarray(sigma2, dtype=float), (count,))
+    q, r, perm = sorted_qr_batch(h, np.sqrt(sigma2))
+    yr = np.einsum("nri,nr->ni", q[:, :nrx].conj(), y)
+    return tree_search(yr, r, perm, sigma2, mods, k, preselect, children, lists)
+
+
+def tree_search(yr, r, perm, sigma2, mods, k, preselect=False, children=4, lists=None):
+    """kbest_llrs() from the rotated vector yr and R of the sorted extended QR.
+
+    Given lists, an integer array (count, k, nss), the final list of each vector is written to it,
+    each point as 64 I level index + Q level index, in sorted stream order.
+    """
+    count, nss = yr.shape
+    llr = np.zeros((count, LANES))
+    for order in np.unique(perm, axis=0):
+        group = np.flatnonzero(np.all(perm == order, axis=1))
+        axes = [Axes(mods[p]) for p in order]
+        yg, rg, size = yr[group], r[group], len(group)
+        rows = np.arange(size)[:, None]
+        paths_i = np.zeros((size, 1, nss), dtype=int)
+        paths_q = np.zeros((size, 1, nss), dtype=int)
+        metric = np.zeros((size, 1))
+        for level in range(nss - 1, -1, -1):
+            a = axes[level]
+            above = np.zeros(paths_i.shape[:2], dtype=complex)
+            for j in range(level + 1, nss):
+                point = axes[j].levels[0][paths_i[:, :, j]] + 1j * axes[j].levels[1][paths_q[:, :, j]]
+                above = above + rg[:, level, j, None] * axes[j].amp * point
+            residual = yg[:, level, None] - above
+            spacing = rg[:, level, level].real * a.amp
+            terms = []
+            for part, levels in ((residual.real, a.levels[0]), (residual.imag, a.levels[1])):
+                distance = np.abs(part[:, :, None] - spacing[:, None, None] * levels[None, None, :])
+                terms.append((distance ** 2,) + axis_ranks(distance))
+            if level == nss - 1:
+                rectangles = root_rectangles(a, yg[:, level], preselect)
+                keep = min(k, sum(int(ai[0].sum() * aq[0].sum()) for ai, aq in rectangles))
+            else:
+                rectangles = root_rectangles(a, yg[:, level], False)
+                keep = min(children, len(a.levels[0]) * len(a.levels[1]))
+            child_i, child_q, partial = choose_children(terms[0][0], terms[1][0], terms[0][1], terms[1][1],
+                                                        terms[0][2], terms[1][2], rectangles, keep)
+            total = (metric[:, :, None] + partial).reshape(size, -1)
+            parent = np.repeat(np.arange(paths_i.shape[1]), keep)
+            best = np.argsort(total, axis=1, kind="stable")[:, :k]
+            paths_i = paths_i[rows, parent[best]]
+            paths_q = paths_q[rows, parent[best]]
+            paths_i[:, :, level] = child_i.reshape(size, -1)[rows, best]
+            paths_q[:, :, level] = child_q.reshape(size, -1)[rows, best]
+            metric = total[rows, best]
+
+        # BIAS REMOVAL
+        energy = np.zeros(metric.shape)
+        for level, a in enumerate(axes):
+            energy += a.amp ** 2 * (a.levels[0][paths_i[:, :, level]] ** 2 + a.levels[1][paths_q[:, :, level]] ** 2)
+        corrected = metric - sigma2[group, None] * energy
+        if lists is not None:
+            lists[group, :paths_i.shape[1]] = paths_i * 64 + paths_q
+        llr[group] = tree_llrs(paths_i, paths_q, corrected, axes, order, mods) / sigma2[group, None]
+    return llr

@@ -3,141 +3,192 @@ import sys
 
 import numpy as np
 
+import hl_float as hf
 from ber_stim import plusargs
 from sinr_stim import build_sizes
 
 CLIP = 127
-DETECTORS = {0: "mmse", 2: "kbest"}
-# Lanes whose float LLR, at the SCALE of its packet, is below this are left out, so that the
-# rounding of the block LLR stays within 1/16 of the value.
+LABEL = {"mmse": "MMSE", "sic": "MMSE-SIC", "kbest": "K-best"}
+
+# THE ACCURACY RULE
+# The gain is fitted over the lanes that clip neither in the block nor in float and whose float
+# LLR, at the SCALE of its packet, is at least FLOAT_FLOOR. It must be within GAIN_TOLERANCE of 1.
+# No lane whose float LLR is at least one LSB may have the opposite sign in the block. The rule
+# holds for K-best from RULE_FIRST on and for the linear detectors at every point.
 FLOAT_FLOOR = 8.0
+GAIN_TOLERANCE = 1.0 / 16
 MIN_LANES = 50
-
-# With +CHECK_BELOW_CAP, the gain over the lanes below the caps must be within this of 1. It is
-# the rounding bound of a single lane at FLOAT_FLOOR.
-BELOW_CAP_TOLERANCE = 0.5 / FLOAT_FLOOR
+RULE_FIRST = 40.0
 
 
-def read_beats(path, sent, lanes):
-    """Block LLRs per detector, (count, lanes) each, from the beat file of the test."""
-    count = len(sent["mmse"])
-    llrs = {name: np.zeros((count, lanes), dtype=int) for name in DETECTORS.values()}
-    seen = {name: np.zeros(count, dtype=int) for name in DETECTORS.values()}
+def read_beats(path, packets, count):
+    """Block LLRs per setting (count, 48), and which vectors came back, from the beat file of the test."""
+    settings = int(packets[:, 10].max()) + 1 if len(packets) else 0
+    llrs = np.zeros((settings, count, 48), dtype=int)
+    seen = np.zeros((settings, count), dtype=int)
+    expected = np.zeros((settings, count), dtype=int)
+    for packet in packets:
+        expected[packet[10], packet[8]:packet[8] + packet[9]] += 1
     problems = []
     for number, line in enumerate(open(path), 1):
         fields = line.split()
-        if len(fields) != 4 or int(fields[0]) not in DETECTORS or len(fields[2]) != 96:
+        if len(fields) != 4 or not fields[0].isdigit() or int(fields[0]) >= len(packets) or len(fields[2]) != 96:
             problems.append("line %d of the beat file cannot be read: %r" % (number, line.strip()))
             continue
-        name, vector, data = DETECTORS[int(fields[0])], int(fields[1]), int(fields[2], 16)
-        if not 0 <= vector < count:
-            problems.append("line %d names vector %d of %d" % (number, vector, count))
+        packet, vector, data = packets[int(fields[0])], int(fields[1]), int(fields[2], 16)
+        if not packet[8] <= vector < packet[8] + packet[9]:
+            problems.append("line %d names vector %d outside its packet" % (number, vector))
             continue
         if fields[3] != "0":
-            problems.append("%s vector %d left as an error vector" % (name, vector))
-        seen[name][vector] += 1
-        for lane in range(lanes):
+            problems.append("vector %d of packet %s left as an error vector" % (vector, fields[0]))
+        seen[packet[10], vector] += 1
+        for lane in range(48):
             byte = (data >> (8 * lane)) & 0xFF
-            llrs[name][vector, lane] = byte - 256 if byte > 127 else byte
-    for name, counts in seen.items():
-        wrong = int(np.sum(counts != sent[name]))
-        if wrong:
-            problems.append("%s: %d vectors without exactly the beats sent" % (name, wrong))
-    return llrs, problems
+            llrs[packet[10], vector, lane] = byte - 256 if byte > 127 else byte
+    wrong = int(np.sum(seen != expected))
+    if wrong:
+        problems.append("%d vectors without exactly the beats sent" % wrong)
+    return llrs, expected > 0, problems
+
+
+def measure(got, ref, used):
+    """Gain, its lane count, and opposite-sign and zero lanes among the lanes whose float is one LSB or more."""
+    finite = np.isfinite(ref)
+    value = np.where(finite, ref, 0.0)
+    fitted = used & finite & (np.abs(value) >= FLOAT_FLOOR) & (np.abs(value) < CLIP) & (np.abs(got) < CLIP)
+    weight = np.sum(np.abs(value[fitted]))
+    gain = float(np.sum(got[fitted] * np.sign(value[fitted])) / weight) if weight else float("nan")
+    live = used & ~np.isnan(ref) & (np.abs(np.nan_to_num(ref, posinf=CLIP, neginf=-CLIP)) >= 1.0)
+    flipped = int(np.sum(live & (got * np.sign(np.nan_to_num(ref)) < 0)))
+    zeroed = int(np.sum(live & (got == 0)))
+    return gain, int(np.sum(fitted)), flipped, zeroed, int(np.sum(live))
+
+
+def base_name(name):
+    return name.split("_")[0]
 
 
 def main():
     rundir = sys.argv[1]
     args = plusargs(sys.argv[2:])
     sizes = build_sizes(args)
-    stem = args.get("FIGURE", "sinr_cap")
-    check_below = args.get("CHECK_BELOW_CAP", "0") != "0"
+    kind_default = "sinr_sweep" if "SWEEP" in args else ("sinr_noise_cap" if "NOISE_CAP" in args else "sinr_cap")
+    stem = args.get("FIGURE", kind_default)
     suffix = "" if (sizes["MAX_STREAMS"], sizes["MAX_RX"], sizes["K_MAX"]) == (4, 4, 16) else "_s%dr%dk%d" % (
         sizes["MAX_STREAMS"], sizes["MAX_RX"], sizes["K_MAX"])
     try:
         reference = np.load(os.path.join(rundir, "sinr_reference.npz"))
-        snr = reference["snr"]
-        lanes = reference["llr_mmse"].shape[1]
-        sent = {"mmse": (reference["scale_mmse"] > 0).astype(int), "kbest": (reference["scale_tree"] > 0).astype(int)}
-        block, problems = read_beats(os.path.join(rundir, "sinr_llrs.txt"), sent, lanes)
+        kind = str(reference["kind"])
+        snr, variant, base = reference["snr"], reference["variant"], reference["base"]
+        names = [str(n) for n in reference["names"]]
+        packets = reference["packets"]
+        used = reference["used"]
+        block, sent, problems = read_beats(os.path.join(rundir, "sinr_llrs.txt"), packets, len(snr))
+        ref = {name: reference["float_" + name] * reference["scale_" + name][:, None] / 16.0 for name in names}
+        nudged = {name: reference["nudged_" + name] * reference["scale_" + name][:, None] / 16.0
+                  for name in names if "nudged_" + name in reference}
+        scale = {name: reference["scale_" + name] for name in names}
     except (OSError, ValueError, KeyError) as error:
         print("SINR FAIL cannot read the run: %s" % error)
         return 1
-    per_stream = lanes // int(reference["nss"])
-    float_llr = {"mmse": reference["llr_mmse"] * np.maximum(reference["scale_mmse"], 1)[:, None] / 16.0,
-                 "kbest": reference["llr_tree"] * np.maximum(reference["scale_tree"], 1)[:, None] / 16.0}
-    cap = {"mmse": np.repeat(reference["cap_mmse"], per_stream, axis=1),
-           "kbest": np.repeat(reference["cap_tree"][:, None], lanes, axis=1)}
-    if check_below:
-        try:
-            below = {"mmse": np.repeat(reference["below_mmse"], per_stream, axis=1),
-                     "kbest": np.repeat(reference["below_tree"][:, None], lanes, axis=1)}
-        except KeyError as error:
-            print("SINR FAIL the reference holds no lanes below the cap: %s" % error)
-            return 1
-        bits = reference["bits"]
-    checked = {name: 0 for name in DETECTORS.values()}
 
-    # GAIN PER POINT
-    # The gain is the block LLR over the float max-log LLR, summed over the lanes that the block
-    # did not clip. The field formats alone predict the gain of the caps column.
-    for name in ("mmse", "kbest"):
-        for point in np.unique(snr[sent[name] > 0]):
-            rows = (snr == point) & (sent[name] > 0)
-            ref, got, expect = float_llr[name][rows], block[name][rows], cap[name][rows]
-            finite = np.isfinite(ref)
-            used = finite & (np.abs(got) < CLIP) & (np.abs(np.where(finite, ref, 0)) >= FLOAT_FLOOR)
-            live = finite & (np.abs(np.where(finite, ref, 0)) >= 1.0) & (np.abs(got) < CLIP)
-            zeroed = int(np.sum(live & (got == 0)))
-            flipped = int(np.sum(live & (got * np.where(finite, ref, 0) < 0)))
+    # RULE PER DETECTOR AND POINT
+    # Noise-cap runs hold the rule on their reference tones, one point at REFERENCE_SNR.
+    sweep = {}
+    checked = 0
+    for number, name in enumerate(names):
+        linear = base_name(name) != "kbest"
+        got_all = block[number]
+        for point in np.unique(snr[sent[number]]):
+            rows = sent[number] & (snr == point) & (variant == 0)
+            got, want, lanes_used = got_all[rows], ref[name][rows], used[rows]
+            gain, fitted, flipped, zeroed, live = measure(got, want, lanes_used)
+            rule = linear or point >= RULE_FIRST
             label = "%s_%s_%ddB%s" % (stem, name, int(round(point)), suffix)
-            scales = np.unique(reference["scale_mmse" if name == "mmse" else "scale_tree"][rows]) / 16.0
-            if np.sum(used) < MIN_LANES:
-                problems.append("%s: %d lanes to measure, fewer than %d" % (label, int(np.sum(used)), MIN_LANES))
+            scales = ", ".join("%g" % v for v in np.unique(scale[name][rows]) / 16.0)
+            note = "%d lanes fitted, %d of %d lanes whose float is 1 LSB or more have the opposite sign and %d are " \
+                   "zero; SCALE %s" % (fitted, flipped, live, zeroed, scales)
+            if name in nudged:
+                moved = measure(np.clip(np.round(np.nan_to_num(nudged[name][rows], posinf=CLIP, neginf=-CLIP)),
+                                        -CLIP, CLIP).astype(int), want, lanes_used)
+                note += "; float K-best with the received vector moved by 1e-3 sigma: gain %.3f, %d opposite " \
+                        "signs" % (moved[0], moved[2])
+            sweep.setdefault(point, {})[base_name(name)] = (gain, flipped, fitted)
+            if kind == "sweep":
+                print("INFO %s %.3f (%s)" % (label, gain, note))
+            elif rule:
+                print("FIGURE %s %.3f check bound %.4f to %.4f, no opposite sign (block LLR over float max-log, %s)" % (
+                    label, gain, 1 - GAIN_TOLERANCE, 1 + GAIN_TOLERANCE, note))
+            else:
+                print("FIGURE %s %.3f reported (block LLR over float max-log, %s)" % (label, gain, note))
+            if any(len(set(str(text).split("/"))) > 1 for text in reference["mods"][rows]):
+                mixed_detail(label, got, want, lanes_used, reference["mods"][rows])
+            if not rule:
                 continue
-            weight = np.abs(ref[used])
-            gain = float(np.sum(got[used] * np.sign(ref[used])) / np.sum(weight))
-            predicted = float(np.sum(weight * expect[used]) / np.sum(weight))
-            residual = got[used] - ref[used] * expect[used]
-            print("FIGURE %s %.3f target none, reported (block LLR over float max-log, %.1f dB; %.3f from the "
-                  "field caps alone; block less capped float rms %.2f, largest %.2f LSB; %d lanes, %d zero and %d "
-                  "of opposite sign where the float is 1 or more; SCALE %s)" % (
-                      label, gain, round(10 * np.log10(max(gain, 1e-9)), 1) + 0.0, predicted, float(np.sqrt(np.mean(residual ** 2))),
-                      float(np.max(np.abs(residual))), int(np.sum(used)), zeroed, flipped,
-                      ", ".join("%g" % v for v in scales)))
+            checked += 1
+            if fitted < MIN_LANES:
+                if point >= RULE_FIRST:
+                    problems.append("%s: %d lanes to fit, fewer than %d" % (label, fitted, MIN_LANES))
+                else:
+                    print("INFO %s gain not measured, %d lanes to fit" % (label, fitted))
+            elif abs(gain - 1) > GAIN_TOLERANCE:
+                problems.append("%s: gain %.3f, more than %.4f from 1" % (label, gain, GAIN_TOLERANCE))
+            if flipped:
+                problems.append("%s: %d lanes of opposite sign where float max-log is 1 LSB or more" % (label, flipped))
 
-            # SIGNS AND GAIN BELOW THE CAPS
-            if not check_below:
-                continue
-            wrong = (got < 0) != (bits[rows] == 1)
-            float_wrong = (np.asarray(float_llr[name][rows]) < 0) != (bits[rows] == 1)
-            print("INFO %s %d wrong signs in %d lanes (zero taken as a 0 bit), float max-log %d, %d zero lanes" % (
-                label, int(np.sum(wrong)), wrong.size, int(np.sum(float_wrong)), int(np.sum(got == 0))))
-            under = used & below[name][rows]
-            if np.sum(under) < MIN_LANES:
-                print("INFO %s_below_cap not measured, %d lanes below the cap" % (label, int(np.sum(under))))
-                continue
-            under_gain = float(np.sum(got[under] * np.sign(ref[under])) / np.sum(np.abs(ref[under])))
-            checked[name] += 1
-            print("FIGURE %s_below_cap %.3f check bound %.4f to %.4f (block LLR over float max-log on the %d of %d lanes "
-                  "whose field holds twice the float value)" % (
-                      label, under_gain, 1 - BELOW_CAP_TOLERANCE, 1 + BELOW_CAP_TOLERANCE, int(np.sum(under)),
-                      int(np.sum(used))))
-            if abs(under_gain - 1) > BELOW_CAP_TOLERANCE:
-                problems.append("%s: gain %.3f below the cap, more than %.4f from 1" % (
-                    label, under_gain, BELOW_CAP_TOLERANCE))
+        # NOISE SHIFT AT ITS CAP
+        # Against the reference tone of the same channel and received vector, a lane keeps its sign,
+        # and a lane below the clip there does not shrink. A K-best lane can sit at the clip because
+        # its list held no counter-hypothesis, and a fuller list at lower noise may then bring it in.
+        if kind == "cap":
+            for which in (1, 2, 3):
+                rows = np.flatnonzero(sent[number] & (variant == which))
+                now, then = got_all[rows], got_all[base[rows]]
+                signed = used[rows] & (then != 0)
+                lost = int(np.sum(signed & (now * then <= 0)))
+                shrank = int(np.sum(signed & (np.abs(then) < CLIP) & (now * then > 0) & (np.abs(now) < np.abs(then))))
+                clipped = int(np.sum(used[rows] & (np.abs(now) == CLIP)))
+                label = "%s_%s_%s%s" % (stem, name, ("n12", "sn_low", "zero")[which - 1], suffix)
+                print("FIGURE %s %d check 0 (lanes that lost their sign or shrank below the clip against the %g dB "
+                      "tone: %d lost, %d shrank, of %d signed lanes; %d of %d lanes clip)" % (
+                          label, lost + shrank, float(snr[base[rows]][0]), lost, shrank, int(np.sum(signed)), clipped,
+                          int(np.sum(used[rows]))))
+                if lost + shrank:
+                    problems.append("%s: %d lanes lost their sign and %d shrank" % (label, lost, shrank))
 
-    if check_below:
-        for name, count in checked.items():
-            if not count:
-                problems.append("%s: no point with %d lanes below the cap" % (name, MIN_LANES))
+    # SWEEP FIGURES
+    if kind == "sweep":
+        for point in sorted(sweep):
+            parts = []
+            for name in ("kbest", "mmse", "sic"):
+                if name in sweep[point]:
+                    gain, flipped, fitted = sweep[point][name]
+                    parts.append("%s gain %.3f, %d opposite signs, %d lanes fitted" % (LABEL[name], gain, flipped,
+                                                                                       fitted))
+            value = sweep[point].get("kbest", (float("nan"),))[0]
+            print("FIGURE %s_%ddB%s %.3f reported (%s)" % (stem, int(round(point)), suffix, value, "; ".join(parts)))
 
+    if not checked:
+        problems.append("no point was held to the rule")
     if problems:
         for problem in problems:
             print("SINR FAIL %s" % problem)
         return 1
-    print("SINR PASS %d vectors by MMSE and %d by K-best" % (int(np.sum(sent["mmse"])), int(np.sum(sent["kbest"]))))
+    print("SINR PASS %d points held to the rule, %d beats" % (checked, int(np.sum(sent))))
     return 0
+
+
+def mixed_detail(label, got, want, used, mods):
+    """Gain and opposite signs per modulation of a point with mixed modulations."""
+    lane_mod = np.empty(used.shape, dtype=object)
+    for row, text in enumerate(mods):
+        lane = 0
+        for mod in str(text).split("/"):
+            lane_mod[row, lane:lane + hf.MOD_BITS[mod]] = mod
+            lane += hf.MOD_BITS[mod]
+    for mod in sorted({m for m in lane_mod.reshape(-1) if m}):
+        gain, fitted, flipped, _, live = measure(got, want, used & (lane_mod == mod))
+        print("INFO %s %s gain %.3f over %d lanes, %d of %d opposite signs" % (label, mod, gain, fitted, flipped, live))
 
 
 if __name__ == "__main__":

@@ -11,20 +11,21 @@ class hl_sinr_tests;
     endcase
   endtask
 
-  // LLR SCALE ABOVE THE SINR CAP
+  // LLR ACCURACY AGAINST FLOAT MAX-LOG
   // The pre step writes one channel, noise code and received vector per tone, and a list of
-  // packets, each with its detector, SCALE and run of vectors within one set. K-best runs at the
-  // largest K of the build. Every m_llr beat goes back to the post step whole.
+  // packets, each with its mode (detector, KSEL, PRESEL, SCALE, modulations) and run of vectors
+  // within one set. Every m_llr beat goes back to the post step whole, with its packet index.
   static task sinr_cap(hl_tests t);
     hl_env          env;
     string          dir;
     int             fd;
     int             out;
     int             nss;
-    int             modulation;
+    int             modulation[4];
     int             vectors;
     int             set_tones;
     int             ksel;
+    int             presel;
     int             packets;
     int             det;
     int             scale;
@@ -39,21 +40,20 @@ class hl_sinr_tests;
     hl_tone_channel tone;
     hl_mode         m;
     hl_rx_item      it;
-    int             expect_det[$];
+    int             expect_packet[$];
     int             expect_vector[$];
 
     env = t.env;
     if (!$value$plusargs("BUILD=%s", dir)) dir = ".";
     fd = open_run_file(dir, "sinr_setup.txt", "r", "SINR");
     if (fd == 0) env.finish_now();
-    if ($fscanf(fd, "%d %d %d %d %d %d", nss, modulation, vectors, set_tones, ksel, packets) != 6) begin
-      fail("SINR sinr_setup.txt does not hold six numbers");
+    if ($fscanf(fd, "%d %d %d %d", nss, vectors, set_tones, packets) != 4) begin
+      fail("SINR sinr_setup.txt does not hold four numbers");
       env.finish_now();
     end
     $fclose(fd);
-    if (nss > env.max_streams || set_tones > env.bank_tones || ksel > hl_mode::ksel_top) begin
-      fail($sformatf("SINR stimulus for %0d streams, %0d tones per set and KSEL %0d does not fit the build", nss,
-                     set_tones, ksel));
+    if (nss > env.max_streams || set_tones > env.bank_tones) begin
+      fail($sformatf("SINR stimulus for %0d streams and %0d tones per set does not fit the build", nss, set_tones));
       env.finish_now();
     end
 
@@ -84,8 +84,7 @@ class hl_sinr_tests;
       s.code[n % set_tones] = code;
     end
     $fclose(fd);
-    $display("INFO SINR %0d vectors in %0d sets, nss %0d modulation %0d, K %0d, %0d packets", vectors, sets.size(),
-             nss, modulation, 4 * (ksel + 1), packets);
+    $display("INFO SINR %0d vectors in %0d sets, nss %0d, %0d packets", vectors, sets.size(), nss, packets);
 
     // BEAT MONITOR
     out = open_run_file(dir, "sinr_llrs.txt", "w", "SINR");
@@ -94,12 +93,12 @@ class hl_sinr_tests;
       forever begin
         @(negedge env.sys_vif.clk);
         if (env.sys_vif.rst_n && env.llr_vif.tvalid && env.llr_vif.tready) begin
-          if (expect_det.size() == 0) fail("SINR beat on m_llr with no vector sent");
+          if (expect_packet.size() == 0) fail("SINR beat on m_llr with no vector sent");
           else begin
             if (int'(env.llr_vif.tuser[`HL_OUT_TONE_LSB+:`HL_TONE_W]) != expect_vector[0] % set_tones)
               fail($sformatf("SINR beat for vector %0d carries tone %0d", expect_vector[0],
                              env.llr_vif.tuser[`HL_OUT_TONE_LSB+:`HL_TONE_W]));
-            $fdisplay(out, "%0d %0d %096h %0d", expect_det.pop_front(), expect_vector.pop_front(),
+            $fdisplay(out, "%0d %0d %096h %0d", expect_packet.pop_front(), expect_vector.pop_front(),
                       env.llr_vif.tdata, env.llr_vif.tuser[`HL_OUT_ERR_BIT]);
           end
         end
@@ -112,14 +111,16 @@ class hl_sinr_tests;
     fd = open_run_file(dir, "sinr_packets.txt", "r", "SINR");
     if (fd == 0) env.finish_now();
     for (int p = 0; p < packets; p++) begin
-      if ($fscanf(fd, "%d %d %d %d", det, scale, first, length) != 4 || length < 1 ||
+      if ($fscanf(fd, "%d %d %d %d %d %d %d %d %d %d", det, ksel, presel, scale, modulation[0], modulation[1],
+                  modulation[2], modulation[3], first, length) != 10 || length < 1 || ksel > hl_mode::ksel_top ||
           first / set_tones != (first + length - 1) / set_tones || first + length > vectors) begin
         fail($sformatf("SINR packet %0d of sinr_packets.txt cannot be sent", p));
         env.finish_now();
       end
       set_index = first / set_tones;
-      m         = hl_mode::make(det, modulation, modulation, modulation, modulation);
+      m         = hl_mode::make(det, modulation[0], modulation[1], modulation[2], modulation[3]);
       m.ksel    = ksel;
+      m.presel  = presel[0];
       m.scale   = scale;
       m.clip    = 127;
       t.commit(m);
@@ -129,14 +130,14 @@ class hl_sinr_tests;
         it.user = hl_gen::rx_user(n % set_tones, n == first, n == first, sets[set_index].id);
         it.last = n == first + length - 1;
         env.rx_q.push_back(it);
-        expect_det.push_back(det);
+        expect_packet.push_back(p);
         expect_vector.push_back(n);
       end
     end
     $fclose(fd);
 
     env.wait_idle();
-    if (expect_det.size() != 0) fail($sformatf("SINR %0d vectors never left on m_llr", expect_det.size()));
+    if (expect_packet.size() != 0) fail($sformatf("SINR %0d vectors never left on m_llr", expect_packet.size()));
     $fclose(out);
     env.finish_test();
   endtask
