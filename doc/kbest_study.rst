@@ -110,3 +110,265 @@ bits on which they differ. Counted that way, the standard deviation at C = 4
 is about 0.05 at the 4x4 1e-3 point with preselection, 0.03 without it, and
 below 0.01 at the other points. The fixed-point tree search is measured
 against the same limit in ``make test``.
+
+Noise-unit formats
+------------------
+
+The tree search runs in noise units, and the widths of its fields were chosen
+on paper. ``kbest_study.py`` checks them with an integer NumPy emulation of the
+specification's formats for the tree class: tone exponent, sigma, the noise
+shift n and sn, ``rdiag``, ``roff`` and ``ninv``, qh in Q2.16 and yr in Q16.8,
+then g, pj, the residual b, d, dq, t, the metric limit, bias removal, gt, LLR
+rounding and the clip. The QR is the float sorted QR of the normalized
+extended matrix with the record's sigma, rounded to the record formats, so
+the CORDIC error of the block is left out. The reference is float K-best
+max-log at the same K on the same quantized inputs, with the exact noise
+variance.
+
+Channels, symbols and noise are drawn as in the ``sinr_cap`` tests: 4x4
+4096-QAM, 0.05 of full-scale power per receive chain, scaled unitary channels
+at condition number 1 and channels of condition number 10, 100 and 1,000
+otherwise, 600 vectors per point, seed 2026, preselection off. Each point takes
+the SCALE and the rule of the tests: the gain is fitted over the lanes whose
+float LLR is from 8 to below 127 and that do not clip in the block (a dash
+marks fewer than 50 such lanes), and opposite signs are counted over the
+about 28,000 lanes per point whose float LLR is 1 LSB or more. The figures come
+from ``make study``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - condition
+     - SNR
+     - n max
+     - n at cap
+     - K = 16 gain
+     - K = 16 opposite
+     - K = 4 gain
+     - K = 4 opposite
+   * - 1
+     - 30 dB
+     - 6
+     - 0
+     - 1.000
+     - 0
+     - \-
+     - 0
+   * - 1
+     - 40 dB
+     - 7
+     - 0
+     - 0.999
+     - 0
+     - 0.999
+     - 0
+   * - 1
+     - 50 dB
+     - 9
+     - 0
+     - 1.000
+     - 0
+     - 0.999
+     - 0
+   * - 1
+     - 60 dB
+     - 11
+     - 0
+     - 0.999
+     - 0
+     - 0.998
+     - 0
+   * - 10
+     - 30 dB
+     - 7
+     - 0
+     - \-
+     - 2
+     - \-
+     - 0
+   * - 10
+     - 40 dB
+     - 8
+     - 0
+     - 0.999
+     - 0
+     - 1.000
+     - 13
+   * - 10
+     - 50 dB
+     - 10
+     - 0
+     - 0.999
+     - 0
+     - 1.000
+     - 0
+   * - 10
+     - 60 dB
+     - 12
+     - 7 %
+     - 0.999
+     - 0
+     - 0.999
+     - 0
+   * - 100
+     - 30 dB
+     - 7
+     - 0
+     - 0.921
+     - 35
+     - \-
+     - 50
+   * - 100
+     - 40 dB
+     - 8
+     - 0
+     - 0.951
+     - 95
+     - 0.958
+     - 139
+   * - 100
+     - 50 dB
+     - 10
+     - 0
+     - 0.994
+     - 104
+     - 0.976
+     - 155
+   * - 100
+     - 60 dB
+     - 12
+     - 13 %
+     - 0.997
+     - 5
+     - 0.988
+     - 18
+   * - 1,000
+     - 40 dB
+     - 8
+     - 0
+     - 0.968
+     - 155
+     - 0.923
+     - 433
+   * - 1,000
+     - 50 dB
+     - 10
+     - 0
+     - 0.961
+     - 534
+     - 0.933
+     - 463
+   * - 1,000
+     - 60 dB
+     - 12
+     - 15 %
+     - 0.944
+     - 907
+     - 0.888
+     - 682
+
+At 20 dB no point has 50 lanes to fit, and the count of opposite signs is 0 to
+53. At condition number 1 and 10 the formats hold the rule from 40 dB on,
+except for 13 opposite signs at condition number 10, 40 dB, K = 4. At 100 and
+1,000 they do not.
+
+The residual b and yr never saturate. The noise shift reaches its cap of 12 at
+60 dB on channels with a large entry, where N is still above 2^8, so sn stays
+in [2^16, 2^17). The distance limit of dq acts on far children in up to 10 %
+of the vectors at 60 dB (all of them at condition number 1, K = 16), and
+those children have metrics past the limit anyway. The best final entry
+reaches 2^21 - 2^14, above which the metric limit can change LLRs, in 0.2 to
+1.8 % of the vectors at condition number 1,000 from 50 dB on, and never
+elsewhere.
+
+To find where the differences come from, the study runs three more searches
+on the same vectors: the float search on the record's own sigma and QR, the
+float search on received vectors moved by 10^-3 sigma, and the emulation with
+A taken at 24 fractional bits for g and pj instead of the Q1.16 table. It also
+counts the vectors whose final list equals the float one and fits the gain
+over those alone.
+
+.. list-table::
+   :header-rows: 1
+
+   * - condition, SNR, K
+     - same list
+     - gain, same list
+     - record sigma opposite
+     - moved opposite
+     - A Q1.24 gain
+     - A Q1.24 opposite
+   * - 100, 40 dB, 16
+     - 42 %
+     - 1.005
+     - 0
+     - 5
+     - 0.997
+     - 47
+   * - 100, 40 dB, 4
+     - 74 %
+     - 0.995
+     - 0
+     - 9
+     - 0.986
+     - 84
+   * - 100, 50 dB, 16
+     - 45 %
+     - 0.999
+     - 8
+     - 8
+     - 0.998
+     - 8
+   * - 100, 50 dB, 4
+     - 79 %
+     - 0.994
+     - 11
+     - 0
+     - 0.994
+     - 49
+   * - 1,000, 40 dB, 16
+     - 15 %
+     - 1.003
+     - 0
+     - 6
+     - 0.952
+     - 148
+   * - 1,000, 50 dB, 16
+     - 28 %
+     - 1.000
+     - 40
+     - 34
+     - 0.976
+     - 274
+   * - 1,000, 60 dB, 16
+     - 25 %
+     - 1.002
+     - 317
+     - 30
+     - 0.973
+     - 372
+   * - 1,000, 60 dB, 4
+     - 65 %
+     - 0.997
+     - 226
+     - 42
+     - 0.934
+     - 434
+
+Where the final list equals the float one the gain is within 0.6 % of 1, so
+the metric formats are fine grained enough. The losses come from lists that
+part from the float ones, which the search amplifies on ill-conditioned
+channels. We draw three conclusions.
+
+* The Q1.16 constant A is too coarse for the noise-unit search. For 4096-QAM
+  it is 1254, 2.3 * 10^-4 below 2^16 / sqrt(2730), so an outer level of a strong
+  stream at 60 dB lands about 0.3 sigma off. With A at 24 fractional bits for
+  g and pj the opposite signs at condition number 10 disappear and those at
+  100, 50 dB drop from 104 to 8.
+* The record's sigma, which the QR uses in the extended rows, has five to
+  seven significant bits from 50 dB on. At condition number 1,000 and 60 dB
+  the float search on it alone has 317 opposite signs.
+* At condition number 100 and 1,000 the float search itself changes 5 to 51
+  signs when the received vector moves by 10^-3 sigma. No fixed-point search
+  can meet a rule of no opposite sign there, and the tests at those condition
+  numbers measure the list search as much as the formats.
