@@ -274,9 +274,9 @@ except for 13 opposite signs at condition number 10, 40 dB, K = 4. At 100 and
 
 The residual b and yr never saturate. The noise shift reaches its cap of 12 at
 60 dB on channels with a large entry, where N is still above 2^8, so sn stays
-in [2^16, 2^17). The distance limit of dq acts on far children in up to 10 %
-of the vectors at 60 dB (all of them at condition number 1, K = 16), and
-those children have metrics past the limit anyway. The best final entry
+in [2^16, 2^17). The distance limit of dq acts on far children in every
+vector at condition number 1, 60 dB, K = 16 and in up to 10 % of the vectors
+at 60 dB otherwise, and those children have metrics past the limit anyway. The best final entry
 reaches 2^21 - 2^14, above which the metric limit can change LLRs, in 0.2 to
 1.8 % of the vectors at condition number 1,000 from 50 dB on, and never
 elsewhere.
@@ -294,6 +294,7 @@ over those alone.
    * - condition, SNR, K
      - same list
      - gain, same list
+     - opposite, same list
      - record sigma opposite
      - moved opposite
      - A Q1.24 gain
@@ -302,6 +303,7 @@ over those alone.
      - 42 %
      - 1.005
      - 0
+     - 0
      - 5
      - 0.997
      - 47
@@ -309,12 +311,14 @@ over those alone.
      - 74 %
      - 0.995
      - 0
+     - 0
      - 9
      - 0.986
      - 84
    * - 100, 50 dB, 16
      - 45 %
      - 0.999
+     - 27
      - 8
      - 8
      - 0.998
@@ -322,6 +326,7 @@ over those alone.
    * - 100, 50 dB, 4
      - 79 %
      - 0.994
+     - 37
      - 11
      - 0
      - 0.994
@@ -330,12 +335,14 @@ over those alone.
      - 15 %
      - 1.003
      - 0
+     - 0
      - 6
      - 0.952
      - 148
    * - 1,000, 50 dB, 16
      - 28 %
      - 1.000
+     - 36
      - 40
      - 34
      - 0.976
@@ -343,6 +350,7 @@ over those alone.
    * - 1,000, 60 dB, 16
      - 25 %
      - 1.002
+     - 46
      - 317
      - 30
      - 0.973
@@ -350,15 +358,17 @@ over those alone.
    * - 1,000, 60 dB, 4
      - 65 %
      - 0.997
+     - 82
      - 226
      - 42
      - 0.934
      - 434
 
 Where the final list equals the float one the gain is within 0.6 % of 1, so
-the metric formats are fine grained enough. The losses come from lists that
-part from the float ones, which the search amplifies on ill-conditioned
-channels. We draw three conclusions.
+the metric formats are fine grained enough, and the opposite signs left in
+those vectors go with the A constant and, at 1,000, the metric limit. The
+losses come from lists that part from the float ones, which the search
+amplifies on ill-conditioned channels. We draw three conclusions.
 
 * The Q1.16 constant A is too coarse for the noise-unit search. For 4096-QAM
   it is 1254, 2.3 * 10^-4 below 2^16 / sqrt(2730), so an outer level of a strong
@@ -368,7 +378,7 @@ channels. We draw three conclusions.
 * The record's sigma, which the QR uses in the extended rows, has five to
   seven significant bits from 50 dB on. At condition number 1,000 and 60 dB
   the float search on it alone has 317 opposite signs.
-* At condition number 100 and 1,000 the float search itself changes 5 to 51
+* At condition number 100 and 1,000 the float search itself changes up to 51
   signs when the received vector moves by 10^-3 sigma. No fixed-point search
   can meet a rule of no opposite sign there, and the tests at those condition
   numbers measure the list search as much as the formats.
