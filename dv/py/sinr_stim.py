@@ -157,7 +157,6 @@ def draw_rows(rng, args, nss, per_point):
                     (first["y_re"], first["y_im"]), first["bits"])
         return rows
 
-    # Without +MIXED the draws are those of the earlier stimulus of the same seed.
     points = SWEEP_POINTS if "SWEEP" in args else SNR_POINTS
     modsets = MIXED[nss] if "MIXED" in args else ((MOD,) * nss,)
     for snr in points:
@@ -167,7 +166,7 @@ def draw_rows(rng, args, nss, per_point):
                 if "MIXED" in args:
                     add(h, nvar_code(RX_POWER * 10 ** (-snr / 10)), snr, mods)
                     continue
-                # same order of draws as the uniform 4096-QAM stimulus before mixed modulations
+                # uniform 4096-QAM keeps the draw order of its earlier seeds
                 h_re, h_im = quantize(h)
                 code = nvar_code(RX_POWER * 10 ** (-snr / 10))
                 sigma2 = nvar_value(code)
