@@ -163,9 +163,9 @@ def main():
             for name in ("kbest", "mmse", "sic"):
                 if name in sweep[point]:
                     gain, flipped, fitted = sweep[point][name]
-                    parts.append("%s gain %.3f, %d opposite signs, %d lanes fitted" % (LABEL[name], gain, flipped,
-                                                                                       fitted))
-            value = sweep[point].get("kbest", (float("nan"),))[0]
+                    parts.append("%s gain %s, %d opposite signs, %d lanes fitted" % (
+                        LABEL[name], "%.3f" % gain if fitted >= MIN_LANES else "not measured", flipped, fitted))
+            value = sweep[point]["kbest"][0] if sweep[point]["kbest"][2] >= MIN_LANES else float("nan")
             print("FIGURE %s_%ddB%s %.3f reported (%s)" % (stem, int(round(point)), suffix, value, "; ".join(parts)))
 
     if not checked:

@@ -24,7 +24,8 @@ SCALE_ROOM = 64.0
 
 # At 30 dB the list of K-best holds a counter-hypothesis only for bits whose LLR is below about
 # 1.5, too small for a ratio after rounding, so K-best starts at the next point. The weak streams
-# of the conditioned channels do the same at 36 dB, so there K-best starts at 40 dB.
+# of the conditioned channels do the same at 36 dB, so there K-best starts at 40 dB. The sweep
+# sends K-best at every point.
 KBEST_FIRST = 36.0
 KBEST_FIRST_CONDITIONED = 40.0
 
@@ -231,7 +232,7 @@ def main():
         groups.setdefault((r["snr"], r["mods"]) if kind != "cap" else ("cap",), []).append(n)
     sent = {}
     for s in settings:
-        sent[s.name] = [key for key in groups if kind == "cap" or s.det != 2 or key[0] >= kbest_first]
+        sent[s.name] = [key for key in groups if kind != "points" or s.det != 2 or key[0] >= kbest_first]
 
     # FLOAT REFERENCES AND SCALES
     # Noise-cap tones keep the SCALE of their reference tone, and only the reference tones get a float.
