@@ -136,14 +136,15 @@ module tb_model;
   task automatic test_normalize(hl_model m);
     bit [511:0] h = '0, hn;
     bit [3:0]   e;
-    bit [16:0]  sigma;
+    bit [16:0]  sigma, sn;
+    bit [3:0]   nshift;
     bit         clamp;
 
     h[0 +: 16] = 16'h1000;
     h[16 +: 16] = 16'hF800;
     h[(4*1 + 0)*32 +: 16] = 16'h7FFF;
     h[(4*0 + 1)*32 +: 16] = 16'h7FFF;
-    m.tone_normalize(h, {4'd0, 12'd2}, 1, 1, hn, e, sigma, clamp);
+    m.tone_normalize(h, {4'd0, 12'd2}, 1, 1, hn, e, sigma, clamp, nshift, sn);
     check_eq(e, 2, "exponent of 0x1000");
     check_eq(sext(hn[0 +: 16], 16), 16384, "normalized entry");
     check_eq(sext(hn[16 +: 16], 16), -8192, "normalized imaginary");
@@ -151,24 +152,51 @@ module tb_model;
     check_eq(hn[(4*0 + 1)*32 +: 32], 0, "unused lane zero");
     check_eq(sigma, 5792, "sigma of M=2 e=2");
     check_eq(clamp, 0, "no clamp");
+    check_eq(nshift, 4, "noise shift of N = 2^25");
+    check_eq(sn, 92681, "sn of N = 2^25");
 
-    m.tone_normalize(h, {4'd0, 12'd4095}, 1, 1, hn, e, sigma, clamp);
+    m.tone_normalize(h, {4'd0, 12'd4095}, 1, 1, hn, e, sigma, clamp, nshift, sn);
     check_eq(sigma, 131071, "clamped sigma");
     check_eq(clamp, 1, "clamp flag");
+    check_eq(nshift, 0, "clamped noise shift");
+    check_eq(sn, 131071, "clamped sn");
+
+    // N = 4095 << 22 just below 2^34 keeps n = 0, N = 4095 << 20 takes n = 1
+    h[0 +: 16] = 16'h2000;
+    m.tone_normalize(h, {4'd0, 12'd4095}, 1, 1, hn, e, sigma, clamp, nshift, sn);
+    check_eq(e, 1, "exponent of 0x2000");
+    check_eq(clamp, 0, "N just below 2^34 not clamped");
+    check_eq(nshift, 0, "noise shift of N just below 2^34");
+    check_eq(sigma, 131055, "sigma just below the clamp");
+    check_eq(sn, 131055, "sn equals sigma at n = 0");
+    h[0 +: 16] = 16'h4000;
+    m.tone_normalize(h, {4'd0, 12'd4095}, 1, 1, hn, e, sigma, clamp, nshift, sn);
+    check_eq(nshift, 1, "noise shift of N = 4095 << 20");
+    check_eq(sigma, 65527, "sigma of N = 4095 << 20");
+    check_eq(sn, 131055, "sn of N = 4095 << 20");
 
     h = '0;
     h[(4*1 + 1)*32 + 16 +: 16] = 16'h8000;
-    m.tone_normalize(h, {4'd12, 12'd1}, 2, 2, hn, e, sigma, clamp);
+    m.tone_normalize(h, {4'd12, 12'd1}, 2, 2, hn, e, sigma, clamp, nshift, sn);
     check_eq(e, 0, "exponent of full scale");
     check_eq(sext(hn[(4*1 + 1)*32 + 16 +: 16], 16), -32767, "most negative clamped");
     check_eq(sigma, 16, "sigma of M=1 E=12");
+    check_eq(nshift, 12, "noise shift at its cap");
+    check_eq(sn, 65536, "sn of N = 2^8 at the cap");
+    m.tone_normalize(h, {4'd15, 12'd1}, 2, 2, hn, e, sigma, clamp, nshift, sn);
+    check_eq(sigma, 5, "sigma of N = 32");
+    check_eq(nshift, 12, "noise shift of N = 32");
+    check_eq(sn, 23170, "sn below 2^16 under the cap");
 
     h = '0;
-    m.tone_normalize(h, {4'd15, 12'd0}, 4, 4, hn, e, sigma, clamp);
+    m.tone_normalize(h, {4'd15, 12'd0}, 4, 4, hn, e, sigma, clamp, nshift, sn);
     check_eq(e, 15, "exponent of zero tone");
     check_eq(sigma, 0, "zero noise");
-    m.tone_normalize(h, {4'd15, 12'd1}, 4, 4, hn, e, sigma, clamp);
+    check_eq(nshift, 12, "zero noise takes the cap");
+    check_eq(sn, 0, "zero noise sn");
+    m.tone_normalize(h, {4'd15, 12'd1}, 4, 4, hn, e, sigma, clamp, nshift, sn);
     check_eq(clamp, 1, "zero tone clamps any noise");
+    check_eq(nshift, 0, "zero tone noise shift");
   endtask
 
   // DIAGONAL CHANNEL WITH SIGMA 0
@@ -176,38 +204,78 @@ module tb_model;
     int diag[4] = '{16'h4000, 16'h6000, 16'h5000, 16'h7000};
     int perm_want[4] = '{0, 2, 1, 3};
     bit [511:0] h = '0;
-    bit [579:0] q;
+    bit [`HL_QGRP_W-1:0] q;
     bit [`HL_RGRP_W-1:0] g;
-    int n = 0;
 
     for (int c = 0; c < 4; c++) h[(4*c + c)*32 +: 16] = 16'(diag[c]);
-    m.qr_record(h, 17'd0, 4'd5, 4, 1'b0, q, g);
-
-    for (int i = 0; i < 4; i++) begin
-      longint rd_value = longint'(g[`HL_RGRP_RDIAG_LSB + 20*i +: 20]);
-      check_eq(g[`HL_RGRP_PERM_LSB + 2*i +: 2], perm_want[i], $sformatf("diag perm[%0d]", i));
-      check_near(rd_value, 2 * diag[perm_want[i]], 1, $sformatf("diag rdiag[%0d]", i));
-      check_eq(g[`HL_RGRP_RINV_LSB + 28*i +: 28], rcp(32, rd_value, 28), $sformatf("diag rinv[%0d]", i));
-      check_eq(g[`HL_RGRP_RANK_LSB + i], 0, $sformatf("diag rank[%0d]", i));
-      check_eq(g[`HL_RGRP_SINRM_LSB + 24*i +: 24], 24'hFFFFFF, $sformatf("diag sinr_m[%0d]", i));
-      check_eq(g[`HL_RGRP_SINRS_LSB + 24*i +: 24], 24'hFFFFFF, $sformatf("diag sinr_s[%0d]", i));
-      check_eq(g[`HL_RGRP_UNBM_LSB + 24*i +: 24], 65536, $sformatf("diag unb_m[%0d]", i));
-      check_eq(g[`HL_RGRP_UNBS_LSB + 24*i +: 24], 65536, $sformatf("diag unb_s[%0d]", i));
-      for (int r = 0; r < 4; r++) begin
-        longint qre = sext(q[(4*i + r)*36 +: 18], 18);
-        longint qim = sext(q[(4*i + r)*36 + 18 +: 18], 18);
-        check_near(qre, (r == perm_want[i]) ? 65536 : 0, 2, $sformatf("diag qh[%0d][%0d] re", i, r));
-        check_near(qim, 0, 2, $sformatf("diag qh[%0d][%0d] im", i, r));
+    foreach (perm_want[n]) begin
+      // n = 7 puts rdiag at the scale of h, n = 12 at 32 times it
+      int nshift = (n % 2 == 0) ? 12 : 7;
+      m.qr_record(h, 17'd0, 4'(nshift), 17'd0, 4'd5, 4, 1'b0, q, g);
+      for (int i = 0; i < 4; i++) begin
+        longint rd_value = longint'(g[`HL_RGRP_RDIAG_LSB + `HL_RDIAG_W*i +: `HL_RDIAG_W]);
+        longint rinv = longint'(g[`HL_RGRP_RINV_LSB + 28*i +: 28]);
+        check_eq(g[`HL_RGRP_PERM_LSB + 2*i +: 2], perm_want[i], $sformatf("diag perm[%0d]", i));
+        check_near(rd_value, longint'(diag[perm_want[i]]) << (nshift - 7), 1 << (nshift - 7),
+                   $sformatf("diag rdiag[%0d] at n %0d", i, nshift));
+        check_near(rinv, rcp(32, 2 * diag[perm_want[i]], 28), rinv / 20000 + 1, $sformatf("diag rinv[%0d]", i));
+        check_eq(g[`HL_RGRP_RANK_LSB + i], 0, $sformatf("diag rank[%0d]", i));
+        check_eq(g[`HL_RGRP_SINRM_LSB + `HL_SINR_W*i +: `HL_SINR_W], 33'h1_FFFF_FFFF, $sformatf("diag sinr_m[%0d]", i));
+        check_eq(g[`HL_RGRP_SINRS_LSB + `HL_SINR_W*i +: `HL_SINR_W], 33'h1_FFFF_FFFF, $sformatf("diag sinr_s[%0d]", i));
+        check_eq(g[`HL_RGRP_UNBM_LSB + 24*i +: 24], 65536, $sformatf("diag unb_m[%0d]", i));
+        check_eq(g[`HL_RGRP_UNBS_LSB + 24*i +: 24], 65536, $sformatf("diag unb_s[%0d]", i));
+        for (int r = 0; r < 4; r++) begin
+          longint qre = sext(q[(4*i + r)*36 +: 18], 18);
+          longint qim = sext(q[(4*i + r)*36 + 18 +: 18], 18);
+          check_near(qre, (r == perm_want[i]) ? 65536 : 0, 2, $sformatf("diag qh[%0d][%0d] re", i, r));
+          check_near(qim, 0, 2, $sformatf("diag qh[%0d][%0d] im", i, r));
+        end
       end
+      for (int k = 0; k < 6; k++) begin
+        check_near(sext(g[`HL_RGRP_RTIL_LSB + 54*k +: 27], 27), 0, 4, $sformatf("diag rtil %0d re", k));
+        check_near(sext(g[`HL_RGRP_RTIL_LSB + 54*k + 27 +: 27], 27), 0, 4, $sformatf("diag rtil %0d im", k));
+        check_near(sext(g[`HL_RGRP_ROFF_LSB + 48*k +: 24], 24), 0, 2 << (nshift - 7), $sformatf("diag roff %0d re", k));
+        check_near(sext(g[`HL_RGRP_ROFF_LSB + 48*k + 24 +: 24], 24), 0, 2 << (nshift - 7),
+                   $sformatf("diag roff %0d im", k));
+      end
+      check_eq(g[`HL_RGRP_NINV_LSB +: `HL_NINV_W], 65536, "diag ninv of sn 0");
+      check_eq(g[`HL_RGRP_SIGMA_LSB +: 17], 0, "diag sigma");
+      check_eq(g[`HL_RGRP_CLAMP_BIT], 0, "diag clamp");
+      check_eq(q[`HL_QGRP_EXP_LSB +: 4], 5, "diag exponent");
+      check_eq(q[`HL_QGRP_NSHIFT_LSB +: 4], nshift, "diag noise shift");
     end
-    for (int k = 0; k < 6; k++) begin
-      check_near(sext(g[`HL_RGRP_RTIL_LSB + 54*k +: 27], 27), 0, 4, $sformatf("diag rtil %0d re", k));
-      check_near(sext(g[`HL_RGRP_RTIL_LSB + 54*k + 27 +: 27], 27), 0, 4, $sformatf("diag rtil %0d im", k));
+  endtask
+
+  // NOISE FIELDS OF ONE RECORD
+  // sn on its own gives ninv, the sigma field and, with the 2n shift, SINR
+  // and unbias of a diagonal channel.
+  task automatic test_noise_fields(hl_model m);
+    bit [511:0] h = '0;
+    bit [`HL_QGRP_W-1:0] q;
+    bit [`HL_RGRP_W-1:0] g;
+    longint sn_list[5] = '{65536, 92681, 131071, 23170, 70000};
+    int     n_list[5] = '{12, 4, 0, 12, 3};
+
+    for (int c = 0; c < 4; c++) h[(4*c + c)*32 +: 16] = 16'h4000;
+    foreach (sn_list[t]) begin
+      longint sn = sn_list[t];
+      int     n = n_list[t];
+      longint rinv, s_diag, w, sinr_want, unb_want;
+      m.qr_record(h, 17'(sn >> n), 4'(n), 17'(sn), 4'd0, 4, 1'b0, q, g);
+      check_eq(g[`HL_RGRP_NINV_LSB +: `HL_NINV_W], rcp(48, max64(sn * sn, longint'(1) << 32), 17),
+               $sformatf("ninv of sn %0d", sn));
+      check_eq(g[`HL_RGRP_SIGMA_LSB +: `HL_SIGMA_W], sn, $sformatf("sigma field holds sn %0d", sn));
+      rinv = longint'(g[`HL_RGRP_RINV_LSB +: 28]);
+      s_diag = rnd(sn * rinv, 16);
+      w = min64(longint'(1) << (24 + 2 * n), (s_diag * s_diag) >>> 8);
+      sinr_want = min64((longint'(1) << 33) - 1, rcp(34 + 2 * n, w, 34) - 1024);
+      unb_want = rcp(40, (longint'(1) << 24) - (w >>> (2 * n)), 24);
+      check_eq(g[`HL_RGRP_SINRS_LSB +: `HL_SINR_W], sinr_want, $sformatf("sinr_s of sn %0d n %0d", sn, n));
+      check_eq(g[`HL_RGRP_UNBS_LSB +: 24], unb_want, $sformatf("unb_s of sn %0d n %0d", sn, n));
     end
-    check_eq(g[`HL_RGRP_ISIG2_LSB +: 24], 24'hFFFFFF, "diag isig2");
-    check_eq(g[`HL_RGRP_SIGMA_LSB +: 17], 0, "diag sigma");
-    check_eq(g[`HL_RGRP_CLAMP_BIT], 0, "diag clamp");
-    check_eq(q[`HL_QGRP_EXP_LSB +: 4], 5, "diag exponent");
+    check_eq(g[`HL_RGRP_NINV_LSB +: `HL_NINV_W] != 0, 1, "ninv not zero");
+    m.qr_record(h, 17'h1FFFF, 4'd0, 17'h1FFFF, 4'd0, 4, 1'b1, q, g);
+    check_eq(g[`HL_RGRP_NINV_LSB +: `HL_NINV_W], 16384, "ninv of the clamped sn");
   endtask
 
   // CRAFTED RECORD FOR LLR CASES
@@ -220,7 +288,7 @@ module tb_model;
         rec.rtil_re[i][r] = 0;
         rec.rtil_im[i][r] = 0;
       end
-      rec.rdiag[i] = 65536;
+      rec.rdiag[i] = 256;
       rec.rinv[i] = 65536;
       rec.rank[i] = 0;
       rec.sinr_m[i] = sinr;
@@ -230,7 +298,8 @@ module tb_model;
       rec.perm[i] = i;
     end
     rec.exp_value = 0;
-    rec.isig2 = 0;
+    rec.nshift = 0;
+    rec.ninv = 65536;
     rec.sigma = 0;
     rec.clamp = 0;
     return rec;
@@ -779,10 +848,10 @@ module tb_model;
     real worst_err = 0.0, worst_q = 0.0;
     for (int t = 0; t < trials; t++) begin
       bit [511:0] h_raw, h_norm;
-      bit [3:0]   e;
-      bit [16:0]  sigma;
+      bit [3:0]   e, nshift;
+      bit [16:0]  sigma, sn;
       bit         clamp;
-      bit [579:0] q;
+      bit [`HL_QGRP_W-1:0] q;
       bit [`HL_RGRP_W-1:0] g;
       int         nss = 1 + $urandom_range(0, 3);
       int         nrx = 1 + $urandom_range(0, 3);
@@ -791,15 +860,21 @@ module tb_model;
 
       for (int k = 0; k < 32; k++) h_raw[16*k +: 16] = 16'($signed($urandom_range(0, 2 * amp)) - amp);
       m.tone_normalize(h_raw, {4'($urandom_range(0, 15)), 12'($urandom_range(0, 4095))}, nss, nrx,
-                       h_norm, e, sigma, clamp);
-      if (t % 3 == 0) sigma = 0;
+                       h_norm, e, sigma, clamp, nshift, sn);
+      if (t % 3 == 0) begin
+        sigma = 0;
+        sn = 0;
+        nshift = `HL_NSHIFT_MAX;
+      end
       if (t % 5 == 0) begin
         nss = 4;
         for (int k = 0; k < 32; k++) h_norm[16*k +: 16] = $urandom_range(0, 1) ? 16'sd32767 : -16'sd32767;
         sigma = 17'h1FFFF;
+        sn = 17'h1FFFF;
+        nshift = 0;
       end
       qr.run(h_norm, longint'(sigma), nss);
-      m.qr_record(h_norm, sigma, e, nss, clamp, q, g);
+      m.qr_record(h_norm, sigma, nshift, sn, e, nss, clamp, q, g);
 
       for (int i = 0; i < 4; i++) begin
         check_eq(g[`HL_RGRP_PERM_LSB + 2*i +: 2], qr.perm[i], "record perm");
@@ -835,19 +910,43 @@ module tb_model;
     check($sqrt(worst_q) < 1.0 / 4096.0, "reconstruction within 2^-12 with record qh");
   endtask
 
+  // TREE ARITHMETIC
+  task automatic test_tree_arith();
+    check_eq(tree_distance(100, 64, 1), 6336, "distance in Q.14");
+    check_eq(tree_dq(100, 64, 1), 99, "dq rounds half up");
+    check_eq(tree_term(100, 64, 1), 38, "partial term");
+    check_eq(tree_dq(longint'(1) << 22, 0, 1), 32767, "dq limited");
+    check_eq(tree_term(longint'(1) << 22, 0, 1), 4194048, "largest term below 2^22");
+    check_eq(tree_term(-(longint'(1) << 23) + 1, longint'(1) << 28, 63), 4194048, "term of the far corner");
+    check_eq(tree_residual(1000, 0), 1000, "root residual is yr");
+    check_eq(tree_residual(-5, 31), -5, "residual rounds half up");
+    check_eq(tree_residual(-5, 33), -6, "residual rounds down");
+    check_eq(tree_residual(0, -(longint'(1) << 29) - 100), (1 << 23) - 1, "residual saturates");
+    check_eq(tree_accumulate((1 << 22) - 10, 100), (1 << 22) - 1, "metric limited");
+    check_eq(tree_accumulate(1000, 24), 1024, "metric sum");
+    check_eq(tree_half_spacing(256, 0), 16384, "g of one noise unit, BPSK");
+    check_eq(tree_half_spacing((1 << 23) - 1, 0), (1 << 29) - 64, "largest g");
+    check_eq(tree_offdiag(-(1 << 23) + 1, 0), -(1 << 29) + 64, "largest pj");
+    check_eq(tree_offdiag(-3, 6), -4, "pj of a small negative roff");
+  endtask
+
   // TREE SEARCH AGAINST EXHAUSTIVE SEARCH
-  function automatic hl_record random_record(int nss, int nrx, bit [16:0] sigma);
+  // Random channel with the scaled noise variance N = noise
+  function automatic hl_record random_record(int nss, int nrx, longint noise);
     hl_model    m = new();
     hl_record   rec = new();
     bit [511:0] h_raw, h_norm;
-    bit [3:0]   e;
-    bit [16:0]  unused_sigma;
+    bit [3:0]   e, unused_shift;
+    bit [16:0]  unused_sigma, unused_sn;
     bit         clamp;
-    bit [579:0] q;
+    longint     sigma, sn;
+    int         nshift;
+    bit [`HL_QGRP_W-1:0] q;
     bit [`HL_RGRP_W-1:0] g;
     for (int k = 0; k < 32; k++) h_raw[16*k +: 16] = 16'($urandom_range(0, 40000) - 20000);
-    m.tone_normalize(h_raw, 16'h0001, nss, nrx, h_norm, e, unused_sigma, clamp);
-    m.qr_record(h_norm, sigma, e, nss, 1'b0, q, g);
+    m.tone_normalize(h_raw, 16'h0001, nss, nrx, h_norm, e, unused_sigma, clamp, unused_shift, unused_sn);
+    tone_noise(noise, sigma, nshift, sn, clamp);
+    m.qr_record(h_norm, 17'(sigma), 4'(nshift), 17'(sn), e, nss, clamp, q, g);
     rec.unpack(q, g);
     return rec;
   endfunction
@@ -875,8 +974,8 @@ module tb_model;
         acc_re += (r_re * s_re - r_im * s_im) * const_a(code);
         acc_im += (r_re * s_im + r_im * s_re) * const_a(code);
       end
-      yr_re[l] = sat(rnd(acc_re, 16) + $urandom_range(0, 2 * noise) - noise, 20);
-      yr_im[l] = sat(rnd(acc_im, 16) + $urandom_range(0, 2 * noise) - noise, 20);
+      yr_re[l] = sat(rnd(acc_re, 16) + $urandom_range(0, 2 * noise) - noise, `HL_YN_W);
+      yr_im[l] = sat(rnd(acc_im, 16) + $urandom_range(0, 2 * noise) - noise, `HL_YN_W);
     end
   endfunction
 
@@ -887,21 +986,21 @@ module tb_model;
     for (int l = nss - 1; l >= 0; l--) begin
       int     code = stream_code(rec, modulation, l);
       int     pam = pam_size(code);
-      longint g = rnd(rec.rdiag[l] * const_a(code), 20);
+      longint g = tree_half_spacing(rec.rdiag[l], code);
       longint acc_re = 0, acc_im = 0, b_re, b_im;
       for (int j = l + 1; j < nss; j++) begin
         int     cj = stream_code(rec, modulation, j);
-        longint p_re = rnd(rec.roff_re[l][j] * const_a(cj), 16);
-        longint p_im = rnd(rec.roff_im[l][j] * const_a(cj), 16);
+        longint p_re = tree_offdiag(rec.roff_re[l][j], cj);
+        longint p_im = tree_offdiag(rec.roff_im[l][j], cj);
         longint s_re = 2 * mi[j] - pam_size(cj) + 1;
         longint s_im = (cj == 0) ? 0 : 2 * mq[j] - pam_size(cj) + 1;
         acc_re += p_re * s_re - p_im * s_im;
         acc_im += p_re * s_im + p_im * s_re;
       end
-      b_re = sat(rnd(yr_re[l] - acc_re, 4), 20);
-      b_im = sat(rnd(yr_im[l] - acc_im, 4), 20);
-      total += tree_term(b_re, g, 2 * mi[l] - pam + 1);
-      total += tree_term(b_im, g, (code == 0) ? 0 : 2 * mq[l] - pam + 1);
+      b_re = tree_residual(yr_re[l], acc_re);
+      b_im = tree_residual(yr_im[l], acc_im);
+      total = tree_accumulate(total, tree_term(b_re, g, 2 * mi[l] - pam + 1) +
+                                     tree_term(b_im, g, (code == 0) ? 0 : 2 * mq[l] - pam + 1));
     end
     return total;
   endfunction
@@ -913,7 +1012,7 @@ module tb_model;
       int         nss, k;
       bit         presel;
       bit [11:0]  modulation = 12'o1111;
-      bit [7:0]   yt_sign = 8'($urandom);
+      bit         sign_re, sign_im;
       hl_record   rec;
       longint     yr_re[4], yr_im[4];
       int         sent_i[4], sent_q[4];
@@ -936,7 +1035,7 @@ module tb_model;
         4: begin nss = 2; k = 12; presel = 1; modulation = 12'o0011; end
         default: begin nss = 4; k = 16; presel = 0; modulation = 12'o0000; end
       endcase
-      rec = random_record(nss, 4, 17'($urandom_range(0, 20000)));
+      rec = random_record(nss, 4, longint'($urandom_range(0, 20000)) ** 2);
       for (int i = 0; i < 4; i++) begin
         int pam = pam_size(stream_code(rec, modulation, i));
         sent_i[i] = $urandom_range(0, pam - 1);
@@ -945,10 +1044,16 @@ module tb_model;
       if (t % 2 == 0) lattice_yr(rec, modulation, nss, sent_i, sent_q, 3000, yr_re, yr_im);
       else
         for (int i = 0; i < 4; i++) begin
-          yr_re[i] = (i < nss) ? $urandom_range(0, 400000) - 200000 : 0;
-          yr_im[i] = (i < nss) ? $urandom_range(0, 400000) - 200000 : 0;
+          yr_re[i] = (i < nss) ? $urandom_range(0, 8000000) - 4000000 : 0;
+          yr_im[i] = (i < nss) ? $urandom_range(0, 8000000) - 4000000 : 0;
         end
-      tree_list(rec, yr_re, yr_im, nss, modulation, k, presel, yt_sign, metric, path_i, path_q);
+      if (t % 10 == 5) begin
+        yr_re[nss - 1] = 0;
+        yr_im[nss - 1] = (t % 20 == 5) ? 0 : -1;
+      end
+      sign_re = (yr_re[nss - 1] < 0);
+      sign_im = (yr_im[nss - 1] < 0);
+      tree_list(rec, yr_re, yr_im, nss, modulation, k, presel, metric, path_i, path_q);
 
       // every kept path by brute force
       for (int i = 0; i < nss; i++) begin
@@ -965,8 +1070,8 @@ module tb_model;
           mi[i] = (n >> (4 * i)) & 3;
           mq[i] = (n >> (4 * i + 2)) & 3;
           if (mi[i] >= pam || mq[i] >= ((code == 0) ? 1 : pam)) ok = 0;
-          else if (presel && i == nss - 1 && code != 0 && ((mi[i] < pam / 2) != yt_sign[2*i]) &&
-                   ((mq[i] < pam / 2) != yt_sign[2*i + 1]))
+          else if (presel && i == nss - 1 && code != 0 && ((mi[i] < pam / 2) != sign_re) &&
+                   ((mq[i] < pam / 2) != sign_im))
             ok = 0;
           key = {key, $sformatf("%0d.%0d ", mi[i], mq[i])};
         end
@@ -1082,13 +1187,13 @@ module tb_model;
       // bank record equals the record of the tone
       begin
         bit [511:0] h_norm;
-        bit [3:0]   e;
-        bit [16:0]  sigma;
+        bit [3:0]   e, nshift;
+        bit [16:0]  sigma, sn;
         bit         clamp;
-        bit [579:0] q;
+        bit [`HL_QGRP_W-1:0] q;
         bit [`HL_RGRP_W-1:0] g;
-        m.tone_normalize(h_raw, {4'd15, 12'd64}, nss, nrx, h_norm, e, sigma, clamp);
-        m.qr_record(h_norm, sigma, e, nss, clamp, q, g);
+        m.tone_normalize(h_raw, {4'd15, 12'd64}, nss, nrx, h_norm, e, sigma, clamp, nshift, sn);
+        m.qr_record(h_norm, sigma, nshift, sn, e, nss, clamp, q, g);
         check(q == m.banks[0].q[7], "end-to-end bank Q group");
         check(g == m.banks[0].r[7], $sformatf("end-to-end bank R group, case %0d", t));
       end
@@ -1098,10 +1203,9 @@ module tb_model;
         hl_record rec = new();
         longint   yr_re[4], yr_im[4], metric[$];
         int       path_i[$][4], path_q[$][4];
-        bit [7:0] yt_sign;
         rec.unpack(m.banks[0].q[7], m.banks[0].r[7]);
-        tree_inputs(rec, lanes4(re, im), nss, nrx, yr_re, yr_im, yt_sign);
-        tree_list(rec, yr_re, yr_im, nss, modulation, 4 * (ksel + 1), presel, yt_sign, metric, path_i, path_q);
+        tree_inputs(rec, lanes4(re, im), nss, nrx, yr_re, yr_im);
+        tree_list(rec, yr_re, yr_im, nss, modulation, 4 * (ksel + 1), presel, metric, path_i, path_q);
         tree_heads++;
         for (int i = 0; i < nss; i++) begin
           int s = rec.perm[i];
@@ -1221,7 +1325,7 @@ module tb_model;
       acc_re += q_re * yn_re - q_im * yn_im;
       acc_im += q_re * yn_im + q_im * yn_re;
     end
-    return (imag ? acc_im : acc_re) * 65536.0 / $itor(rec.rdiag[i]);
+    return (imag ? acc_im : acc_re) * $itor(rec.rinv[i]) / 65536.0;
   endfunction
 
   task automatic test_wide_yt(int trials);
@@ -1290,12 +1394,13 @@ module tb_model;
       if (vector_largest > 16.0) wide++;
 
       // preselection signs of the K-best root
-      if (det == 2) begin
-        bit [7:0] yt_sign;
-        int       r = nss - 1;
-        tree_inputs(rec, y, nss, nrx, yr_re, yr_im, yt_sign);
-        check_eq(yt_sign[2*r], yt_part(rec, y, r, 0) < 0.0, $sformatf("root I sign is that of yt, case %0d", t));
-        check_eq(yt_sign[2*r + 1], yt_part(rec, y, r, 1) < 0.0, $sformatf("root Q sign is that of yt, case %0d", t));
+      // tree yr of the root in range, with the signs of yt
+      begin
+        int r = nss - 1;
+        vector_front(rec, y, nss, nrx, yr_re, yr_im, yt_re, yt_im, sat_in, sat_rot, 1'b1);
+        check_eq(sat_rot, 0, $sformatf("tree yr of a coupled vector in range, case %0d", t));
+        check_eq(yr_re[r] < 0, yt_part(rec, y, r, 0) < 0.0, $sformatf("root I sign of yr is that of yt, case %0d", t));
+        check_eq(yr_im[r] < 0, yt_part(rec, y, r, 1) < 0.0, $sformatf("root Q sign of yr is that of yt, case %0d", t));
       end
 
       m.rx_beat(y, rx_user(9, 1, 1, 4), 1'b1, bank_reg(2, 4, 0, 0));
@@ -1344,7 +1449,7 @@ module tb_model;
   task automatic dump_vectors(string path, int tones, int vectors, int children);
     hl_model m = new();
     int fd = $fopen(path, "w");
-    bit [579:0] q_list[$];
+    bit [`HL_QGRP_W-1:0] q_list[$];
     bit [`HL_RGRP_W-1:0] r_list[$];
     int nss_list[$], nrx_list[$];
     bit [511:0] h_list[$];
@@ -1356,10 +1461,10 @@ module tb_model;
     for (int t = 0; t < tones; t++) begin
       bit [511:0] h_raw, h_norm;
       bit [15:0]  nvar = 16'($urandom);
-      bit [3:0]   e;
-      bit [16:0]  sigma;
+      bit [3:0]   e, nshift;
+      bit [16:0]  sigma, sn;
       bit         clamp;
-      bit [579:0] q;
+      bit [`HL_QGRP_W-1:0] q;
       bit [`HL_RGRP_W-1:0] g;
       int         nss = 1 + $urandom_range(0, 3);
       int         nrx = 1 + $urandom_range(0, 3);
@@ -1389,11 +1494,29 @@ module tb_model;
         h_raw = coupled_channel(nss, $urandom_range(20, 60), hr, hi);
         coupled_list.push_back(t);
       end
-      m.tone_normalize(h_raw, nvar, nss, nrx, h_norm, e, sigma, clamp);
-      $fdisplay(fd, "N %0d %0d %h %h %h %0d %0d %0d", nss, nrx, nvar, h_raw, h_norm, e, sigma, clamp);
-      if ((t % 5 == 1 || t % 6 == 3) && t < tones - 24) sigma = 17'($urandom_range(0, (t % 6 == 3) ? 40 : 300));
-      m.qr_record(h_norm, sigma, e, nss, clamp, q, g);
-      $fdisplay(fd, "Q %0d %0d %0d %0d %h %h %h", nss, sigma, e, clamp, h_norm, q, g);
+      m.tone_normalize(h_raw, nvar, nss, nrx, h_norm, e, sigma, clamp, nshift, sn);
+
+      // every third tone draws its noise until it has the noise shift it is given
+      if (t % 3 == 2 && t < tones - 24)
+        for (int tries = 0; tries < 1000 && nshift != (t / 3) % 13; tries++) begin
+          nvar = 16'($urandom);
+          m.tone_normalize(h_raw, nvar, nss, nrx, h_norm, e, sigma, clamp, nshift, sn);
+        end
+      $fdisplay(fd, "N %0d %0d %h %h %h %0d %0d %0d %0d %0d", nss, nrx, nvar, h_raw, h_norm, e, sigma, clamp, nshift,
+                sn);
+
+      // a small noise of its own, so that SINR and rtil run wide
+      if ((t % 5 == 1 || t % 6 == 3) && t < tones - 24) begin
+        longint noise = longint'($urandom_range(0, (t % 6 == 3) ? 40 : 300)) ** 2 + $urandom_range(0, 99);
+        longint sigma_value, sn_value;
+        int     n;
+        tone_noise(noise, sigma_value, n, sn_value, clamp);
+        sigma = 17'(sigma_value);
+        nshift = 4'(n);
+        sn = 17'(sn_value);
+      end
+      m.qr_record(h_norm, sigma, nshift, sn, e, nss, clamp, q, g);
+      $fdisplay(fd, "Q %0d %0d %0d %0d %0d %0d %h %h %h", nss, sigma, nshift, sn, e, clamp, h_norm, q, g);
       q_list.push_back(q);
       r_list.push_back(g);
       nss_list.push_back(nss);
@@ -1437,17 +1560,15 @@ module tb_model;
       if (det == 2) begin
         longint yr_re[4], yr_im[4], metric[$];
         int     path_i[$][4], path_q[$][4];
-        bit [7:0] yt_sign;
         bit [383:0] list_lanes;
         bit list_sat;
         string line;
-        tree_inputs(rec, y, nss_list[k], nrx_list[k], yr_re, yr_im, yt_sign);
-        tree_list(rec, yr_re, yr_im, nss_list[k], modulation, 4 * (ksel + 1), presel, yt_sign, metric, path_i,
-                  path_q);
+        tree_inputs(rec, y, nss_list[k], nrx_list[k], yr_re, yr_im);
+        tree_list(rec, yr_re, yr_im, nss_list[k], modulation, 4 * (ksel + 1), presel, metric, path_i, path_q);
         tree_llrs(rec, nss_list[k], modulation, scale, clip, metric, path_i, path_q, list_lanes, list_sat);
         check(list_lanes == lanes && list_sat == sat_llr, "tree LLRs of the list equal those of the vector");
-        line = $sformatf("T %0d %h %0d %0d %h %h %h %h", nss_list[k], modulation, 4 * (ksel + 1), presel, yt_sign,
-                         scale, clip, r_list[k]);
+        line = $sformatf("T %0d %h %0d %0d %h %h %h", nss_list[k], modulation, 4 * (ksel + 1), presel, scale, clip,
+                         r_list[k]);
         for (int i = 0; i < 4; i++) line = {line, $sformatf(" %0d %0d", yr_re[i], yr_im[i])};
         line = {line, $sformatf(" %h %0d %0d", list_lanes, list_sat, metric.size())};
         for (int e = 0; e < metric.size(); e++) begin
@@ -1473,21 +1594,22 @@ module tb_model;
       string  line;
 
       case (n % 4)
-        0: g = $urandom_range(0, 131071);
-        1: g = $urandom_range(0, 40000);
-        2: g = (n % 40 == 2) ? 0 : $urandom_range(0, 64);
-        default: g = 1 << $urandom_range(8, 14);
+        0: g = $urandom_range(0, (1 << `HL_G_W) - 1);
+        1: g = $urandom_range(0, 1 << 21);
+        2: g = (n % 40 == 2) ? 0 : $urandom_range(0, 2048);
+        default: g = 1 << $urandom_range(8, `HL_G_W - 1);
       endcase
       if (n % 3 == 0) begin
-        b_re = $urandom_range(0, 1048574) - 524287;
-        b_im = $urandom_range(0, 1048574) - 524287;
+        b_re = $urandom_range(0, (1 << `HL_B_W) - 2) - ((1 << (`HL_B_W - 1)) - 1);
+        b_im = $urandom_range(0, (1 << `HL_B_W) - 2) - ((1 << (`HL_B_W - 1)) - 1);
       end else if (n % 3 == 1) begin
-        b_re = sat(g * (2 * $urandom_range(0, pam - 1) - pam + 1) + $urandom_range(0, 2 * g) - g, 20);
-        b_im = sat(g * (2 * $urandom_range(0, pam - 1) - pam + 1) + $urandom_range(0, 2 * g) - g, 20);
+        b_re = sat(rnd(g * (2 * $urandom_range(0, pam - 1) - pam + 1) + $urandom_range(0, 2 * g) - g, 6), `HL_B_W);
+        b_im = sat(rnd(g * (2 * $urandom_range(0, pam - 1) - pam + 1) + $urandom_range(0, 2 * g) - g, 6), `HL_B_W);
       end else begin
-        // midway between levels, so that distances tie
-        b_re = sat(g * 2 * (int'($urandom_range(0, pam)) - pam / 2), 20);
-        b_im = sat(g * 2 * (int'($urandom_range(0, pam)) - pam / 2), 20);
+        // midway between levels, so that distances tie; g a multiple of 32 puts the midpoint on the b grid
+        g = g & ~longint'(31);
+        b_re = sat((g * 2 * (int'($urandom_range(0, pam)) - pam / 2)) >>> 6, `HL_B_W);
+        b_im = sat((g * 2 * (int'($urandom_range(0, pam)) - pam / 2)) >>> 6, `HL_B_W);
       end
       tree_children(b_re, b_im, g, code, presel, q_re, q_im, count, part, m_i, m_q);
       line = $sformatf("C %0d %0d %0d %0d %0d %0d %0d %0d %0d", b_re, b_im, g, code, presel, q_re, q_im, count,
@@ -1508,12 +1630,14 @@ module tb_model;
     test_cordic();
     test_normalize(m);
     test_diagonal(m);
+    test_noise_fields(m);
     test_llrs();
     test_registers();
     test_pending_set();
     test_banks();
     test_framing();
     test_build_sizes();
+    test_tree_arith();
     test_reconstruction(1000);
     test_tree_exhaustive(300);
     test_end_to_end(300);
