@@ -118,18 +118,18 @@ The tree search runs in noise units, and the widths of its fields were chosen
 on paper. ``kbest_study.py`` checks them with an integer NumPy emulation of the
 specification's formats for the tree class: tone exponent, sigma, the noise
 shift n and sn, ``rdiag``, ``roff`` and ``ninv``, qh in Q2.16 and yr in Q16.8,
-then g, pj, the residual b, d, dq, t, the metric limit, bias removal, gt, LLR
-rounding and the clip. The QR is the float sorted QR of the normalized
-extended matrix with the record's sigma, rounded to the record formats, so
-the CORDIC error of the block is left out. The reference is float K-best
-max-log at the same K on the same quantized inputs, with the exact noise
+then g and pj from AT, the residual b, d, dq, t, the metric limit, bias
+removal, gt, LLR rounding and the clip. The QR is the float sorted QR of the
+normalized extended matrix with the record's sigma, rounded to the record
+formats, so the CORDIC error of the block is left out. The reference is float
+K-best max-log at the same K on the same quantized inputs, with the exact noise
 variance.
 
 Channels, symbols and noise are drawn as in the ``sinr_cap`` tests: 4x4
 4096-QAM, 0.05 of full-scale power per receive chain, scaled unitary channels
 at condition number 1 and channels of condition number 10, 100 and 1,000
 otherwise, 600 vectors per point, seed 2026, preselection off. Each point takes
-the SCALE and the rule of the tests: the gain is fitted over the lanes whose
+the SCALE and the rule of the tests. The gain is fitted over the lanes whose
 float LLR is from 8 to below 127 and that do not clip in the block (a dash
 marks fewer than 50 such lanes), and opposite signs are counted over the
 about 28,000 lanes per point whose float LLR is 1 LSB or more. The figures come
@@ -150,7 +150,7 @@ from ``make study``.
      - 30 dB
      - 6
      - 0
-     - 1.000
+     - 0.997
      - 0
      - \-
      - 0
@@ -158,9 +158,9 @@ from ``make study``.
      - 40 dB
      - 7
      - 0
-     - 0.999
+     - 1.000
      - 0
-     - 0.999
+     - 1.000
      - 0
    * - 1
      - 50 dB
@@ -168,37 +168,37 @@ from ``make study``.
      - 0
      - 1.000
      - 0
-     - 0.999
+     - 1.000
      - 0
    * - 1
      - 60 dB
      - 11
      - 0
-     - 0.999
+     - 1.000
      - 0
-     - 0.998
+     - 1.000
      - 0
    * - 10
      - 30 dB
      - 7
      - 0
      - \-
-     - 2
-     - \-
      - 0
+     - \-
+     - 3
    * - 10
      - 40 dB
      - 8
      - 0
-     - 0.999
+     - 1.000
      - 0
      - 1.000
-     - 13
+     - 0
    * - 10
      - 50 dB
      - 10
      - 0
-     - 0.999
+     - 1.000
      - 0
      - 1.000
      - 0
@@ -206,87 +206,85 @@ from ``make study``.
      - 60 dB
      - 12
      - 7 %
-     - 0.999
+     - 1.000
      - 0
-     - 0.999
+     - 1.000
      - 0
    * - 100
      - 30 dB
      - 7
      - 0
-     - 0.921
-     - 35
+     - 0.948
+     - 21
      - \-
-     - 50
+     - 43
    * - 100
      - 40 dB
      - 8
      - 0
-     - 0.951
-     - 95
-     - 0.958
-     - 139
+     - 0.997
+     - 47
+     - 0.986
+     - 84
    * - 100
      - 50 dB
      - 10
      - 0
+     - 0.998
+     - 8
      - 0.994
-     - 104
-     - 0.976
-     - 155
+     - 49
    * - 100
      - 60 dB
      - 12
      - 13 %
-     - 0.997
-     - 5
-     - 0.988
-     - 18
+     - 1.000
+     - 0
+     - 0.999
+     - 0
    * - 1,000
      - 40 dB
      - 8
      - 0
-     - 0.968
-     - 155
-     - 0.923
-     - 433
+     - 0.952
+     - 148
+     - 0.905
+     - 472
    * - 1,000
      - 50 dB
      - 10
      - 0
-     - 0.961
-     - 534
-     - 0.933
-     - 463
+     - 0.976
+     - 274
+     - 0.960
+     - 257
    * - 1,000
      - 60 dB
      - 12
      - 15 %
-     - 0.944
-     - 907
-     - 0.888
-     - 682
+     - 0.973
+     - 372
+     - 0.934
+     - 434
 
-At 20 dB no point has 50 lanes to fit, and the count of opposite signs is 0 to
-53. At condition number 1 and 10 the formats hold the rule from 40 dB on,
-except for 13 opposite signs at condition number 10, 40 dB, K = 4. At 100 and
-1,000 they do not.
+At 20 dB no point has 50 lanes to fit, and 0 to 47 lanes have the opposite
+sign. At condition number 1 and 10 the formats meet the rule from 40 dB on,
+with gains within 0.1 % of 1. At 100 and 1,000 they do not.
 
 The residual b and yr never saturate. The noise shift reaches its cap of 12 at
 60 dB on channels with a large entry, where N is still above 2^8, so sn stays
 in [2^16, 2^17). The distance limit of dq acts on far children in every
 vector at condition number 1, 60 dB, K = 16 and in up to 10 % of the vectors
-at 60 dB otherwise, and those children have metrics past the limit anyway. The best final entry
-reaches 2^21 - 2^14, above which the metric limit can change LLRs, in 0.2 to
-1.8 % of the vectors at condition number 1,000 from 50 dB on, and never
-elsewhere.
+at 60 dB otherwise, and those children have metrics past the limit anyway.
+The best final entry reaches 2^21 - 2^14, above which the metric limit can
+change LLRs, in 0.2 to 1.8 % of the vectors at condition number 1,000 from
+50 dB on, and never elsewhere.
 
 To find where the differences come from, the study runs three more searches
 on the same vectors: the float search on the record's own sigma and QR, the
 float search on received vectors moved by 10^-3 sigma, and the emulation with
-A taken at 24 fractional bits for g and pj instead of the Q1.16 table. It also
-counts the vectors whose final list equals the float one and fits the gain
-over those alone.
+the Q1.16 constant A in place of AT for g and pj. It also counts the vectors
+whose final list equals the float one and measures those alone.
 
 .. list-table::
    :header-rows: 1
@@ -297,88 +295,87 @@ over those alone.
      - opposite, same list
      - record sigma opposite
      - moved opposite
-     - A Q1.24 gain
-     - A Q1.24 opposite
+     - A gain
+     - A opposite
    * - 100, 40 dB, 16
-     - 42 %
-     - 1.005
+     - 75 %
+     - 1.001
      - 0
      - 0
      - 5
-     - 0.997
-     - 47
+     - 0.951
+     - 95
    * - 100, 40 dB, 4
-     - 74 %
-     - 0.995
+     - 92 %
+     - 1.000
      - 0
      - 0
      - 9
-     - 0.986
-     - 84
+     - 0.958
+     - 139
    * - 100, 50 dB, 16
-     - 45 %
-     - 0.999
-     - 27
+     - 92 %
+     - 1.000
+     - 0
      - 8
      - 8
-     - 0.998
-     - 8
-   * - 100, 50 dB, 4
-     - 79 %
      - 0.994
-     - 37
+     - 104
+   * - 100, 50 dB, 4
+     - 97 %
+     - 1.000
+     - 0
      - 11
      - 0
-     - 0.994
-     - 49
+     - 0.976
+     - 155
    * - 1,000, 40 dB, 16
-     - 15 %
-     - 1.003
+     - 35 %
+     - 0.998
      - 0
      - 0
      - 6
-     - 0.952
-     - 148
+     - 0.968
+     - 155
    * - 1,000, 50 dB, 16
-     - 28 %
+     - 63 %
      - 1.000
-     - 36
+     - 0
      - 40
      - 34
-     - 0.976
-     - 274
+     - 0.961
+     - 534
    * - 1,000, 60 dB, 16
-     - 25 %
-     - 1.002
-     - 46
+     - 60 %
+     - 1.000
+     - 0
      - 317
      - 30
-     - 0.973
-     - 372
+     - 0.944
+     - 907
    * - 1,000, 60 dB, 4
-     - 65 %
-     - 0.997
-     - 82
+     - 81 %
+     - 1.000
+     - 0
      - 226
      - 42
-     - 0.934
-     - 434
+     - 0.888
+     - 682
 
-Where the final list equals the float one the gain is within 0.6 % of 1, so
-the metric formats are fine grained enough, and the opposite signs left in
-those vectors go with the A constant and, at 1,000, the metric limit. The
+Where the final list equals the float one the gain is within 0.2 % of 1 and
+no sign is opposite, so the metric formats are fine grained enough. The
 losses come from lists that part from the float ones, which the search
 amplifies on ill-conditioned channels. We draw three conclusions.
 
-* The Q1.16 constant A is too coarse for the noise-unit search. For 4096-QAM
-  it is 1254, 2.3 * 10^-4 below 2^16 / sqrt(2730), so an outer level of a strong
-  stream at 60 dB lands about 0.3 sigma off. With A at 24 fractional bits for
-  g and pj the opposite signs at condition number 10 disappear and those at
-  100, 50 dB drop from 104 to 8.
+* AT is needed. With the Q1.16 constant A, whose 4096-QAM code 1254 is
+  2.3 * 10^-4 below 2^16 / sqrt(2730), an outer level of a strong stream at
+  60 dB lands about 0.3 sigma off. Fewer lists then match the float ones (30
+  to 79 % with K = 16 from 40 dB on at condition number 1 and 10, against 94
+  to 98 % with AT), and 13 signs turn at condition number 10, 40 dB, K = 4.
 * The record's sigma, which the QR uses in the extended rows, has five to
   seven significant bits from 50 dB on. At condition number 1,000 and 60 dB
   the float search on it alone has 317 opposite signs.
 * At condition number 100 and 1,000 the float search itself changes up to 51
   signs when the received vector moves by 10^-3 sigma. No fixed-point search
-  can meet a rule of no opposite sign there, and the tests at those condition
-  numbers measure the list search as much as the formats.
+  can promise to meet a rule of no opposite sign there, and the tests at those
+  condition numbers measure the list search as much as the formats.

@@ -22,6 +22,8 @@ MIN_LANES = 50
 NUDGE = 1e-3
 AMP_CODE = {"bpsk": 65536, "qpsk": 46341, "16qam": 20724, "64qam": 10112, "256qam": 5026, "1024qam": 2510,
             "4096qam": 1254}  # A, Q1.16
+AMP_TREE = {"bpsk": 16777216, "qpsk": 11863283, "16qam": 5305422, "64qam": 2588781, "256qam": 1286754,
+            "1024qam": 642433, "4096qam": 321099}  # AT, Q1.24
 AMP2_CODE = {"bpsk": 16777216, "qpsk": 8388608, "16qam": 1677722, "64qam": 399458, "256qam": 98690,
              "1024qam": 24600, "4096qam": 6146}  # A2, Q1.24
 NSHIFT_CAP = 12
@@ -127,11 +129,10 @@ class Saturations:
         self.flags[name][rows] |= hit.reshape(len(rows), -1).any(axis=1)
 
 
-def noise_unit_kbest(fields, mods, k, preselect, scale, saturations=None, lists=None, amp_bits=16):
+def noise_unit_kbest(fields, mods, k, preselect, scale, saturations=None, lists=None, amp_bits=24):
     """LLRs (count, LANES) of the tree search in noise units, from the record fields.
 
-    amp_bits other than 16 takes A with that many fractional bits for g and pj, in place of the
-    Q1.16 table.
+    With amp_bits 16, g and pj take the Q1.16 constant A in place of AT.
     """
     perm, sn = fields["perm"], fields["sn"]
     yr_re, yr_im = fields["yr_re"], fields["yr_im"]
@@ -144,8 +145,7 @@ def noise_unit_kbest(fields, mods, k, preselect, scale, saturations=None, lists=
     for order in np.unique(perm, axis=0):
         group = np.flatnonzero(np.all(perm == order, axis=1))
         axes = [hf.Axes(mods[p]) for p in order]
-        amp = np.array([AMP_CODE[mods[p]] if amp_bits == 16 else
-                        int(round(hf.Axes(mods[p]).amp * 2 ** amp_bits)) for p in order])
+        amp = np.array([(AMP_TREE if amp_bits == 24 else AMP_CODE)[mods[p]] for p in order])
         size = len(group)
         rows = np.arange(size)[:, None]
 
@@ -286,13 +286,13 @@ def format_point(job):
 
         # SOURCES OF THE DIFFERENCES
         # The float search on the record's own sigma and QR, the float search on a received vector
-        # moved by NUDGE sigma, and the block with A at 24 fractional bits for g and pj.
+        # moved by NUDGE sigma, and the block with the Q1.16 constant A for g and pj.
         own = hf.tree_search(fields["yr_float"], fields["r"], fields["perm"], noise_unit, mods, k) * scale / 16.0
         moved = hf.kbest_llrs(y + nudge, hq, sigma2, mods, k) * scale / 16.0
-        fine = noise_unit_kbest(fields, mods, k, False, scale, amp_bits=24)
+        coarse = noise_unit_kbest(fields, mods, k, False, scale, amp_bits=16)
         result[k] = {"scale": scale, "block": compare(got, ref), "same": float(np.mean(same)),
                      "same_block": compare(got[same], ref[same]), "own": compare(as_block(own), ref),
-                     "moved": compare(as_block(moved), ref), "fine": compare(fine, ref),
+                     "moved": compare(as_block(moved), ref), "coarse": compare(coarse, ref),
                      "lanes": int(np.sum(np.abs(np.nan_to_num(ref, posinf=CLIP, neginf=-CLIP)) >= 1)),
                      "saturated": {name: float(np.mean(flag)) for name, flag in saturations.flags.items()}}
     return condition, snr, result
@@ -303,7 +303,7 @@ def format_study(pool, count, seed):
     print("Gain and opposite signs against float K-best max-log, with the gain over the lanes that clip in neither "
           "and whose float is 8 or more, and the signs of the lanes whose float is 1 or more. same list: vectors "
           "whose final list equals the float one; record sigma: float search on the record's sigma; moved: float "
-          "search on y moved by %g sigma; A Q1.24: the block with A at 24 fractional bits. Saturated: vectors with "
+          "search on y moved by %g sigma; A Q1.16: the block with A in place of AT. Saturated: vectors with "
           "a saturated b, a limited dq or list metric, a best final metric of 2^21 - 2^14 or more." % NUDGE)
     jobs = [(seed, c, s, count) for c in CONDITIONS for s in FORMAT_SNR]
     for condition, snr, result in pool.imap(format_point, jobs):
@@ -311,11 +311,11 @@ def format_study(pool, count, seed):
             r = result[k]
             sat = r["saturated"]
             print("cond %4d %2.0f dB K %2d SCALE %-6g n max %2d at cap %3.0f%%: block %.3f (%d lanes) %3d of %4d; "
-                  "same list %3.0f%% %.3f %2d; record sigma %.3f %3d; moved %.3f %3d; A Q1.24 %.3f %3d; saturated yr %.1f%% "
+                  "same list %3.0f%% %.3f %2d; record sigma %.3f %3d; moved %.3f %3d; A Q1.16 %.3f %3d; saturated yr %.1f%% "
                   "b %.1f%% dq %.1f%% metric %.1f%% best %.1f%%" % (
                       condition, snr, k, r["scale"] / 16.0, result["n_max"], 100 * result["n_cap"], r["block"][0],
                       r["block"][2], r["block"][1], r["lanes"], 100 * r["same"], r["same_block"][0], r["same_block"][1],
-                      r["own"][0], r["own"][1], r["moved"][0], r["moved"][1], r["fine"][0], r["fine"][1],
+                      r["own"][0], r["own"][1], r["moved"][0], r["moved"][1], r["coarse"][0], r["coarse"][1],
                       100 * sat["yr"], 100 * sat["b"], 100 * sat["dq"], 100 * sat["metric"], 100 * sat["best"]),
                   flush=True)
 
