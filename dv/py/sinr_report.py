@@ -21,9 +21,8 @@ MIN_LANES = 50
 RULE_FIRST = 40.0
 
 
-def read_beats(path, packets, count):
+def read_beats(path, packets, count, settings):
     """Block LLRs per setting (count, 48), and which vectors came back, from the beat file of the test."""
-    settings = int(packets[:, 10].max()) + 1 if len(packets) else 0
     llrs = np.zeros((settings, count, 48), dtype=int)
     seen = np.zeros((settings, count), dtype=int)
     expected = np.zeros((settings, count), dtype=int)
@@ -83,7 +82,7 @@ def main():
         names = [str(n) for n in reference["names"]]
         packets = reference["packets"]
         used = reference["used"]
-        block, sent, problems = read_beats(os.path.join(rundir, "sinr_llrs.txt"), packets, len(snr))
+        block, sent, problems = read_beats(os.path.join(rundir, "sinr_llrs.txt"), packets, len(snr), len(names))
         ref = {name: reference["float_" + name] * reference["scale_" + name][:, None] / 16.0 for name in names}
         nudged = {name: reference["nudged_" + name] * reference["scale_" + name][:, None] / 16.0
                   for name in names if "nudged_" + name in reference}
