@@ -123,7 +123,11 @@ removal, gt, LLR rounding and the clip. The QR is the float sorted QR of the
 normalized extended matrix with the record's sigma, rounded to the record
 formats, so the CORDIC error of the block is left out. The reference is float
 K-best max-log at the same K on the same quantized inputs, with the exact noise
-variance.
+variance. From the record fields on, the emulation gives the lanes of
+``tree_list`` and ``tree_llrs`` in ``hl_model`` bit for bit: ``kbest_study.py
+--check-model`` builds both on 10,240 random vectors (condition number 1 to
+1,000, 30 dB to zero noise, four modulation sets, K of 4 and 16, preselection
+off and on, four SCALE values) and finds no lane that differs.
 
 Channels, symbols and noise are drawn as in the ``sinr_cap`` tests: 4x4
 4096-QAM, 0.05 of full-scale power per receive chain, scaled unitary channels

@@ -1,11 +1,14 @@
 import argparse
 import math
 import multiprocessing
+import os
+import subprocess
+import tempfile
 
 import numpy as np
 
 import hl_float as hf
-from ber_stim import nvar_code, nvar_value, quantize
+from ber_stim import MOD_CODE, nvar_code, nvar_value, quantize
 from sinr_stim import SCALES, SCALE_ROOM, channel, RX_POWER
 
 CONFIGS = [(4, "16qam"), (3, "64qam")]
@@ -310,14 +313,102 @@ def format_study(pool, count, seed):
         for k in FORMAT_K:
             r = result[k]
             sat = r["saturated"]
-            print("cond %4d %2.0f dB K %2d SCALE %-6g n max %2d at cap %3.0f%%: block %.3f (%d lanes) %3d of %4d; "
-                  "same list %3.0f%% %.3f %2d; record sigma %.3f %3d; moved %.3f %3d; A Q1.16 %.3f %3d; saturated yr %.1f%% "
-                  "b %.1f%% dq %.1f%% metric %.1f%% best %.1f%%" % (
+            print("cond %4d %2.0f dB K %2d SCALE %-6g n max %2d at cap %3.0f%%: block %.3f (%d lanes) "
+                  "%3d of %4d; same list %3.0f%% %.3f %2d; record sigma %.3f %3d; moved %.3f %3d; A Q1.16 %.3f %3d; "
+                  "saturated yr %.1f%% b %.1f%% dq %.1f%% metric %.1f%% best %.1f%%" % (
                       condition, snr, k, r["scale"] / 16.0, result["n_max"], 100 * result["n_cap"], r["block"][0],
                       r["block"][2], r["block"][1], r["lanes"], 100 * r["same"], r["same_block"][0], r["same_block"][1],
                       r["own"][0], r["own"][1], r["moved"][0], r["moved"][1], r["coarse"][0], r["coarse"][1],
                       100 * sat["yr"], 100 * sat["b"], 100 * sat["dq"], 100 * sat["metric"], 100 * sat["best"]),
                   flush=True)
+
+# EMULATION AGAINST THE MODEL
+# The search from the record fields on, against tree_list and tree_llrs of hl_model, on channels,
+# modulations, K, preselection and SCALE drawn at random. It needs Verilator.
+MODEL_BENCH = """module tb_tree;
+  import hl_model_pkg::*;
+  initial begin
+    int fd, out, nss, k, presel, scale, word, v;
+    hl_record rec;
+    longint yr_re[4], yr_im[4], metric[$];
+    int path_i[$][4], path_q[$][4];
+    bit [383:0] lanes;
+    bit sat;
+    fd = $fopen("in.txt", "r");
+    out = $fopen("out.txt", "w");
+    while ($fscanf(fd, "%d %d %d %d %d", nss, word, k, presel, scale) == 5) begin
+      rec = new;
+      for (int i = 0; i < 4; i++) v = $fscanf(fd, "%d %d", rec.perm[i], rec.rdiag[i]);
+      for (int i = 0; i < 4; i++)
+        for (int j = 0; j < 4; j++) v = $fscanf(fd, "%d %d", rec.roff_re[i][j], rec.roff_im[i][j]);
+      for (int i = 0; i < 4; i++) v = $fscanf(fd, "%d %d", yr_re[i], yr_im[i]);
+      v = $fscanf(fd, "%d %d", rec.sigma, rec.ninv);
+      tree_list(rec, yr_re, yr_im, nss, 12'(word), k, presel[0], metric, path_i, path_q);
+      tree_llrs(rec, nss, 12'(word), 8'(scale), 7'd127, metric, path_i, path_q, lanes, sat);
+      $fdisplay(out, "%096h", lanes);
+    end
+    $fclose(out);
+    $finish;
+  end
+endmodule
+"""
+MODEL_CONFIGS = ((("4096qam",) * 4), ("4096qam", "16qam", "bpsk", "4096qam"), ("64qam", "qpsk", "256qam"),
+                 ("1024qam", "bpsk"))
+
+
+def check_model(seed, count):
+    root = os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
+    rng = np.random.default_rng([seed, 9])
+    lines, expected = [], []
+    for mods in MODEL_CONFIGS:
+        nss = len(mods)
+        word = sum(MOD_CODE[m] << (3 * s) for s, m in enumerate(mods))
+        for condition in CONDITIONS:
+            for snr in (30.0, 45.0, 60.0, None):
+                h_re, h_im = quantize(np.stack([channel(rng, nss, None if condition == 1 else condition)
+                                                for _ in range(count)]))
+                axes = [hf.Axes(m) for m in mods]
+                x = np.array([[a.amp * (rng.choice(a.levels[0]) + 1j * rng.choice(a.levels[1])) for a in axes]
+                              for _ in range(count)])
+                code = 0 if snr is None else nvar_code(RX_POWER * 10 ** (-snr / 10))
+                noise = np.sqrt(nvar_value(code) / 2) * (rng.standard_normal((count, nss))
+                                                          + 1j * rng.standard_normal((count, nss)))
+                y_re, y_im = quantize(np.einsum("nij,nj->ni", (h_re + 1j * h_im) / 32768, x) + noise)
+                fields = record(h_re, h_im, y_re, y_im, np.full(count, code))
+                for k in (4, 16):
+                    for preselect in (0, 1):
+                        scale = int(rng.choice([1, 16, 50, 200]))
+                        expected.append(noise_unit_kbest(fields, list(mods), k, bool(preselect), scale))
+                        for n in range(count):
+                            values = [nss, word, k, preselect, scale]
+                            for i in range(4):
+                                values += [fields["perm"][n, i], fields["rdiag"][n, i]] if i < nss else [0, 0]
+                            for i in range(4):
+                                for j in range(4):
+                                    inside = i < nss and j < nss
+                                    values += [fields["roff_re"][n, i, j] if inside else 0,
+                                               fields["roff_im"][n, i, j] if inside else 0]
+                            for i in range(4):
+                                values += [fields["yr_re"][n, i], fields["yr_im"][n, i]] if i < nss else [0, 0]
+                            values += [fields["sn"][n], fields["ninv"][n]]
+                            lines.append(" ".join("%d" % v for v in values))
+    expected = np.concatenate(expected)
+    with tempfile.TemporaryDirectory() as work:
+        open(os.path.join(work, "tb_tree.sv"), "w").write(MODEL_BENCH)
+        open(os.path.join(work, "in.txt"), "w").write("\n".join(lines) + "\n")
+        model_dir = os.path.join(root, "dv", "model")
+        subprocess.run(["verilator", "--binary", "-Wno-fatal", "-Wno-lint", "-Wno-style", "-j", "2",
+                        "-I" + os.path.join(root, "rtl", "include"), "-I" + model_dir,
+                        os.path.join(model_dir, "hl_model_pkg.sv"), "tb_tree.sv", "--top-module", "tb_tree",
+                        "-Mdir", "obj", "-o", "sim"], cwd=work, check=True, stdout=subprocess.DEVNULL)
+        subprocess.run([os.path.join(work, "obj", "sim")], cwd=work, check=True, stdout=subprocess.DEVNULL)
+        words = [int(line, 16) for line in open(os.path.join(work, "out.txt"))]
+    model = np.array([[((w >> (8 * lane)) & 0xFF) - (256 if (w >> (8 * lane)) & 0x80 else 0)
+                       for lane in range(hf.LANES)] for w in words])
+    differing = int(np.sum(np.any(model != expected, axis=1))) if len(model) == len(expected) else len(expected)
+    print("Emulation against hl_model: %d vectors, %d with a differing lane" % (len(expected), differing))
+    return differing == 0
+
 
 def main():
     parser = argparse.ArgumentParser()
@@ -326,7 +417,10 @@ def main():
     parser.add_argument("--seed", type=int, default=2026)
     parser.add_argument("--format-vectors", type=int, default=600)
     parser.add_argument("--part", choices=("all", "ber", "formats"), default="all")
+    parser.add_argument("--check-model", action="store_true", help="compare the emulation with hl_model and stop")
     opts = parser.parse_args()
+    if opts.check_model:
+        raise SystemExit(0 if check_model(opts.seed, 40) else 1)
     with multiprocessing.Pool(opts.processes) as pool:
         if opts.part != "formats":
             ber_study(pool, opts)
