@@ -340,6 +340,15 @@ The ``+SWEEP`` lines print one figure per point from 20 to 60 dB, the K-best
 gain followed by the gain and opposite signs of all three detectors. They hold
 the rule as above.
 
+The sign rule cannot hold on every channel for the two detectors whose
+decisions feed later streams. K-best prunes its list and MMSE-SIC cancels
+decided symbols, so a choice that float max-log makes by less than one LSB
+can go the other way in the block and move the LLRs of the later streams by
+far more. On conditioned channels this shows as a few opposite signs per
+point, mostly on the last streams detected. ``kbest_study.rst`` measures it
+for the search alone: at condition number 100 and 1,000 float K-best changes
+up to 51 signs when the received vector moves by 10^-3 sigma.
+
 Unit tests
 ----------
 
