@@ -157,8 +157,14 @@ appears once below, and a suffix ``_b`` to ``_d`` names a further seed.
        ``edges_tree_far_small``, ``no_counter``
      - Residuals exactly between two levels (inner, outermost and just
        outside), every modulation, K = 4 and ``K_MAX``, and points far outside
-       the constellation, so that residuals pass the distance cap and child
-       windows are partly and wholly capped. 4096-QAM at K = 4, high SNR and
+       the constellation, so that residuals pass the distance limit, child
+       windows are partly and wholly limited and final metrics reach 2^22 - 1.
+       The ties test scales the columns of each tone until g of a sorted
+       stream is a multiple of 64, which an exact tie on a level needs, and
+       requires at least one tie of two terms at unequal distances. It counts
+       an exactly met residual only on tones whose exponent plus noise shift
+       is at most 7, because above that one code of y moves y' by more than
+       one code. 4096-QAM at K = 4, high SNR and
        SCALE 0, where every nonzero lane is a bit without counter-hypothesis,
        checked against the transmitted bit.
    * - ``mode_swap_b2b``, ``mode_swap_b2b_b``, ``mode_swap_tree``,
@@ -384,7 +390,10 @@ Unit tests
      - Admission, bank rules and rotation against a cycle model.
    * - ``unit_lin``, ``unit_llr``
      - Both linear detectors and the LLRs, every bit against Python, and the
-       list LLRs at ``K_MAX`` 4 to 16 against the model.
+       linear and list LLRs at ``K_MAX`` 4 to 16 against the model. The LLR
+       unit test also compares the corrected metric of every live list entry
+       inside the unit, and requires SCALE of 1 and 255, ninv at both ends,
+       metrics at the limit and gl near its limit.
    * - ``unit_enum``
      - The enumerator at 4 to 16 children against a sort and ``tree_children``.
    * - ``unit_kbest``

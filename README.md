@@ -32,7 +32,11 @@ and a constant latency per detector class. The RTL is Verilog-2005 for one
   LLRs scaled by SINR and clipped to 8 bits.
 - K-best detection with K of 4, 8, 12 or 16, children by quadrant decisions
   on the multilevel partition, a pipelined bitonic merge and optional
-  MMSE-guided preselection at the root.
+  MMSE-guided preselection at the root. The search runs in noise units: a
+  per-tone noise shift scales y' and the R values of the search so that one
+  unit lies between half a sigma and one sigma, which keeps 4096-QAM LLRs at
+  the scale of float max-log up to 60 dB per receive chain on channels of
+  condition number up to 100.
 - `m_llr` with 48 LLRs per 384-bit beat from a 64-entry buffer sized to the
   credits, so a stalled decoder stops `s_rx` and never stretches latency.
 - APB4 registers with a shadowed mode set applied at packet boundaries,
@@ -77,36 +81,36 @@ reduced size, whole below 50,000 cells and otherwise as blocks and glue.
 Each partition times its ports against its own clock tree, from the figures
 that `make pnr-clock` measured (`doc/physical.rst`).
 
-## Release 1.0
+## Acceptance
 
-Release 1.0 is tagged `v1.0`. The table gives the acceptance of the
-requirements on the current main: every CI target, `make synth` and `make pnr` at 320 MHz on
-ASAP7, and the four targets that `make test` prints.
+Release 1.0 is tagged `v1.0`. Since then the tree search works in noise
+units. The table gives the acceptance of the requirements on the current
+main: every CI target, `make synth` and `make pnr` at 320 MHz on ASAP7, and
+the four targets that `make test` prints.
 
 | acceptance item | state | make target |
 |---|---|---|
 | lint, full size, 256-tone and reduced builds | passes | `make lint` |
 | elaboration without latch, loop or divider | passes | `make elab` |
-| tests | 153 passed, 0 failed, 10 listed known failures (`dv/known_failures.txt`) | `make test` |
-| coverage, 90 % of lines and branches | 93.0 % and 92.0 %, every cover point hit | `make coverage` |
-| proofs | 13 of 13 | `make formal` |
-| planted faults | 33 caught, 2 proved equivalent by eqy and waived | `make mutants` |
-| CI on a clean clone with an empty HOME | 158 passed, 0 failed in 15 min 6 s on 8 cores | `.ci/run` |
+| tests | TESTS_FIGURE | `make test` |
+| coverage, 90 % of lines and branches | COVERAGE_FIGURE | `make coverage` |
+| proofs | FORMAL_FIGURE | `make formal` |
+| planted faults | MUTANTS_FIGURE | `make mutants` |
+| CI on a clean clone with an empty HOME | CI_FIGURE | `.ci/run` |
 | target: latency | met, 44 and 127 cycles at both sizes, constant | `make test` |
 | target: throughput | missed across a change from a tree packet to a linear one (known issues), one vector every two cycles otherwise | `make test` |
-| target: accuracy | met, worst BER ratio 1.095 against 1.3 | `make test` |
+| target: accuracy | met, worst BER ratio 1.104 against 1.3 | `make test` |
 | target: QR error | met, worst 3.34e-5 against 2^-12 | `make test` |
-| synthesis at 320 MHz, both sizes | met at WC in every unit and in the joined top (+774.5 ps full, +760.7 ps reduced) | `make synth`, `make synth SYN_SIZE=reduced` |
-| layout at 320 MHz, reduced size | nine of ten units routed clean; `hl_kbest` not routed after two attempts (known issues) | `make pnr`, `make pnr-report` |
-| gate-level checks of the reduced netlist | pass | `make gls` |
+| synthesis at 320 MHz, full size | SYNTH_FIGURE | `make synth` |
+| synthesis at 320 MHz, reduced size | not run on the current RTL | `make synth SYN_SIZE=reduced` |
+| layout at 320 MHz, reduced size | of the release 1.0 RTL: nine of ten units routed clean; `hl_kbest` not routed after two attempts (known issues) | `make pnr`, `make pnr-report` |
+| gate-level checks of the reduced netlist | not run on the current RTL | `make gls` |
 
-CI, `make synth` at both sizes and the gate-level checks ran on the RTL of
-this release. The layouts ran on the RTL before its Verible formatting, the
-removal of eight overwritten assignments and the code-rule fixes, which
-yosys proved equal module by module or instance by instance. Since the release the RTL has named widths in place of numbers in the
-K-best, enumerator, LLR, linear and `hl_rot` modules, each proved equal by
-yosys at every parameter set of the three builds. CI ran on the current
-RTL. After the CI run only `README.md` and `doc/` changed.
+The layout figures, the reduced-size synthesis and the gate-level checks are
+of the release 1.0 RTL. The partitions that the noise-unit change touched
+(`hl_csi`, `hl_qrd_core`, `hl_qrd_post`, `hl_tbuf`, `hl_rot`, `hl_lin`,
+`hl_kbest`, `hl_llr`) have not been laid out again, and the reduced netlist
+has not been synthesized or simulated again.
 
 ## Measured results
 
@@ -115,13 +119,14 @@ RTL. After the CI run only `README.md` and `doc/` changed.
 | latency, MMSE and MMSE-SIC | at most 48 cycles, constant | 44 cycles over 100,000 vectors, no variation | `make test` (`top_latency`) |
 | latency, K-best, 4x4 4096-QAM, K = 16 | at most 128 cycles, constant | 127 cycles over 100,000 vectors, no variation | `make test` (`top_latency_tree`) |
 | throughput | one vector every two cycles in every mode, including across mode changes | 0.5000 vectors per cycle in both classes and across a linear-to-tree change; 85 cycles between the last tree and the first linear admission (known issues) | `make test` (`top_latency`, `top_latency_tree`, `top_throughput_tree`) |
-| BER at K = 16 over exhaustive max-log, preselection off | at most 1.3 | 4x4 16-QAM 1.023 (1e-2) and 1.025 (1e-3), 3x3 64-QAM 1.095 (1e-2) and 1.051 (1e-3) | `make test` (`top_ber_*`) |
-| the same, preselection on | at most 1.3 | 1.062, 1.050, 1.095 and 1.074 | `make test` (`top_ber_*`) |
+| BER at K = 16 over exhaustive max-log, preselection off | at most 1.3 | 4x4 16-QAM 1.023 (1e-2) and 1.025 (1e-3), 3x3 64-QAM 1.104 (1e-2) and 1.037 (1e-3) | `make test` (`top_ber_*`) |
+| the same, preselection on | at most 1.3 | 1.069, 1.050, 1.104 and 1.060 | `make test` (`top_ber_*`) |
 | QR element error, the block's own Q times its own R against the permuted extended matrix, every row | at most 2^-12 (2.4e-4) up to condition number 1,000 | 2.87e-5 over 1,599 tones (`unit_qrd`), 1.91e-5 over the 61 of 432 small-pivot cases at condition 1,000 or less (`unit_qrd_rank`); forward error of the sigma rows with numpy's Q, reported with no limit, up to 1.65e-3 | `make test` (`unit_qrd`, `unit_qrd_rank`) |
 | QR rate | one tone every four cycles | 4.00 cycles per tone | `make test` (`unit_qrd`) |
 | record fields at condition numbers 100, 300 and 1,000 | none saturated | none saturated, largest rtil 500.0 of 1,024 | `make test` (`unit_qrd`, `unit_qrd_small`) |
 | reduced build | as at full size | 44 and 127 cycles, 0.5 vectors per cycle | `make test` (`top_latency_small`, `top_latency_tree_small`) |
-| LLR scale of 4096-QAM above the SINR cap | none in the specification | MMSE at min(1, 16,384/SINR) of float max-log (0.652 at 44 dB, 0.259 at 48 dB, 0.017 at 60 dB), K-best 0.992 to 1.000 from 36 to 46 dB, then 0.826 at 48 dB and 0.054 at 60 dB | `make test` (`top_sinr_cap`) |
+| LLR gain of 4096-QAM against float max-log of the same detector, fitted over the lanes that do not clip, 40 to 60 dB | 1 +- 1/16, and no opposite sign where float is 1 LSB or more | K-best 0.999 to 1.001 with no opposite sign at condition number 10 and on unitary channels, 0.968 to 1.002 with up to 11 opposite signs per point at 100; MMSE 1.000 with no opposite sign everywhere; MMSE-SIC within the gain but 1 to 11 opposite signs per point on conditioned channels (known issues) | `make test` (`top_sinr_cap*`) |
+| the same, 20 to 60 dB sweep at condition number 10 | printed | K-best 0.999 to 1.001 from 36 dB, MMSE and MMSE-SIC 0.998 to 1.002 from 20 dB | `make test` (`top_sinr_cap_sweep`) |
 | divide and modulo cells in the receive path | none | none in 731 (full size) and 192 (reduced) module instances | `make test` (`unit_rx_divider`) |
 | line and branch coverage of `rtl/` | 90 % | 93.0 % and 92.0 %, every cover point hit | `make coverage` |
 | planted faults | every one caught or proved equivalent | 33 of 35 caught, 2 proved equivalent by eqy and waived | `make mutants` |
@@ -132,7 +137,7 @@ RTL. After the CI run only `README.md` and `doc/` changed.
 | CI wall time | half an hour (aim) | 15 min 6 s on 8 cores beside the end of a layout run, 158 passed, 0 failed | `.ci/run` |
 
 The accuracy points use one seed each and at least 200 bit errors of the
-exhaustive detector. The reduced build runs 54 top-level test lines (`_small` in the name).
+exhaustive detector. The reduced build runs 59 top-level test lines (`_small` in the name).
 Every synthesis and layout figure is in `doc/physical.rst`.
 
 ## Documents
@@ -232,6 +237,27 @@ Every synthesis and layout figure is in `doc/physical.rst`.
   the coupling bound the block's R differs from the R of `numpy.linalg.qr`
   by up to 1.08e-3, above the 2^-11 limit of that forward check. Q R with
   the block's own factors stays within 2.87e-5 in every row.
+- On channels of condition number 10 to 1,000 MMSE-SIC keeps its LLR gain
+  within 1 +- 1/16 of float MMSE-SIC but has 1 to 26 lanes per point whose
+  sign differs from it where the float LLR is 1 LSB or more, and K-best has
+  up to 11 such lanes per point at condition number 100, 40 to 44 dB, and
+  one on the reduced build with mixed modulations. A decision or a list
+  choice that float max-log makes by less than one LSB can go the other way
+  in the block and move the LLRs of later streams by far more. The float
+  study (`make study`) shows float K-best itself changing up to 51 signs when
+  the received vector moves by 10^-3 sigma at condition number 100 and
+  1,000. Twelve `top_sinr_cap*` lines fail on that rule and are listed in
+  `dv/known_failures.txt` with their figures. K-best and MMSE hold the rule at
+  condition number 10 and on unitary channels from 40 to 60 dB.
+- The QR takes sigma of the tone into its sigma rows with 16 fractional bits
+  of full scale, so from 50 dB on that sigma has five to seven significant
+  bits. The float study attributes most of the opposite signs at condition
+  number 1,000 to it. A more precise sigma for the QR (from the noise-unit
+  sigma) is not built.
+- The edge tests of the tree search count an exactly met residual only on
+  tones where the tone exponent plus the noise shift is at most 7, because
+  above that one code of y moves the noise-unit y' by more than one code and
+  no stimulus can meet every residual exactly.
 - The duplicates tool still reports repeated code, because what is left
   pairs by shape (port lists, test set-up blocks, STA loops in two tools,
   the Q and R read-request registers of `hl_tbuf`, the global power
@@ -243,7 +269,7 @@ Every synthesis and layout figure is in `doc/physical.rst`.
   so the tests of the reduced build add nothing to it.
 - BC hold is up to -2.3 ps before clock tree synthesis in `make synth`,
   because hold is repaired in layout only.
-- The accuracy test counts a zero LLR as a wrong bit, so the 7 to 37 zero
+- The accuracy test counts a zero LLR as a wrong bit, so the 6 to 37 zero
   LLRs per K-best point give the gap of 1.02 to 1.07 to the float K-best.
 - The bank drain and output order proofs are bounded (depths 60 and 53,
   where a wrap of the output buffer needs 174), because deeper runs and pdr
