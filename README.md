@@ -92,17 +92,17 @@ the four targets that `make test` prints.
 |---|---|---|
 | lint, full size, 256-tone and reduced builds | passes | `make lint` |
 | elaboration without latch, loop or divider | passes | `make elab` |
-| tests | TESTS_FIGURE | `make test` |
-| coverage, 90 % of lines and branches | COVERAGE_FIGURE | `make coverage` |
-| proofs | FORMAL_FIGURE | `make formal` |
-| planted faults | MUTANTS_FIGURE | `make mutants` |
-| CI on a clean clone with an empty HOME | CI_FIGURE | `.ci/run` |
+| tests | 158 passed, 0 failed, 14 listed known failures (`dv/known_failures.txt`) | `make test` |
+| coverage, 90 % of lines and branches | 93.3 % and 92.4 %, every cover point hit | `make coverage` |
+| proofs | 13 of 13 | `make formal` |
+| planted faults | not finished in the last run of `.ci/run` when this was written (rows M01 to M40 caught) | `make mutants` |
+| CI on a clean clone with an empty HOME | `make test`, `make coverage` and `make formal` passed on a clean clone with an empty HOME on 8 cores; the run had reached the planted faults when this was written | `.ci/run` |
 | target: latency | met, 44 and 127 cycles at both sizes, constant | `make test` |
 | target: throughput | missed across a change from a tree packet to a linear one (known issues), one vector every two cycles otherwise | `make test` |
 | target: accuracy | met, worst BER ratio 1.104 against 1.3 | `make test` |
 | target: QR error | met, worst 3.34e-5 against 2^-12 | `make test` |
-| synthesis at 320 MHz, full size | SYNTH_FIGURE | `make synth` |
-| synthesis at 320 MHz, reduced size | not run on the current RTL | `make synth SYN_SIZE=reduced` |
+| synthesis at 320 MHz, full size | met at WC in every unit and in the joined top (+774.5 ps), 3,846,527 cells, with `hl_kbest` of the RTL before the constant AT; the `hl_kbest` run on the current RTL had not finished | `make synth` |
+| synthesis at 320 MHz, reduced size | started on the current RTL, not finished when this was written | `make synth SYN_SIZE=reduced` |
 | layout at 320 MHz, reduced size | of the release 1.0 RTL: nine of ten units routed clean; `hl_kbest` not routed after two attempts (known issues) | `make pnr`, `make pnr-report` |
 | gate-level checks of the reduced netlist | not run on the current RTL | `make gls` |
 
