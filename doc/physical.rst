@@ -166,6 +166,17 @@ size is the APB read from ``s_apb_paddr`` to ``s_apb_prdata`` through
 ``hl_kbest``, ``hl_llr`` and ``hl_lin`` at both sizes and -2.0 ps in
 ``hl_qrd_core`` and ``hl_qrd_post``. Hold is repaired in layout only.
 
+The table is of the release 1.0 RTL. On the RTL of the noise-unit tree
+search, ``make synth`` at full size gave every unit positive WC setup slack:
+``hl_csi`` 19,051 cells (+791.9 ps), ``hl_qrd_core`` 1,383,941 (+1,395.0),
+``hl_qrd_post`` 222,735 (+1,064.9), ``hl_tbuf`` 33,601 (+1,789.4), ``hl_rot``
+78,255 (+404.6), ``hl_lin`` 136,526 (+925.6), ``hl_kbest`` 1,602,893
+(+1,327.7), ``hl_llr`` 357,649 (+517.0), ``hl_out`` 9,826 and ``hl_ctl``
+2,034 as before, and the joined top +774.5 ps with 3,846,527 cells. The
+``hl_kbest`` figure is of its RTL before g and pj took the constant AT, which
+widens its two constant products. The reduced size has not been synthesized
+on this RTL.
+
 Five units are over their budgets at full size (``hl_qrd``, ``hl_kbest``,
 ``hl_llr``, ``hl_lin`` and ``hl_rot``). Each already shares its work over
 the cycles of a vector or a tone, and the cost is in the multipliers, the
