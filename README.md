@@ -95,8 +95,8 @@ the four targets that `make test` prints.
 | tests | 158 passed, 0 failed, 14 listed known failures (`dv/known_failures.txt`) | `make test` |
 | coverage, 90 % of lines and branches | 93.3 % and 92.4 %, every cover point hit | `make coverage` |
 | proofs | 13 of 13 | `make formal` |
-| planted faults | not finished in the last run of `.ci/run` when this was written (rows M01 to M40 caught) | `make mutants` |
-| CI on a clean clone with an empty HOME | `make test`, `make coverage` and `make formal` passed on a clean clone with an empty HOME on 8 cores; the run had reached the planted faults when this was written | `.ci/run` |
+| planted faults | 32 caught and 2 proved equivalent by eqy in the last `.ci/run`; M46 was not applied there because its line had moved, and its row has followed the line since | `make mutants` |
+| CI on a clean clone with an empty HOME | `make test`, `make coverage` and `make formal` passed on a clean clone with an empty HOME on 8 cores; `make mutants` failed there only on the moved M46 row, fixed since, and `make lint` and `make elab` had not reported when this was written | `.ci/run` |
 | target: latency | met, 44 and 127 cycles at both sizes, constant | `make test` |
 | target: throughput | missed across a change from a tree packet to a linear one (known issues), one vector every two cycles otherwise | `make test` |
 | target: accuracy | met, worst BER ratio 1.104 against 1.3 | `make test` |
