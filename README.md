@@ -96,7 +96,7 @@ the four targets that `make test` prints.
 | coverage, 90 % of lines and branches | 93.3 % and 92.4 %, every cover point hit | `make coverage` |
 | proofs | 13 of 13 | `make formal` |
 | planted faults | 32 caught and 2 proved equivalent by eqy in the last `.ci/run`; M46 was not applied there because its line had moved, and its row has followed the line since | `make mutants` |
-| CI on a clean clone with an empty HOME | `make test`, `make coverage` and `make formal` passed on a clean clone with an empty HOME on 8 cores; `make mutants` failed there only on the moved M46 row, fixed since, and `make lint` and `make elab` had not reported when this was written | `.ci/run` |
+| CI on a clean clone with an empty HOME | `make test`, `make coverage` and `make formal` passed on a clean clone with an empty HOME on 8 cores; `make lint` and `make elab` passed too, 162 passed and 1 failed in 49 min 26 s beside two synthesis runs; the one failure was `make mutants` on the moved M46 row, fixed since | `.ci/run` |
 | target: latency | met, 44 and 127 cycles at both sizes, constant | `make test` |
 | target: throughput | missed across a change from a tree packet to a linear one (known issues), one vector every two cycles otherwise | `make test` |
 | target: accuracy | met, worst BER ratio 1.104 against 1.3 | `make test` |
