@@ -264,6 +264,14 @@ export IO_CONSTRAINTS = $(HL_IO_CONSTRAINTS_$(DESIGN_NAME))
 HL_PLACE_PINS_ARGS_hl_kbest = -min_distance 0.5
 export PLACE_PINS_ARGS = $(HL_PLACE_PINS_ARGS_$(DESIGN_NAME))
 
+# MACRO FENCE
+# hl_kbest: the macro placer put hl_kbest_const about 4 um from two die edges,
+# and the nets of the pins on those edges overflowed in that strip. Its macros
+# are kept 25 um inside the core (syn/macro_fence.tcl).
+HL_MACRO_FENCE_hl_kbest = 25
+export HL_MACRO_FENCE      = $(HL_MACRO_FENCE_$(DESIGN_NAME))
+export PRE_MACRO_PLACE_TCL = $(if $(HL_MACRO_FENCE),$(HL_ROOT)/syn/macro_fence.tcl)
+
 # HOLD REPAIR
 # The flow repairs hold on estimated parasitics and not after detailed
 # routing. With a margin of 10 ps the extracted BC hold of hl_tbuf came out
@@ -272,6 +280,8 @@ export PLACE_PINS_ARGS = $(HL_PLACE_PINS_ARGS_$(DESIGN_NAME))
 # input to a glue register) and 33.9 ps (BC, a register-file address) below
 # the margin.
 HL_HOLD_SLACK_MARGIN_hl_qrd_core = 70
+# hl_llr: with 30 ps the glue missed BC hold by 25.4 ps once routed
+HL_HOLD_SLACK_MARGIN_hl_llr = 70
 export HOLD_SLACK_MARGIN = $(or $(HL_HOLD_SLACK_MARGIN_$(DESIGN_NAME)),30)
 # repair_timing stops the flow (RSZ-0060) once its buffers reach 20% of the
 # instances. syn/repair_limit.tcl passes the unit's own limit to both timing

@@ -166,7 +166,14 @@ for corner in WC BC; do \
 	done
 endef
 
-pnr: $(addprefix pnr-,$(PARTS))
+# A partition that fails does not stop the others. The table of every
+# partition ends the run and fails on any miss.
+pnr:
+	@rc=0; for part in $(PARTS); do \
+	  $(MAKE) --no-print-directory pnr-$$part || rc=1; \
+	done; \
+	$(SYN_REPORT) layout $(call PNR_SPLIT,$(PARTS)) || rc=1; \
+	exit $$rc
 
 # SYNTHESIS OF A HIERARCHICAL UNIT
 # The unit is synthesized with its blocks as black boxes from the RTL, not as
