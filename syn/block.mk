@@ -8,6 +8,10 @@ include $(dir $(lastword $(MAKEFILE_LIST)))config.mk
 export PDN_TCL           = $(HL_ROOT)/syn/pdn_block.tcl
 export MAX_ROUTING_LAYER = M5
 
+# The final timing run writes the early arrivals of the block
+# (syn/block_early.tcl)
+export HL_BLOCK = 1
+
 # Four routing layers instead of six
 HL_CORE_UTILIZATION_BLOCK = 35
 export CORE_UTILIZATION  = $(or $(HL_CORE_UTILIZATION_$(DESIGN_NAME)),$(HL_CORE_UTILIZATION_BLOCK))

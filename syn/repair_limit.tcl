@@ -40,3 +40,9 @@ if {[info exists ::env(HL_CLOCK_MAX_WIRE)] && $::env(HL_CLOCK_MAX_WIRE) ne ""
     repair_clock_nets -max_wire_length $::env(HL_CLOCK_MAX_WIRE)
   }
 }
+
+# EARLY DELAYS OF THE BLOCK MODELS
+# Both hold repairs of a unit see the early delays of its block instances
+# (syn/block_early.tcl).
+source [file join [file dirname [info script]] block_early.tcl]
+hl_block_early

@@ -43,7 +43,8 @@ def slacks(text, where, finite=True):
 def sta_log(path):
     text = read(path)
     for line in re.findall(r"^HL .*$", text, re.M):
-        re.match(r"HL (cells \d+|unrouted \d+|slack .*|reset .*)$", line) or fail(f"unparsed line '{line}' in {path}")
+        re.match(r"HL (cells \d+|unrouted \d+|slack .*|reset .*|early .*|done)$", line) or fail(
+            f"unparsed line '{line}' in {path}")
     return text, find(r"^HL cells (\d+)$", text, path, int), slacks(text, path)
 
 # Setup and hold from rst_n per corner, or None for a design without rst_n. Every figure must be a number
@@ -148,7 +149,17 @@ class Run:
         logs, self.results = [work / kind / "asap7" / nickname / "pnr" for kind in ["logs", "results"]]
         self.name, self.layout, sta = name, self.results / "6_final.odb", logs / "hl_sta.log"
         text, self.cells, self.slack = sta_log(sta)
+        find(r"^HL done$", text, sta, message="timing run did not finish")
         self.unrouted = find(r"^HL unrouted (\d+)", text, sta, int)
+        netlist = self.results / "1_2_yosys.v"
+        self.reset = resets(text, sta, netlist_has_reset(netlist, name))
+        if models:
+            find(r"^HL early delays [1-9]\d*$", text, sta, message="no early delay of a block model")
+
+        # Each step of the run after the one before, and every view after the layout
+        chain = [netlist, self.results / "5_2_route.odb", self.layout, self.results / "6_final.spef", sta]
+        for before, after in zip(chain, chain[1:]):
+            read(after, stamp=True) >= read(before, stamp=True) or fail(f"{after} is older than {before}")
         counts = re.findall(r"Number of violations = (\d+)", read(logs / "5_2_route.log"))
         self.drc = int(counts[-1]) if counts else fail(f"no violation count in {logs / '5_2_route.log'}")
         times = {log: re.findall(r"^Elapsed time:.*$", read(log), re.M) for log in sorted(logs.glob("*.log"))}
@@ -161,18 +172,22 @@ class Run:
             find(rf"^read_liberty -corner {c} \S*/{re.escape(model)}_{c}\.lib$", text, sta)
         for lib, c in [(self.results / f"{name}_{c}.lib", c) for c in CORNERS if block]:
             find(rf"\Alibrary \({re.escape(name)}_{c}\) {{$", read(lib), lib)
-        views = [f"{name}.lef"] + [f"{name}_{c}.lib" for c in CORNERS] + [f"clock_final_{c}.txt" for c in CORNERS]
-        for path in [self.results / view for view in views] + [sta] if block else []:
+        views = [f"clock_final_{c}.txt" for c in CORNERS]
+        if block:
+            views += [f"{name}.lef"] + [f"{name}_{c}{kind}" for c in CORNERS for kind in [".lib", "_early.txt"]]
+        for path in [self.results / view for view in views]:
             read(path, stamp=True) >= read(self.layout, stamp=True) or fail(f"{path} is older than {self.layout}")
         self.clock = "; ".join(interface_clock(self.results, logs / "1_synth.log"))
-        self.ok = self.drc == 0 and self.unrouted == 0 and min(min(s[:2]) for s in self.slack.values()) >= 0
+        self.ok = self.drc == 0 and self.unrouted == 0 and min(min(s[:2]) for s in self.slack.values()) >= 0 \
+            and (self.reset is None or min(min(r) for r in self.reset.values()) >= 0)
 
     def row(self, how, blocks=()):
         netlist, cells, macros, split = read(self.results / "6_final.v") if blocks else "", self.cells, 0, []
         for run in blocks:
-            model = run.results / f"{run.name}_WC.lib"
-            if read(model, stamp=True) > read(self.layout, stamp=True):
-                fail(f"{self.layout} is older than the block model {model}")
+            views = [f"{run.name}.lef"] + [f"{run.name}_{c}{kind}" for c in CORNERS for kind in [".lib", "_early.txt"]]
+            for model in [run.results / view for view in views]:
+                if read(model, stamp=True) > read(self.layout, stamp=True):
+                    fail(f"{self.layout} is older than the block view {model}")
             count = len(re.findall(rf"^\s*{re.escape(run.name)}\s+(?:\\\S+|\S+)\s*\(", netlist, re.M))
             count or fail(f"no instance of {run.name} in {self.results / '6_final.v'}")
             macros, cells = macros + count, cells + count * (run.cells - 1)  # each instance as its block

@@ -13,6 +13,8 @@ if {$stage eq "synth"} {
 } else {
   load_design 6_final.odb 6_final.sdc
   read_spef $::env(RESULTS_DIR)/6_final.spef
+  source [file join [file dirname [info script]] block_early.tcl]
+  hl_block_early
 }
 
 # ROUTING
@@ -82,6 +84,11 @@ if {$stage ne "synth"} {
   }
 }
 
+# EARLY ARRIVALS OF A BLOCK
+if {$stage ne "synth" && [info exists ::env(HL_BLOCK)] && $::env(HL_BLOCK)} {
+  hl_write_early
+}
+
 # TIMING MODELS AND BUFFERED NETLIST
 # make synth times the joined design against a model of each unit, written
 # here after the buffering above so that the model sees the buffered nets. The
@@ -124,3 +131,6 @@ if {$stage eq "synth" && [info exists ::env(HL_TIMING_MODEL)] && $::env(HL_TIMIN
     puts "HL buffered netlist $netlist"
   }
 }
+
+# The report reads a log without this line as a stopped run
+puts "HL done"

@@ -167,9 +167,13 @@ for corner in WC BC; do \
 endef
 
 # A partition that fails does not stop the others. The table of every
-# partition ends the run and fails on any miss.
+# partition ends the run and fails on any miss, and so does a run whose PARTS
+# leaves out a unit.
 pnr:
-	@rc=0; for part in $(PARTS); do \
+	@rc=0; for part in $(filter-out $(PARTS),$(SYN_BLOCKS)); do \
+	  echo "pnr: $$part is not laid out in this run"; rc=1; \
+	done; \
+	for part in $(PARTS); do \
 	  $(MAKE) --no-print-directory pnr-$$part || rc=1; \
 	done; \
 	$(SYN_REPORT) layout $(call PNR_SPLIT,$(PARTS)) || rc=1; \
@@ -195,9 +199,19 @@ pnr:
 PNR_SYNTH = $(SYN_DIR)/results/asap7/$(1)/$(2)/1_1_yosys_canonicalize.rtlil
 PNR_TYP_LIBS = $(foreach b,$(call PNR_BLOCKS_OF,$(1)),$(call PNR_RESULTS,$(1)_$(b))/$(b)_typ.lib)
 
+# The flow reruns a partition when a Verilog source is newer than its
+# synthesis, but it does not see the include files or the SDC
+# $(call PNR_INCLUDES,<results folder>)
+define PNR_INCLUDES
+@for file in $(wildcard rtl/include/*.vh) syn/constraints.sdc; do \
+	  if [ $$file -nt $(1)/1_1_yosys_canonicalize.rtlil ]; then rm -f $(1)/1_1_yosys_canonicalize.rtlil; fi; \
+	done
+endef
+
 # $(call PNR_UNIT_SYNTH,<unit>,<variant>,<flow call>)
 define PNR_UNIT_SYNTH
-@for lib in $(call PNR_TYP_LIBS,$(1)); do \
+$(call PNR_INCLUDES,$(SYN_DIR)/results/asap7/$(1)/$(2))
+	@for lib in $(call PNR_TYP_LIBS,$(1)); do \
 	  if [ $$lib -nt $(call PNR_SYNTH,$(1),$(2)) ]; then rm -f $(call PNR_SYNTH,$(1),$(2)); fi; \
 	done
 	$(3) DESIGN_NAME=$(1) $(if $(call PNR_BLOCKS_OF,$(1)),BLOCKS= \
@@ -250,6 +264,7 @@ PNR_BLOCK_CORNERS = WC BC
 
 pnr-block:
 	@mkdir -p $(SYN_DIR)
+	$(call PNR_INCLUDES,$(PNR_BLOCK_DIR))
 	$(PNR_BLOCK_ORFS) finish
 	@for corner in $(PNR_BLOCK_CORNERS); do \
 	  lib=$(PNR_BLOCK_DIR)/$(PNR_BLOCK)_$$corner.lib; \
@@ -261,11 +276,12 @@ pnr-block:
 	  $(PNR_BLOCK_ORFS) CORNERS=$$corner do-generate_abstract || exit 1; \
 	  sed -i "1s/^library (.*) {$$/library ($(PNR_BLOCK)_$$corner) {/" $$lib || exit 1; \
 	  head -1 $$lib | grep -qx "library ($(PNR_BLOCK)_$$corner) {" || exit 1; \
-	  mv $(PNR_BLOCK_LOGS)/generate_abstract.log $(PNR_BLOCK_LOGS)/generate_abstract_$$corner.log; \
-	  mv $(PNR_BLOCK_LOGS)/generate_abstract.json $(PNR_BLOCK_LOGS)/generate_abstract_$$corner.json; \
+	  mv $(PNR_BLOCK_LOGS)/generate_abstract.log $(PNR_BLOCK_LOGS)/generate_abstract_$$corner.log || exit 1; \
+	  mv $(PNR_BLOCK_LOGS)/generate_abstract.json $(PNR_BLOCK_LOGS)/generate_abstract_$$corner.json || exit 1; \
 	done
 	cp -p $(PNR_BLOCK_DIR)/$(PNR_BLOCK)_WC.lib $(PNR_BLOCK_DIR)/$(PNR_BLOCK)_typ.lib
-	@if [ ! $(PNR_BLOCK_LOGS)/hl_sta.log -nt $(PNR_BLOCK_DIR)/6_final.odb ]; then \
+	@if [ ! $(PNR_BLOCK_LOGS)/hl_sta.log -nt $(PNR_BLOCK_DIR)/6_final.odb ] || \
+	   ! grep -qx "HL done" $(PNR_BLOCK_LOGS)/hl_sta.log; then \
 	  echo $(PNR_BLOCK_ORFS) $(SYN_STA) HL_STAGE=final; \
 	  $(PNR_BLOCK_ORFS) $(SYN_STA) HL_STAGE=final || exit 1; \
 	fi
