@@ -4,9 +4,44 @@
 # layout writes the earliest arrival at each of its outputs per corner
 # (<block>_<corner>_early.txt, syn/sta.tcl), and the arcs of every instance to
 # that output get it as their early delay. An arc from an input gets that
-# arrival less the earliest input arrival of the block run. Both are at the
-# output load of the block's own SDC. hl_block_early stops the run on a
-# missing or unreadable file, so no unit is timed with the late delay alone.
+# arrival less the earliest input arrival of the block run. Those arrivals
+# are at the output load of the block's own SDC, and some came out a few ps
+# above the model's late delay at its lightest load, so each early delay is
+# also held to that least table value of its arc. hl_block_early stops the
+# run on a missing or unreadable file, so no unit is timed with the late
+# delay alone.
+
+# Least cell_rise and cell_fall value of every arc of a model, keyed by
+# output, related pin and edge
+proc hl_model_least {path} {
+  set in [open $path]
+  set least [dict create]
+  set pin ""
+  set related ""
+  set edge ""
+  while {[gets $in line] >= 0} {
+    if {[regexp {^\s*pin\("([^"]+)"\)} $line -> name]} {
+      set pin $name
+    } elseif {[regexp {^\s*related_pin\s*:\s*"([^"]+)"} $line -> name]} {
+      set related $name
+    } elseif {[regexp {^\s*cell_(rise|fall)\(} $line -> rf]} {
+      set edge $rf
+    } elseif {$edge ne "" && [regexp {^\s*values\("([^"]+)"\)} $line -> values]} {
+      set value [tcl::mathfunc::min {*}[split [string map {" " ""} $values] ","]]
+      set key [list $pin $related $edge]
+      if {![dict exists $least $key] || $value < [dict get $least $key]} {
+        dict set least $key $value
+      }
+      set edge ""
+    }
+  }
+  close $in
+  if {[dict size $least] == 0} {
+    error "HL early: no delay table in $path"
+  }
+  return $least
+}
+
 proc hl_block_early {} {
   if {![info exists ::env(BLOCKS)] || $::env(BLOCKS) eq ""} {
     return 0
@@ -20,7 +55,9 @@ proc hl_block_early {} {
       error "HL early: no instance of $block"
     }
     foreach corner $::env(CORNERS) {
-      set path [file join $results $::env(DESIGN_NICKNAME)_$block $variant ${block}_${corner}_early.txt]
+      set dir [file join $results $::env(DESIGN_NICKNAME)_$block $variant]
+      set least [hl_model_least [file join $dir ${block}_${corner}.lib]]
+      set path [file join $dir ${block}_${corner}_early.txt]
       if {![file readable $path]} {
         error "HL early: missing $path"
       }
@@ -48,10 +85,16 @@ proc hl_block_early {} {
           set pin [dict get $pins $port]
           foreach edge [get_timing_edges -to $pin] {
             set from [get_property $edge from_pin]
+            set related [get_property $from lib_pin_name]
             set delay $arrival
-            if {[get_property $from lib_pin_name] ne "clk"} {
+            if {$related ne "clk"} {
               set delay [expr {max(0.0, $arrival - $input_early)}]
             }
+            set key [list $port $related $rf]
+            if {![dict exists $least $key]} {
+              error "HL early: no $rf table from $related to $port in the $corner model of $block"
+            }
+            set delay [expr {min($delay, [dict get $least $key])}]
             set_assigned_delay -cell -scene $corner -min -$rf -from $from -to $pin $delay
             incr assigned
           }
