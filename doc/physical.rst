@@ -44,6 +44,11 @@ joined timing against the models      ``set_assigned_delay -min`` at BC on   A m
                                                                              lower bounds, so BC hold can come out low but never high.
 block abstracts (flow step            ``set_clock_latency -source 0``        The flow keeps the source latency out of the model. The SDC
 ``generate_abstract``)                                                       sets none, so the setting changes nothing here.
+unit layout with blocks, both hold    ``set_assigned_delay -min`` at WC and  A block model holds late delays only. Each arc to a block output
+repairs and the final timing          BC on every arc to a block output      gets the earliest arrival that the block's routed timing found at
+(``syn/block_early.tcl``)                                                    that output at the same corner, less the earliest input arrival
+                                                                             for an arc from an input, and at most the least late delay of
+                                                                             the arc's own table (see `Layout checks`_).
 ====================================  =====================================  ==============================================================
 
 The hold margin and the repair limits of `Flow settings`_ steer the repairs
@@ -87,8 +92,8 @@ synthesis launches and captures at the ideal edge (``HL_CLOCK_IDEAL``).
 Layout repairs hold to a margin of 30 ps (``HOLD_SLACK_MARGIN``), because
 the flow repairs hold on estimated parasitics and not after detailed
 routing. With 10 ps the extracted routing of ``hl_lin`` and ``hl_tbuf`` came
-out 10.6 and 25.6 ps below the margin at BC. The ``hl_qrd_core`` unit uses
-70 ps, see `The hl_qrd_core unit`_.
+out 10.6 and 25.6 ps below the margin at BC. The ``hl_qrd_core`` and
+``hl_llr`` units use 70 ps (`Flow settings`_).
 
 The model leaves these points to the integration:
 
@@ -295,18 +300,55 @@ unit, wires, the clock tree, the input slew at a unit and WC hold. ``make
 synth-join-buffered``, which times the top with the buffered unit netlists,
 has not run.
 
+Layout checks
+-------------
+
+``make pnr`` lays out the ten units one after the other, a hierarchical unit
+after its blocks, and goes on past a unit that fails. It ends with the table
+of every partition and block (``syn/report.py``) and fails on any miss, and
+when ``PARTS`` leaves out a unit. ``make pnr PARTS=<unit>`` and ``make
+pnr-<unit>`` lay out one unit, ``make pnr-block PNR_UNIT=<unit>
+PNR_BLOCK=<block>`` one block, and ``make pnr-report`` prints the table from
+the reports of the last runs. A partition passes when all of these hold:
+
+* every net with two or more terminals has wires, and the last pass of
+  detailed routing left no violation;
+* setup and hold slack are zero or more at WC and at BC, over every path of
+  the SDC, and so are the worst setup and hold from ``rst_n`` of a
+  partition that has that port;
+* the final timing run read both corners and, in a unit, both timing models
+  of each block and the early delays of every block instance, and it ran to
+  its last line;
+* the flow steps are in order: the netlist is no newer than the routed
+  database, which is no newer than the final database, its parasitics and
+  the timing run. The clock reports, and in a block the abstract, both
+  models and both early-arrival files, are no older than the final database,
+  and no view of a block is newer than the unit that placed it.
+
+A missing or unparsed report fails, and so does a run time missing from the
+log of a flow step. The flow reruns a partition when one of its Verilog
+sources is newer than its synthesis, and ``make pnr`` also when an include
+file or the SDC is. It does not see a change in ``syn/config.mk`` or
+``syn/block.mk``, so a run after such a change starts from an empty build
+folder.
+
+A block model holds one late delay per arc and corner, so a hold check in
+the unit behind a block instance would see the slow launch. The final
+timing run of each block writes the earliest arrival at each output per
+corner (``<block>_<corner>_early.txt``), and ``syn/block_early.tcl`` sets
+it as the early delay of every arc of every instance to that output, before
+both hold repairs of the unit and in its final timing. An arc from an input
+gets that arrival less the earliest input arrival of the block run. These
+arrivals are at the 2.0 fF output load of the block SDC, and some came out a
+few ps above the model's late delay at its lightest load (1.44 fF), so each
+early delay is also held to the least value of its arc's delay table.
+
+The interface clock lines of the table name a partition whose routed tree
+makes its port timing optimistic (`Interface clock`_), and do not fail it.
+
 Layout results
 --------------
 
-``make pnr PARTS=<unit>`` lays out a unit, its blocks first, and
-``make pnr-block PNR_UNIT=<unit> PNR_BLOCK=<block>`` one block.
-``make pnr-report`` prints a row per partition and per block, with a line on
-its interface clock, and fails on a missing report, as on ``hl_kbest`` today.
-Its last run over every unit printed figures for ``hl_qrd_core`` and its
-blocks, and ``make pnr-report PARTS=hl_kbest`` reads the six blocks of
-``hl_kbest``. The flat units, ``hl_llr`` and ``hl_qrd_post`` showed as
-missing, because the build folder of their layout runs was not kept, and
-their rows below are from the reports of those runs.
 Every row with figures is of the current SDC and hold margin, with every net routed, no router DRC violation and positive
 slack at both corners. Slacks are in ps, and instances include buffers, tap
 and fill cells. A hierarchical unit counts its blocks in full, with the
@@ -548,6 +590,8 @@ partition          setting                     reason
 ``hl_llr``         utilization 60 %            At 45 % the glue covered 7 % of a 290 um core, and its register tree ran 440 ps deep.
 ``hl_llr``         macro clusters, 2 in 50 um  With the automatic clustering (4 pins within 224 um) clock tree synthesis did not finish the H-tree
                                                of the 11 macro clock pins in 15 minutes. Clusters of two take seconds (``HL_CTS_ARGS_hl_llr``).
+``hl_llr``         hold margin 70 ps           With 30 ps the glue missed hold at BC by 25.4 ps once routed, in a run of
+                                               the current RTL before the early delays of the block models were set.
 ``hl_qrd_post``    utilization 60 %, clock     At 45 % the cells covered 6 % of a 258 um die, and ``clk`` was placed near a corner (163 ps of wire
                    pin at the left edge        at BC).
 ``hl_qrd_post``    clock nets cut to 80 um     Clock tree synthesis left the six register-file clock pins on one unbuffered 150 um net (1.8 ns of
@@ -562,6 +606,10 @@ partition          setting                     reason
                                                hold buffers (GRT-0116). At the default spacing of two tracks the inputs fit into about 150 um of
                                                edge. With 0.5 um the 1,966 pins take 78 % of 2,508 positions, on all four edges
                                                (``HL_PLACE_PINS_ARGS``).
+``hl_kbest``       macros 25 um inside the     The macro placer put ``hl_kbest_const`` about 4 um from the bottom and
+                   core                        right die edges, and the nets of the 343 pins on those edges overflowed in
+                                               that strip (GRT-0116). ``syn/macro_fence.tcl`` sets the placer's fence
+                                               25 um inside the core (``HL_MACRO_FENCE``).
 ``hl_qrd_core``    utilization 60 %            The 22 blocks (147,290 um2) and the glue cells (4,205 um2) give a die of about 500 um. The figure
                                                follows ``hl_llr``.
 ``hl_qrd_core``    macro halo 3 um             With 2 um the blocks sat 4 um apart, and the power grid left a piece of row in a corner between

@@ -102,10 +102,10 @@ HL_CLOCK_EARLY_hl_lin  = 206
 HL_CLOCK_PIN_hl_llr_bias    = pp_lo_reg[219]$$_DFF_P_/CLK
 HL_CLOCK_SPREAD_hl_llr_bias = 24
 HL_CLOCK_EARLY_hl_llr_bias  = 121
-# hl_qrd_step0: 303.5 to 414.4 ps and 212.6 to 297.7 ps
-HL_CLOCK_PIN_hl_qrd_step0    = u_step.u_cols.g_ram.u_ram.g_macro[0].u_rf/rclk
-HL_CLOCK_SPREAD_hl_qrd_step0 = 101
-HL_CLOCK_EARLY_hl_qrd_step0  = 212
+# hl_qrd_step0: 293.0 to 380.6 ps and 193.3 to 263.8 ps
+HL_CLOCK_PIN_hl_qrd_step0    = u_step.u_cols.g_ram.u_ram.g_macros.g_macro[0].u_rf/rclk
+HL_CLOCK_SPREAD_hl_qrd_step0 = 77
+HL_CLOCK_EARLY_hl_qrd_step0  = 193
 # hl_llr_axis: 241.2 to 287.4 ps and 162.6 to 202.9 ps
 HL_CLOCK_PIN_hl_llr_axis    = dl_s2_reg[46]$$_DFF_P_/CLK
 HL_CLOCK_SPREAD_hl_llr_axis = 31
@@ -157,10 +157,10 @@ HL_CLOCK_PIN_hl_enum_child    = u_enum.u_axis_q.g_near_only.u_window.u_window.dq
 HL_CLOCK_SPREAD_hl_enum_child = 25
 HL_CLOCK_EARLY_hl_enum_child  = 124
 
-# hl_qrd_step1: 282.9 to 364.5 ps and 179.1 to 251.9 ps
-HL_CLOCK_PIN_hl_qrd_step1    = u_step.u_cols.g_ram.u_ram.g_macro[0].u_rf/rclk
-HL_CLOCK_SPREAD_hl_qrd_step1 = 76
-HL_CLOCK_EARLY_hl_qrd_step1  = 179
+# hl_qrd_step1: 286.3 to 367.4 ps and 201.5 to 253.3 ps
+HL_CLOCK_PIN_hl_qrd_step1    = u_step.u_side.g_ram.u_ram.g_macros.g_macro[0].u_rf/rclk
+HL_CLOCK_SPREAD_hl_qrd_step1 = 74
+HL_CLOCK_EARLY_hl_qrd_step1  = 201
 # hl_kbest_const: 249.2 to 318.9 ps and 167.8 to 230.3 ps
 HL_CLOCK_PIN_hl_kbest_const    = rdiag_c1_reg[3]$$_DFF_P_/CLK
 HL_CLOCK_SPREAD_hl_kbest_const = 55
