@@ -77,10 +77,20 @@ the combined `N passed, N failed` line.
 | `make gls`, `make gls-top`, `make gls-reset` | the reduced netlist under Icarus Verilog, replaying a top-level test and starting from X |
 
 The synthesis, layout and gate-level targets need the OpenROAD flow scripts
-(`FLOW_HOME`) and are not part of CI. `make pnr` lays out every unit at the
-reduced size, whole below 50,000 cells and otherwise as blocks and glue.
-Each partition times its ports against its own clock tree, from the figures
-that `make pnr-clock` measured (`doc/physical.rst`).
+(`FLOW_HOME`) and are not part of CI. The whole design is far past 40,000
+cells, so `make pnr` lays it out at the reduced size (two streams, two
+receive chains, `K_MAX` 4, 256-tone banks) and unit by unit. Six units
+(`hl_ctl`, `hl_csi`, `hl_out`, `hl_tbuf`, `hl_rot`, `hl_lin`) are laid out
+whole. `hl_llr`, `hl_qrd_post`, `hl_kbest` and `hl_qrd_core` are too large
+for one run, so their blocks (`HL_BLOCKS_<unit>` in `syn/config.mk`) are
+laid out first and the unit then places each block instance as a macro.
+`make pnr` runs every unit even when one fails, prints the table of every
+partition and block, and fails on any net not routed, any router DRC
+violation, any negative setup or hold slack at WC or BC, and any missing,
+stale or unparsed report. Each partition times its ports against its own
+clock tree, from the figures that `make pnr-clock` measured
+(`doc/physical.rst`, sections "Constraints" and "Layout checks"). Start it
+from an empty build folder after a change of `syn/config.mk`.
 
 ## Acceptance
 
