@@ -298,6 +298,11 @@ HL_MAX_BUFFER_PERCENT_hl_tbuf = 100
 # hl_qrd_post: a ceiling only. Its input flops and register files sit deep in
 # the clock tree.
 HL_MAX_BUFFER_PERCENT_hl_qrd_post = 100
+# hl_llr: with the 70 ps margin and the early delays of its blocks the repair
+# after CTS reached the default limit at 4,736 buffers (RSZ-0060). The inputs
+# of hl_llr_axis hold their data 131 ps behind a block clock pin that the
+# tree reaches about 70 ps after the glue registers.
+HL_MAX_BUFFER_PERCENT_hl_llr = 60
 # hl_qrd_step0: about 2,100 input bits registered straight off the ports,
 # behind a tree balanced against three register files. hl_qrd_step1 has the
 # same structure.
