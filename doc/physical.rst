@@ -592,6 +592,10 @@ partition          setting                     reason
                                                of the 11 macro clock pins in 15 minutes. Clusters of two take seconds (``HL_CTS_ARGS_hl_llr``).
 ``hl_llr``         hold margin 70 ps           With 30 ps the glue missed hold at BC by 25.4 ps once routed, in a run of
                                                the current RTL before the early delays of the block models were set.
+``hl_llr``         repair limit 60 %           With the 70 ps margin and the early delays of the blocks the repair after
+                                               clock tree synthesis stopped at the default limit (4,736 buffers, RSZ-0060).
+                                               The inputs of ``hl_llr_axis`` hold their data 131 ps (BC) behind its clock
+                                               pin, which the tree reaches about 70 ps after the glue registers.
 ``hl_qrd_post``    utilization 60 %, clock     At 45 % the cells covered 6 % of a 258 um die, and ``clk`` was placed near a corner (163 ps of wire
                    pin at the left edge        at BC).
 ``hl_qrd_post``    clock nets cut to 80 um     Clock tree synthesis left the six register-file clock pins on one unbuffered 150 um net (1.8 ns of
