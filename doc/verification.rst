@@ -634,10 +634,10 @@ follow. The run ends with the CPU and wall time of each step and one
 ``N passed, N failed`` line that counts each test and each other step once.
 
 On the current tests ``.ci/run`` on a clean clone with an empty HOME takes
-29 min 46 s on six cores (``taskset``) beside a layout run, against an aim of
-half an hour, and ends with 163 passed and 0 failed. Of its 9,018 s of CPU
-time ``make test`` takes 4,745 s, ``make mutants`` 2,299 s and ``make formal``
-1,718 s. It has not run on two cores with the current tests.
+55 min 29 s on four cores (``taskset``) beside two layout runs, against an
+aim of half an hour, and ends with 163 passed and 0 failed. Of its 11,555 s
+of CPU time ``make test`` takes 6,003 s, ``make mutants`` 3,312 s and ``make
+formal`` 1,928 s. It has not run on two cores with the current tests.
 
 Gate-level checks
 -----------------

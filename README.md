@@ -107,7 +107,7 @@ the four targets that `make test` prints.
 | coverage, 90 % of lines and branches | 93.3 % and 92.4 %, every cover point hit | `make coverage` |
 | proofs | 13 of 13 | `make formal` |
 | planted faults | 35 of 38 caught, 3 proved equivalent by eqy and waived, one waiver over the limit of two (known issues) | `make mutants` |
-| CI on a clean clone with an empty HOME | 163 passed, 0 failed in 29 min 46 s on six cores beside a layout run | `.ci/run` |
+| CI on a clean clone with an empty HOME | 163 passed, 0 failed in 55 min 29 s on four cores beside two layout runs | `.ci/run` |
 | target: latency | met, 44 and 127 cycles at both sizes, constant | `make test` |
 | target: throughput | missed across a change from a tree packet to a linear one (known issues), one vector every two cycles otherwise | `make test` |
 | target: accuracy | met at SCALE 8.0, worst BER ratio 1.104 against 1.3 | `make test` |
@@ -146,7 +146,7 @@ has not been synthesized or simulated again.
 | layout at 320 MHz, reduced size | every net routed, no DRC violation, no negative slack | the six flat units (`hl_ctl`, `hl_csi`, `hl_out`, `hl_tbuf`, `hl_rot`, `hl_lin`), and `hl_llr` and `hl_qrd_post` with their blocks, routed with DRC 0 and positive setup and hold slack at WC and BC; `hl_qrd_core` with its blocks and every block of `hl_kbest` routed clean in the same way; the `hl_kbest` unit not routed in three attempts (known issues) | `make pnr`, `make pnr-report` |
 | reduced netlist in a top-level test | matches | 1,897 cycles compared at every output port, 136 LLR beats, no mismatch | `make gls-top` |
 | reduced netlist started from X | every control output known after reset | 138 checked bits known for 300 cycles after a 1-cycle and an 8-cycle reset | `make gls-reset` |
-| CI wall time | half an hour (aim) | 29 min 46 s on six cores beside a layout run, 163 passed, 0 failed | `.ci/run` |
+| CI wall time | half an hour (aim) | 55 min 29 s on four cores beside two layout runs, 163 passed, 0 failed; missed on four shared cores (known issues) | `.ci/run` |
 
 The accuracy points use one seed each and at least 200 bit errors of the
 exhaustive detector. At the reset SCALE of 1.0 one LLR unit is one
@@ -295,9 +295,10 @@ Every synthesis and layout figure is in `doc/physical.rst`.
   chain is written twice, in `hl_qrd_post_smat` and `hl_qrd_post_snr`, with
   a last tap one cycle apart, where one chain with two taps would do.
 - `.ci/run` has not run on two cores with the current tests. Its steps
-  took 9,018 s of CPU time on six cores, so on two cores it is expected at
-  well over an hour, above the half-hour aim, and has not been shown to
-  stay under the two-hour limit.
+  took 11,555 s of CPU time on four cores beside two layout runs (55 min
+  29 s of wall time, above the half-hour aim), so on two cores it is
+  expected at well over an hour and a half, and has not been shown to stay
+  under the two-hour limit.
 - Coverage is measured on the full-size builds and the unit testbenches,
   so the tests of the reduced build add nothing to it.
 - BC hold is up to -2.3 ps before clock tree synthesis in `make synth`,
