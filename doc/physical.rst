@@ -349,11 +349,19 @@ makes its port timing optimistic (`Interface clock`_), and do not fail it.
 Layout results
 --------------
 
-Every row with figures is of the current SDC and hold margin, with every net routed, no router DRC violation and positive
-slack at both corners. Slacks are in ps, and instances include buffers, tap
-and fill cells. A hierarchical unit counts its blocks in full, with the
-worst slack and the summed run time. Run times are of the layout run alone,
-on 2 or 3 threads beside other jobs.
+Every row with figures has every net routed, no router DRC violation and
+positive slack at both corners. ``hl_llr`` and its blocks were laid out on
+the current RTL with the checks above, and ``make pnr-report`` reads them
+as passing. The other rows are from the reports of earlier runs, on the
+release 1.0 RTL for the flat units and ``hl_qrd_post`` and before the
+noise-unit change for ``hl_qrd_core``, without the early delays of the
+block models. None of those was laid out again on the current RTL. A run of
+``make pnr`` on the current RTL before the early delays got through the six
+flat units and stopped at ``hl_llr``, whose glue missed BC hold by 25.4 ps.
+Slacks are in ps, and instances include buffers, tap and fill cells. A
+hierarchical unit counts its blocks in full, with the worst slack and the
+summed run time. Run times are of the layout runs, on 2 to 6 threads beside
+other jobs, and include the time that a run was held back for memory.
 
 ===============  ======  ============  ========  =======  ========  =======  ===  ========  ==============================
 unit             layout  instances     WC setup  WC hold  BC setup  BC hold  DRC  run time  target
@@ -365,7 +373,7 @@ unit             layout  instances     WC setup  WC hold  BC setup  BC hold  DRC
 ``hl_lin``       flat    90,900        +192.6    +42.5    +1,242.0  +27.9    0    53 min    ``make pnr PARTS=hl_lin``
 ``hl_tbuf``      flat    55,374        +1,156.0  +25.1    +1,622.3  +12.7    0    41 min    ``make pnr PARTS=hl_tbuf``
 ``hl_qrd_post``  blocks  262,201       +406.1    +9.4     +1,357.8  +24.6    0    197 min   ``make pnr PARTS=hl_qrd_post``
-``hl_llr``       blocks  335,249       +81.5     +34.8    +1,068.0  +26.3    0    151 min   ``make pnr PARTS=hl_llr``
+``hl_llr``       blocks  393,500       +63.3     +34.5    +1,062.2  +30.5    0    232 min   ``make pnr PARTS=hl_llr``
 ``hl_kbest``     blocks  not routed                                                         ``make pnr PARTS=hl_kbest``
 ``hl_qrd_core``  blocks  1,303,571     +173.1    +36.5    +728.0    +8.1     0    279 min   ``make pnr PARTS=hl_qrd_core``
 ===============  ======  ============  ========  =======  ========  =======  ===  ========  ==============================
@@ -379,7 +387,8 @@ hl_kbest unit`_). ``hl_qrd_core`` is routed clean in its second run (see
 instances of one block layout, and the glue counts a block instance as one.
 Peaks are of the steps of the run, two threads each (four for
 ``hl_kbest_const``), and for the glue of its detailed routing. The run time
-of the ``hl_qrd_post`` glue alone was not read.
+of the ``hl_qrd_post`` and ``hl_llr`` glue alone and the synthesis cells of
+the current ``hl_llr`` blocks (--) were not read.
 
 ========================  ======  ============  ========  =======  ========  =======  ===  ========  =======  ==============================
 block                     cells   instances     WC setup  WC hold  BC setup  BC hold  DRC  run time  peak     target
@@ -388,9 +397,9 @@ block                     cells   instances     WC setup  WC hold  BC setup  BC 
 ``hl_qrd_post_smat``      14,037  36,748        +423.5    +81.5    +1,362.9  +44.1    0    22 min    4.5 GB   ``make pnr-block``
 ``hl_qrd_post_snr``       28,088  71,735        +1,359.5  +65.2    +1,796.2  +31.0    0    42 min    8.4 GB   ``make pnr-block``
 ``hl_qrd_post`` glue      15,363  88,819        +794.4    +9.4     +1,527.0  +24.6    0    not read  11.1 GB  ``make pnr PARTS=hl_qrd_post``
-``hl_llr_axis`` x 2       33,738  85,164        +735.7    +34.8    +1,514.4  +31.9    0    50 min    9.8 GB   ``make pnr-block``
-``hl_llr_bias``           18,351  49,009        +502.6    +45.7    +1,405.5  +29.7    0    31 min    5.8 GB   ``make pnr-block``
-``hl_llr`` glue           21,914  115,915       +81.5     +46.8    +1,068.0  +26.3    0    69 min    14.9 GB  ``make pnr PARTS=hl_llr``
+``hl_llr_axis`` x 2       --      105,954       +671.7    +34.5    +1,491.4  +30.5    0    127 min   12.5 GB  ``make pnr-block``
+``hl_llr_bias``           --      48,640        +536.7    +44.6    +1,425.0  +30.8    0    34 min    6.4 GB   ``make pnr-block``
+``hl_llr`` glue           --      132,952       +63.3     +92.9    +1,062.2  +42.3    0    not read  18.1 GB  ``make pnr PARTS=hl_llr``
 ``hl_enum_child`` x 2     21,289  56,598        +1,120.7  +37.8    +2,129.4  +30.8    0    63 min    6.8 GB   ``make pnr-block``
 ``hl_kbest_const``        20,276  54,740        +1,247.0  +39.6    +1,701.3  +26.9    0    50 min    7.7 GB   ``make pnr-block``
 ``hl_enum_window``        4,213   12,144        +726.4    +45.8    +1,517.3  +51.4    0    12 min    3.2 GB   ``make pnr-block``
@@ -438,10 +447,20 @@ default pin spacing, stopped in legalization and in global routing at the
 left edge (see `Flow settings`_).
 
 The spacing moved the congestion from the left edge to the corner of
-``hl_kbest_const`` but did not remove it. A next run can keep the pins off
-the edge stretches that face a block (``place_pins -exclude`` in
-``PLACE_PINS_ARGS``), or keep the blocks away from the die edge, and has not
-been made.
+``hl_kbest_const`` but did not remove it.
+
+The fourth run (``make pnr-hl_kbest``, 6 threads) had the six blocks laid
+out again, the early delays of the block models and the macro fence 25 um
+inside the core (``HL_MACRO_FENCE``). The macro placer takes the fence as a
+weighted goal, not a bound: ``hl_kbest_const`` moved off the corner to
+about (41, 238) um, but one ``hl_enum_child`` sits in the lower left
+corner and ``hl_kbest_merge``, the far window and four register files on
+the bottom edge, about 4 um from it. The hold repair after clock tree
+synthesis put 5,611 buffers on 922 endpoints. Global routing failed again
+with congestion (GRT-0116), now with a total overflow of 4,623 (M4 1,245,
+M5 1,412, M6 1,322, M7 644). Where the overflow lies has not been read. A
+fence that binds (macros moved inward after placement, or placed by
+``MACRO_PLACEMENT_TCL``) has not been tried.
 
 The hl_qrd_core unit
 ~~~~~~~~~~~~~~~~~~~~
@@ -613,7 +632,8 @@ partition          setting                     reason
 ``hl_kbest``       macros 25 um inside the     The macro placer put ``hl_kbest_const`` about 4 um from the bottom and
                    core                        right die edges, and the nets of the 343 pins on those edges overflowed in
                                                that strip (GRT-0116). ``syn/macro_fence.tcl`` sets the placer's fence
-                                               25 um inside the core (``HL_MACRO_FENCE``).
+                                               25 um inside the core (``HL_MACRO_FENCE``). The placer takes it as a goal
+                                               only, and the unit still overflows (see `The hl_kbest unit`_).
 ``hl_qrd_core``    utilization 60 %            The 22 blocks (147,290 um2) and the glue cells (4,205 um2) give a die of about 500 um. The figure
                                                follows ``hl_llr``.
 ``hl_qrd_core``    macro halo 3 um             With 2 um the blocks sat 4 um apart, and the power grid left a piece of row in a corner between
