@@ -28,6 +28,9 @@ export ADDITIONAL_LIBS  = $(foreach m,$(HL_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(m)
 # hl_qrd_core: with 4 um between block macros the power grid leaves a piece of
 # standard-cell row in a corner between four blocks unconnected (PDN-0179)
 HL_MACRO_PLACE_HALO_hl_qrd_core = 3 3
+# hl_kbest: the hold repair puts thousands of buffers at the block input pins;
+# 10 um channels between the macros leave room for their wires
+HL_MACRO_PLACE_HALO_hl_kbest = 5 5
 export MACRO_PLACE_HALO = $(or $(HL_MACRO_PLACE_HALO_$(DESIGN_NAME)),2 2)
 export GDS_ALLOW_EMPTY  = fake.*
 
@@ -236,6 +239,8 @@ HL_CORE_UTILIZATION_hl_llr = 60
 HL_CORE_UTILIZATION_hl_qrd_core = 60
 # hl_qrd_post: at 45% the standard cells fill only 6% of the core
 HL_CORE_UTILIZATION_hl_qrd_post = 60
+# hl_kbest: at 45% global routing overflowed on M4 to M7 around the blocks
+HL_CORE_UTILIZATION_hl_kbest = 40
 export CORE_UTILIZATION ?= $(or $(HL_CORE_UTILIZATION_$(DESIGN_NAME)),45)
 export CORE_ASPECT_RATIO ?= 1
 export CORE_MARGIN      ?= 2
@@ -267,10 +272,13 @@ export PLACE_PINS_ARGS = $(HL_PLACE_PINS_ARGS_$(DESIGN_NAME))
 # MACRO FENCE
 # hl_kbest: the macro placer put hl_kbest_const about 4 um from two die edges,
 # and the nets of the pins on those edges overflowed in that strip. Its macros
-# are kept 25 um inside the core (syn/macro_fence.tcl).
+# are kept 25 um inside the core: the placer gets the fence as a goal
+# (syn/macro_fence.tcl), which it does not always meet, and
+# syn/macro_inset.tcl then shifts every macro inside it.
 HL_MACRO_FENCE_hl_kbest = 25
-export HL_MACRO_FENCE      = $(HL_MACRO_FENCE_$(DESIGN_NAME))
-export PRE_MACRO_PLACE_TCL = $(if $(HL_MACRO_FENCE),$(HL_ROOT)/syn/macro_fence.tcl)
+export HL_MACRO_FENCE       = $(HL_MACRO_FENCE_$(DESIGN_NAME))
+export PRE_MACRO_PLACE_TCL  = $(if $(HL_MACRO_FENCE),$(HL_ROOT)/syn/macro_fence.tcl)
+export POST_MACRO_PLACE_TCL = $(if $(HL_MACRO_FENCE),$(HL_ROOT)/syn/macro_inset.tcl)
 
 # HOLD REPAIR
 # The flow repairs hold on estimated parasitics and not after detailed
